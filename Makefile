@@ -1,0 +1,60 @@
+# Vigevano-VRC build, lint, test and elaboration.
+
+BUILD      ?= build
+JOBS       ?= $(shell nproc)
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+export TMPDIR ?= /tmp
+
+BUILDS     := default min
+PARAMS_default :=
+PARAMS_min := -GRAIL1_EN=0 -GATR_EN=0 -GLIGHT_LOAD_EN=0 -GI2C_EN=0
+
+RTL_F      := rtl/vgv.f
+CHECK_F    := dv/check/checkers.f
+
+# Each test fragment appends to TESTS and sets NAME.top, NAME.f, NAME.args
+# and NAME.builds (default min unless given). NAME.top = cmd runs NAME.f as a
+# shell command (the build directory is in $$TEST_DIR) instead of a testbench.
+TESTS :=
+include $(sort $(wildcard dv/mk/*.mk))
+
+.PHONY: all lint test elab clean
+all: lint test elab
+
+# LINT
+lint:
+	@for b in $(BUILDS); do \
+	  echo "lint: verilator $$b"; \
+	  $(VERILATOR) --lint-only -Wall -Irtl -f $(RTL_F) rtl/lint.vlt --top-module vgv_top $(PARAMS_$$b) || exit 1; \
+	  echo "lint: slang $$b"; \
+	  $(SLANG) -q -f $(RTL_F) --top vgv_top $(patsubst -G%,-G %,$(PARAMS_$$b)) || exit 1; \
+	done
+
+# ELABORATION
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for b in $(BUILDS); do \
+	  echo "elab: yosys $$b"; \
+	  scripts/elab.sh $$b "$(PARAMS_$$b)" $(BUILD)/elab || exit 1; \
+	done
+
+# TESTS
+TEST_RUNS := $(foreach t,$(TESTS),$(foreach b,$(or $($(t).builds),$(BUILDS)),$(BUILD)/test/$(b)/$(t).result))
+
+test: $(TEST_RUNS)
+	@scripts/summary.sh $(TEST_RUNS)
+
+$(BUILD)/test/%.result: FORCE
+	@scripts/run_test.sh $* "$($(notdir $*).top)" "$($(notdir $*).f)" "$($(notdir $*).args)" "$(PARAMS_$(patsubst %/,%,$(dir $*)))" $(BUILD)/test
+
+test-%: FORCE
+	@for b in $(or $($*.builds),$(BUILDS)); do \
+	  scripts/run_test.sh $$b/$* "$($*.top)" "$($*.f)" "$($*.args)" "$(PARAMS_$$b)" $(BUILD)/test; \
+	done; scripts/summary.sh $(foreach b,$(or $($*.builds),$(BUILDS)),$(BUILD)/test/$(b)/$*.result)
+
+FORCE:
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,13 @@
+// Transient engine requests per rail.
+interface vgv_atr_if;
+  import vgv_pkg::*;
+
+  logic [NUM_RAILS-1:0] force_on;  // every enabled phase high, from n+2
+  logic [NUM_RAILS-1:0] blank;  // every enabled phase off, from n+2
+  logic [NUM_RAILS-1:0] blank_low;  // low side on while blanked
+  logic [NUM_RAILS-1:0] active;  // event in progress, compensator frozen
+  logic [NUM_RAILS-1:0] full_phases;  // return to the full phase count
+
+  modport atr(output force_on, blank, blank_low, active, full_phases);
+  modport sink(input force_on, blank, blank_low, active, full_phases);
+endinterface

@@ -1,0 +1,15 @@
+// Rail sequence state and reference, owned by the reference unit.
+interface vgv_rail_if;
+  import vgv_pkg::*;
+
+  rail_state_e [NUM_RAILS-1:0] state;
+  logic [NUM_RAILS-1:0]        run;  // phases of the rail may switch
+  logic [NUM_RAILS-1:0]        ss_done;  // soft start complete, transient engine armed
+  logic [NUM_RAILS-1:0]        ramp_busy;
+  logic [NUM_RAILS-1:0]        settled;  // strobe when a ramp reaches its target
+  dac_t [NUM_RAILS-1:0]        dac;  // code at the DAC port
+  dac_t [NUM_RAILS-1:0]        vref;  // reference before the load line
+
+  modport ref_out(output state, run, ss_done, ramp_busy, settled, dac, vref);
+  modport sink(input state, run, ss_done, ramp_busy, settled, dac, vref);
+endinterface

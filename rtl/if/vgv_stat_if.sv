@@ -1,0 +1,27 @@
+// Status from every unit to the register file.
+interface vgv_stat_if;
+  import vgv_pkg::*;
+
+  afe_rail_stat_t [NUM_RAILS-1:0]  afe_rail;
+  afe_stat_t                       afe;
+  comp_stat_t [NUM_RAILS-1:0]      comp;
+  phm_stat_t [NUM_RAILS-1:0]       phm;
+  atr_stat_t [NUM_RAILS-1:0]       atr;
+  prot_rail_stat_t [NUM_RAILS-1:0] prot;
+  tlm_rail_stat_t [NUM_RAILS-1:0]  tlm;
+  logic [NUM_RAILS-1:0]            wrap;  // rail period wraps, for commit and swap
+  phase_mask_t                     stage_fault;  // synchronized pins
+  logic                            log_valid;  // fault log entry written
+  logic [63:0]                     log_entry;  // {time, rail, phase, cause}
+
+  modport host(
+      input afe_rail, afe, comp, phm, atr, prot, tlm, wrap, stage_fault, log_valid, log_entry
+  );
+  modport afe_out(output afe_rail, afe);
+  modport comp_out(output comp);
+  modport phm_out(output phm);
+  modport atr_out(output atr);
+  modport prot_out(output prot, stage_fault, log_valid, log_entry);
+  modport tlm_out(output tlm);
+  modport dpwm_out(output wrap);
+endinterface
