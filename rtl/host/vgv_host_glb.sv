@@ -1,0 +1,224 @@
+// Global and per-phase register blocks, events and error record.
+module vgv_host_glb
+  import vgv_pkg::*;
+  import vgv_regs_pkg::*;
+#(
+    parameter bit RAIL1_EN = 1'b1,
+    parameter bit ATR_EN = 1'b1,
+    parameter bit LIGHT_LOAD_EN = 1'b1,
+    parameter bit I2C_EN = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // ACCESS PORT
+    input  reg_req_t   req,
+    input  logic       req_valid,
+    output word_t      rdata,
+    output err_cause_e cause,
+    input  err_cause_e final_cause, // cause of the whole access, any block
+
+    // EVENTS AND STATUS
+    input logic        [NUM_RAILS-1:0] rail_off,
+    input logic        [NUM_RAILS-1:0] commit_done,
+    input logic        [NUM_RAILS-1:0] swap_done,
+    input logic        [NUM_RAILS-1:0] settled,
+    input logic        [NUM_RAILS-1:0] pgood,
+    input phase_mask_t                 stage_fault,
+    input logic                        log_valid,
+    input logic        [         63:0] log_entry,
+    input afe_stat_t                   afe_stat,
+    input logic                        pec_error,
+    input logic        [         15:0] pec_errors,
+    input logic        [         15:0] fvid_frames,
+    input logic        [         15:0] fvid_errors,
+
+    // SETTINGS AND COMMANDS
+    output glb_cfg_t                    cfg,
+    output phase_cfg_t [NUM_PHASES-1:0] phase,
+    output logic                        tlm_clear
+);
+
+  localparam logic [BLOCK_WORDS-1:0] BUILT = glb_words_built(I2C_EN);
+  localparam block_t GLB_MASK = keep_words(glb_cfg_words('1), BUILT);
+  localparam block_t GLB_RESET = keep_words(glb_cfg_words(GLB_CFG_RESET), BUILT);
+  localparam block_t PHASE_MASK = phase_cfg_words('1);
+  localparam phase_cfg_t [NUM_PHASES-1:0] PHASE_RESET_ALL = '{default: PHASE_CFG_RESET};
+  localparam block_t PHASE_RESET = phase_cfg_words(PHASE_RESET_ALL);
+  localparam int unsigned EVENT_W = 11;
+  localparam logic [EVENT_W-1:0] EVENT_BUILT = {I2C_EN, 2'b11, {4{RAIL1_EN, 1'b1}}};
+
+  block_t                        glb_q;
+  block_t                        phase_q;
+  block_t                        glb_merged;
+  block_t                        phase_merged;
+  logic        [BLOCK_WORDS-1:0] glb_legal;
+  block_t                        glb_view;
+  block_t                        phase_view;
+
+  logic        [    EVENT_W-1:0] event_q;
+  logic        [    EVENT_W-1:0] event_set;
+  phase_mask_t                   seen_q;
+  logic        [  NUM_RAILS-1:0] pgood_q;
+  logic        [           63:0] log_q;
+  logic        [           31:0] log_hi_q;
+  logic        [           15:0] log_count_q;
+  reg_addr_t                     err_addr_q;
+  err_cause_e                    err_cause_q;
+  logic        [            7:0] err_count_q;
+  logic                          tlm_clear_q;
+
+  word_t                         mask;
+  word_t                         clear;
+  access_e                       glb_access;
+  logic                          glb_write;
+  logic                          phase_write;
+  logic                          glb_write_ok;
+  logic                          phase_write_ok;
+  logic                          error;
+  err_cause_e                    glb_cause;
+  err_cause_e                    phase_cause;
+  logic                          unused;
+
+  // SELECTED WORD
+  assign unused = ^{req.addr, req.glb, req.rail, req.phase, req.mapped};
+  assign mask = byte_mask(req.strb);
+  assign clear = req.wdata & mask;
+  assign glb_access = GLB_ACCESS[req.word];
+  assign glb_write = req_valid && req.glb && req.write && BUILT[req.word];
+  assign phase_write = req_valid && req.phase && req.write;
+
+  for (genvar k = 0; k < BLOCK_WORDS; k++) begin : g_word
+    assign glb_merged[k]   = ((glb_q[k] & ~mask) | (req.wdata & mask)) & GLB_MASK[k];
+    assign phase_merged[k] = ((phase_q[k] & ~mask) | (req.wdata & mask)) & PHASE_MASK[k];
+    assign glb_legal[k]    = glb_word_legal(word_idx_t'(k), glb_merged[k]);
+  end
+
+  // ERROR CAUSE
+  always_comb begin
+    glb_cause = ERR_NONE;
+    if (glb_write) begin
+      if (glb_access == ACC_RO) glb_cause = ERR_READ_ONLY;
+      else if (glb_access == ACC_RW && !glb_legal[req.word]) glb_cause = ERR_RANGE;
+    end
+  end
+
+  always_comb begin
+    phase_cause = ERR_NONE;
+    if (phase_write && req.word[1:0] == 2'(widx(PHASE_CTRL))) begin
+      if (!(&rail_off)) phase_cause = ERR_RAIL_ON;
+      else if (!RAIL1_EN && phase_merged[req.word][PHASE_CTRL_RAIL.lsb]) phase_cause = ERR_RANGE;
+    end
+  end
+
+  assign cause = req.glb ? glb_cause : phase_cause;
+  assign glb_write_ok = glb_write && glb_cause == ERR_NONE;
+  assign phase_write_ok = phase_write && phase_cause == ERR_NONE;
+
+  // SETTINGS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      glb_q   <= GLB_RESET;
+      phase_q <= PHASE_RESET;
+    end else begin
+      if (glb_write_ok && glb_access == ACC_RW) glb_q[req.word] <= glb_merged[req.word];
+      if (phase_write_ok) phase_q[req.word] <= phase_merged[req.word];
+    end
+  end
+
+  // EVENTS
+  // A flag set in the cycle of its clearing write stays set.
+  assign error = req_valid && final_cause != ERR_NONE;
+  assign event_set = {
+    pec_error, error, log_valid, pgood_q & ~pgood, settled, swap_done, commit_done
+  } & EVENT_BUILT;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_q <= '0;
+      seen_q  <= '0;
+      pgood_q <= '0;
+    end else begin
+      pgood_q <= pgood;
+      if (glb_write_ok && req.word == widx(GLB_EVENT)) begin
+        event_q <= (event_q & ~clear[EVENT_W-1:0]) | event_set;
+      end else begin
+        event_q <= event_q | event_set;
+      end
+      if (glb_write_ok && req.word == widx(GLB_STAGE_SEEN)) begin
+        seen_q <= (seen_q & ~clear[NUM_PHASES-1:0]) | stage_fault;
+      end else begin
+        seen_q <= seen_q | stage_fault;
+      end
+    end
+  end
+
+  // FAULT LOG AND ERROR RECORD
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      log_q       <= '0;
+      log_hi_q    <= '0;
+      log_count_q <= '0;
+      err_addr_q  <= '0;
+      err_cause_q <= ERR_NONE;
+      err_count_q <= '0;
+      tlm_clear_q <= 1'b0;
+    end else begin
+      if (log_valid) begin
+        log_q <= log_entry;
+        if (log_count_q != '1) log_count_q <= log_count_q + 1'b1;
+      end
+      if (req_valid && req.glb && !req.write && req.word == widx(GLB_LOG_LO)) begin
+        log_hi_q <= log_q[63:32];
+      end
+
+      if (error) begin
+        err_addr_q  <= req.addr;
+        err_cause_q <= final_cause;
+        if (err_count_q != '1) err_count_q <= err_count_q + 1'b1;
+      end
+
+      tlm_clear_q <= glb_write_ok && req.word == widx(GLB_CMD) && clear[GLB_CMD_TLM_CLEAR.lsb];
+    end
+  end
+
+  // READ VIEW
+  always_comb begin
+    glb_view = glb_q;
+    glb_view[widx(GLB_ID)] = ID_VALUE;
+    glb_view[widx(GLB_BUILD)][GLB_BUILD_RAIL1_EN.lsb] = RAIL1_EN;
+    glb_view[widx(GLB_BUILD)][GLB_BUILD_ATR_EN.lsb] = ATR_EN;
+    glb_view[widx(GLB_BUILD)][GLB_BUILD_LIGHT_LOAD_EN.lsb] = LIGHT_LOAD_EN;
+    glb_view[widx(GLB_BUILD)][GLB_BUILD_I2C_EN.lsb] = I2C_EN;
+    glb_view[widx(GLB_BUILD)][GLB_BUILD_PHASES.lsb+:5] = 5'(NUM_PHASES);
+    glb_view[widx(GLB_EVENT)][EVENT_W-1:0] = event_q;
+    glb_view[widx(GLB_STAGE_SEEN)][NUM_PHASES-1:0] = seen_q;
+    glb_view[widx(GLB_STAGE_FAULT)][NUM_PHASES-1:0] = stage_fault;
+    glb_view[widx(GLB_ERR_INFO)][GLB_ERR_INFO_ADDR.lsb+:12] = err_addr_q;
+    glb_view[widx(GLB_ERR_INFO)][GLB_ERR_INFO_CAUSE.lsb+:3] = err_cause_q;
+    glb_view[widx(GLB_ERR_INFO)][GLB_ERR_INFO_COUNT.lsb+:8] = err_count_q;
+    glb_view[widx(GLB_LOG_COUNT)][GLB_LOG_COUNT_COUNT.lsb+:16] = log_count_q;
+    glb_view[widx(GLB_LOG_LO)] = log_q[31:0];
+    glb_view[widx(GLB_LOG_HI)] = log_hi_q;
+    glb_view[widx(GLB_AFE_STAT)][GLB_AFE_STAT_TAG_MISMATCH.lsb+:16] = afe_stat.tag_mismatch;
+    glb_view[widx(GLB_AFE_STAT)][GLB_AFE_STAT_REQ_DROP.lsb+:16] = afe_stat.req_drop;
+    glb_view[widx(GLB_I2C_STAT)][GLB_I2C_STAT_PEC_ERRORS.lsb+:16] = pec_errors;
+    glb_view[widx(GLB_FVID_STAT)][GLB_FVID_STAT_FRAMES.lsb+:16] = fvid_frames;
+    glb_view[widx(GLB_FVID_STAT)][GLB_FVID_STAT_ERRORS.lsb+:16] = fvid_errors;
+    glb_view = keep_words(glb_view, BUILT);
+  end
+
+  assign phase_view = phase_q;
+
+  always_comb begin
+    rdata = '0;
+    if (req.glb && !req.write) rdata = glb_view[req.word];
+    else if (req.phase && !req.write) rdata = phase_view[req.word];
+  end
+
+  // OUTPUTS TO THE UNITS
+  assign cfg = glb_cfg_fields(glb_q);
+  assign phase = phase_cfg_fields(phase_q);
+  assign tlm_clear = tlm_clear_q;
+
+endmodule
