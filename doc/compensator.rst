@@ -1,0 +1,481 @@
+Compensator
+===========
+
+Design
+------
+
+vgv_comp turns each trimmed error sample of a rail into an on-time for that
+rail. The control law is a PID with two extra poles, written in look-ahead
+form so that the sample path holds one multiply and one add:
+
+* w[n] = b0 e[n] + b1 e[n-1] + a1 w[n-1] + a2 w[n-2]
+* I[n] = I[n-1] + ki e[n], subject to anti-windup and the integrator bounds
+* D[n] = I[n] + w[n] = kf e[n] + S[n], with kf = ki + b0
+* S[n] = I[n-1] + b1 e[n-1] + a1 w[n-1] + a2 w[n-2]
+
+The state is kept in duty units and does not depend on the period. The
+on-time is P D[n] = (P kf) e[n] + (P S[n]), where P kf is kept current for
+both coefficient banks and P S is formed in the background after every
+sample.
+
+The unit has three parts:
+
+* a fast path of two stages (A and B) shared by both rails, which forms the
+  on-time of a sample from P kf and P S;
+* one update lane per rail, which runs a fixed nine-cycle schedule after each
+  sample (a frame) and commits the new state in its last cycle;
+* one scale multiplier per rail, which keeps P kf current for both banks at
+  the present period and at the period of a pending phase table.
+
+Because each rail owns its lane and a frame is shorter than the minimum
+sample spacing of 8 cycles, the schedule holds for any phase relation
+between the rails, including coincident samples, without arbitration.
+
+Number formats
+--------------
+
+We write fl(x / 2^k) for the floor of x / 2^k (an arithmetic right shift) and
+sat36(x) for x saturated to the signed 36-bit range [-2^35, 2^35 - 1].
+Every product below is exact before its floor, and no other rounding exists.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Width
+     - LSB
+     - Notes
+   * - e (error sample)
+     - 9 signed
+     - 1 mV
+     -
+   * - ki, b0, b1
+     - 18 signed
+     - 2^-24 duty per mV
+     - from the bank selected for the sample
+   * - a1, a2
+     - 18 signed
+     - 2^-16
+     -
+   * - kf = ki + b0
+     - 19 signed
+     - 2^-24 duty per mV
+     - exact
+   * - I (integrator)
+     - 36 signed
+     - 2^-32 duty
+     - bounded by int_lo and int_hi
+   * - w (PD term)
+     - 36 signed
+     - 2^-32 duty
+     - sat36
+   * - R (PD part of S)
+     - 40 signed
+     - 2^-32 duty
+     - never saturates (magnitude below 2^38)
+   * - Q (a2 term of the next R)
+     - 38 signed
+     - 2^-32 duty
+     - never saturates
+   * - S
+     - 36 signed
+     - 2^-32 duty
+     - sat36
+   * - P (period)
+     - 11 unsigned
+     - 1 cycle
+     - 160 to 1067
+   * - PKF = P kf
+     - 30 signed
+     - 2^-24 cycle per mV
+     - exact
+   * - PS = fl(P S / 2^8)
+     - 40 signed
+     - 2^-24 cycle
+     -
+   * - PKE = PKF e
+     - 39 signed
+     - 2^-24 cycle
+     - exact
+   * - T (on-time)
+     - 16 unsigned after the clamp
+     - 2^-5 cycle (one fine step)
+     - time_t {coarse, fine}
+
+The integrator bounds are int_hi and int_lo of comp_cfg_t at 2^-14 duty, so
+in the integrator format they are HI = int_hi * 2^18 and LO = int_lo * 2^18.
+
+The fraction of w is set by the worst-case gain of the two-pole section. For
+a stable pole pair, 1 - a1 - a2 is at least 2^-16 when a1 and a2 have 16
+fraction bits, so the section has a DC gain of at most 2^16. The on-time LSB
+at the longest period is 1 / (32 * 1067) duty, about 2^-15.06, and w carries
+2^-32 duty, about 17 guard bits below it. Each update floors two products, so
+the bias that the section can build from truncation is below
+2 * 2^16 * 2^-32 = 2^-15 duty, which is about one fine step at P = 1067 for
+a double pole at 1 - 2^-8 and negligible for practical pole placements. Pole
+pairs with a larger gain than this are outside the range for which the
+2-LSB bound of the floating-point comparison is claimed.
+
+Fast path
+---------
+
+A sample of rail r is taken from vgv_sample_if in the cycle t in which
+valid[r] is high. Stage A works in cycle a, which is t, or t + 1 for rail 1
+when both rails present a sample in cycle t (rail 0 goes first). Stage B
+works in cycle a + 1, and the on-time register of the rail shows the result
+in cycle a + 2 with vgv_ontime_if.valid[r] high for one cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - t
+     - vgv_afe
+     - trimmed sample registered (sample valid)
+   * - a = t, or t + 1
+     - A
+     - rail select, PKE = PKF[bank] e and PKE_alt = PKF_alt[bank] e registered
+   * - a + 1
+     - B
+     - sum with PS, clamp and skip compares in parallel, anti-windup flags
+   * - a + 2
+     - output
+     - on-time registered, valid high, flags visible to the update lane
+
+In stage A, bank is cfg bank_sel[r] in cycle a. PKF and PKF_alt are the
+scaled gains of that bank at the present period and at the pending period.
+
+In stage B the rail computes
+
+* Y = PKE + PS + 2^18
+* T = fl(Y / 2^19)
+* T_out = 0 when T < 0, MAX_ON when T > MAX_ON, T otherwise
+* flag_hi = (T > MAX_ON)
+* flag_lo = (T_out < MIN_PULSE)
+
+The three compares are formed on Y in parallel with the sum, as
+Y - (MAX_ON + 1) 2^19, Y - MIN_PULSE 2^19 and the sign of Y. The limits are
+
+* MAX_ON = fl(P * max_duty / 8) fine steps (P max_duty / 256 cycles)
+* MIN_PULSE = 32 * min_on + dead_rise fine steps
+
+from pwm_cfg_t of the rail. The limit registers are loaded every cycle, so
+the limits used in stage B in cycle c come from the period in effect and the
+active pwm record of cycle c - 1. Note that T_out is sent even when it is
+below MIN_PULSE. The modulator skips such a pulse, and the compensator treats
+it as a clamp at zero (flag_lo).
+
+vgv_ontime_if.ontime[r] holds T_out between strobes. The on-time at the
+pending period, ontime_next[r], is formed in the same stage B from PKE_alt and
+PS_alt with the pending limits and is registered in the same cycle. It is
+the value the modulator loads into the edge registers of the rail when it
+applies a new table.
+
+An on-time is sent only when run[r] is high in cycles a and a + 1 and atr
+active[r] is low in cycle a. A sample with run[r] high in cycle a starts a
+frame whether or not it sends an on-time. While run[r] is low, ontime[r] and
+ontime_next[r] are held at zero.
+
+Update frame
+------------
+
+Every sample of a rail with run[r] high in cycle a starts a frame of that
+rail in cycle a. Slot k of the frame is cycle a + k. The frame reads the
+committed state (I, R, Q, S) and writes all of it, with PS and PS_alt, in
+one commit at the end of slot 8, so the new state is visible from a + 9. The
+next sample of the rail cannot start before a + 8 and reads the state no
+earlier than a + 9, so the update always finishes before it is needed. The
+coefficients ki, b1, a1 and a2 are taken from the sample's bank in cycle a
+and held for the frame.
+
+The frame has one of four modes, chosen in cycle a in this order:
+
+1. FROZEN when atr active[r] is high;
+2. KEEP or DUTY when a preload is pending (use_duty 0 or 1);
+3. NORMAL otherwise.
+
+With e the error of the sample and products as integers in the units above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - NORMAL
+     - FROZEN
+     - KEEP
+     - DUTY
+   * - w
+     - sat36(2^8 b0 e + R)
+     - 0
+     - 0
+     - 0
+   * - R'
+     - 2^8 b1 e + fl(a1 w / 2^16) + Q
+     - 2^8 b1 e
+     - 2^8 b1 e
+     - 0
+   * - Q'
+     - fl(a2 w / 2^16)
+     - 0
+     - 0
+     - 0
+   * - I'
+     - hold, or bound(I + 2^8 ki e)
+     - I
+     - bound(S + 2^8 ki e - 2^8 b1 e)
+     - bound(2^16 duty)
+   * - S'
+     - sat36(I' + R')
+     - sat36(I' + R')
+     - sat36(I' + R')
+     - sat36(I' + R')
+   * - PS'
+     - fl(P S' / 2^8)
+     - same
+     - same
+     - same
+   * - PS_alt'
+     - fl(P_alt S' / 2^8)
+     - same
+     - same
+     - same
+
+Here bound(x) is HI when x > HI, otherwise LO when x < LO, otherwise x (the
+upper bound is tested first, so LO > HI gives HI). In NORMAL mode the
+integrator holds (I' = I) when
+
+* flag_hi is set and the product ki e is positive, or
+* flag_lo is set and the product ki e is negative.
+
+Both flags can be set together when MAX_ON < MIN_PULSE, and then the
+integrator moves in neither direction. A held integrator is not bounded.
+
+The lane multiplies an 18-bit signed coefficient, or the period as a 12-bit
+signed value, by an operand of up to 36 bits. The operand is split at bit 17
+into a signed upper part and an unsigned lower part, and the two partial
+products are registered. Since every floor above shifts by at most 17 bits,
+fl(x y / 2^k) equals 2^(17-k) times the upper product plus fl(lower product /
+2^k) exactly, so the split does not change any result.
+
+The schedule is fixed. A product issued in slot k is visible in slot k + 1.
+An add in slot k is visible in slot k + 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - Lane issue
+     - Add
+   * - 0
+     - b0 e
+     -
+   * - 1
+     - b1 e
+     - w
+   * - 2
+     - a1 w
+     -
+   * - 3
+     - ki e
+     - R'
+   * - 4
+     - a2 w
+     - I' and the status duty
+   * - 5
+     -
+     - S' and Q'
+   * - 6
+     - P S'
+     -
+   * - 7
+     - P_alt S'
+     - PS'
+   * - 8
+     -
+     - PS_alt', commit
+
+P in slot 6 and P_alt in slot 7 are read in that slot, not held from cycle a.
+A lane cycle that is outside every frame of its rail (slots 0 to 8) refreshes
+PS_alt from the committed S and the pending period, and the result is
+written two cycles later.
+
+Period change
+-------------
+
+The period of a rail reaches the compensator only through vgv_table_if. The
+pending period P_alt is table period[r] delayed by one cycle. While req[r]
+is high, the compensator prepares
+
+* PKF_alt = P_alt (ki + b0) for both banks, in the scale multiplier;
+* PS_alt = fl(P_alt S / 2^8) for the committed S, in the lane;
+* MAX_ON_alt = fl(P_alt * max_duty / 8);
+* ontime_next, the on-time of the latest sample at P_alt.
+
+ready[r] is a register. We call the latest on-time good when its stage B
+ran with P_alt unchanged for at least 6 cycles and with PS_alt formed at
+P_alt. A change of table period[r] makes it not good, and while run[r] is
+low it counts as good, since the state is zero. ready[r] is high in cycle
+c + 1 when, in cycle c,
+
+* req[r] is high and table period[r] equals P_alt,
+* P_alt has not changed for at least 6 cycles,
+* PS_alt was formed at P_alt (always true while run[r] is low),
+* the latest on-time is good, counting a stage B of cycle c.
+
+On a running rail a table therefore waits for the first sample after its
+preparation, and on a stale rail it waits until samples return.
+
+In the cycle c of the apply strobe the rail switches to the prepared values
+for every consumer:
+
+* P, PKF of both banks, PS and MAX_ON take P_alt, PKF_alt, PS_alt and
+  MAX_ON_alt at the end of c;
+* a sample in stage B in cycle c uses PKE_alt, PS_alt and MAX_ON_alt, so an
+  on-time sent in c + 1 is already for the new period;
+* a sample in stage A in cycle c registers PKE_alt as its product;
+* a frame whose slot 6, 7 or 8 falls in cycle c commits PS' from its P_alt
+  product.
+
+The requester must hold req, period and the rest of the table stable from
+the rise of req until ack, and the modulator must apply only with req and
+ready both high.
+
+Coefficient banks
+-----------------
+
+The scale multiplier of a rail turns through four entries, one per cycle:
+PKF of bank 0 and of bank 1 at P, then at P_alt. kf is registered from the
+bank fields one cycle before it is scaled. A coefficient or period change is
+therefore reflected in PKF at most 5 cycles later. The register file refuses
+writes to the active bank, and to the bank about to become active from the
+swap request on, and it flips bank_sel at least COMMIT_SETUP cycles after
+the request, so PKF of the newly active bank is current at the flip.
+
+A sample uses the bank selected in its cycle a for the whole of its fast
+path and frame. A swap therefore takes effect with the first sample whose
+stage A follows the flip, and S was formed with the previous bank.
+
+Transient engine
+----------------
+
+While atr active[r] is high the compensator of the rail is frozen. A sample
+whose cycle a falls in an event sends no on-time and runs a FROZEN frame,
+which keeps the integrator and seeds the PD history from its error. After
+the event the first NORMAL frame sees the integrator saved at entry and a
+PD history of e[n-1] equal to the last error seen during the event with w
+at zero, so neither the integrator nor a steady error makes a bump. The
+first duty after the event is kf e + I + b1 e_last. An
+event that contains no sample leaves the state untouched.
+
+Preload
+-------
+
+vgv_preload_if.req[r] latches a preload for the rail. The next frame that
+starts in or after the cycle of the request, and is not FROZEN, consumes it;
+a later request before that frame replaces the earlier one. The sample of
+that frame is sent from the state before the preload.
+
+* use_duty 0 (KEEP) keeps the present output. The integrator is set so that
+  a following sample with the same error gives the output of this sample
+  plus its integral step, and the PD history is seeded from the error as
+  for the transient engine.
+* use_duty 1 (DUTY) sets the integrator to duty and clears the PD history,
+  so the next output is duty plus kf e.
+
+The integrator bounds apply to both kinds.
+
+Rail off and stale samples
+--------------------------
+
+While run[r] is low, I, R, Q, S, PS, PS_alt and a pending preload of the
+rail are held at zero, no frame starts and no on-time is sent. A frame in
+progress when run falls is dropped. A restart therefore begins from duty 0,
+the same as a preload of duty 0.
+
+When no samples arrive (stale[r] high), no frame runs and the state holds.
+A sample that arrives later is handled normally.
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of comp_stat_t
+     - Meaning
+   * - clamp_hi
+     - flag_hi of the latest sample that sent an on-time
+   * - clamp_lo
+     - flag_lo of the latest sample that sent an on-time
+   * - int_bound
+     - the latest commit left I equal to HI or LO
+   * - duty
+     - fl((S + 2^8 (ki + b0) e) / 2^16) of the latest sample that sent an
+       on-time, limited to 0 to 65535 and written at its commit
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Modport
+     - Use
+   * - clk, rst_n
+     -
+     - clock and synchronous active-low reset
+   * - sample
+     - vgv_sample_if.sink
+     - valid and err per rail
+   * - ontime
+     - vgv_ontime_if.comp
+     - valid, ontime, ontime_next out; apply in
+   * - table
+     - vgv_table_if.comp
+     - req, period in; ready out
+   * - atr
+     - vgv_atr_if.sink
+     - active per rail (0 until the transient engine lands)
+   * - preload
+     - vgv_preload_if.comp
+     - req, use_duty, duty
+   * - cfg
+     - vgv_cfg_if.unit
+     - pwm, comp, bank, bank_sel
+   * - stat
+     - vgv_stat_if.comp_out
+     - comp status per rail
+   * - rail
+     - vgv_rail_if.sink
+     - run per rail
+
+The parameter RAIL1_EN removes the lane, scale multiplier and state of rail
+1, which then sends nothing and shows ready low. After reset, P and P_alt
+are 640 cycles, all state is zero and no preload is pending.
+
+Assumptions
+-----------
+
+The unit relies on these rules of its neighbours. The checker asserts the
+first two:
+
+* two samples of one rail are at least 8 cycles apart;
+* the table of a rail stays stable from req to ack, and apply comes only
+  with req and ready;
+* coefficients of a bank are not written within 6 cycles before the bank
+  becomes active.
+
+Verification status
+-------------------
+
+The bound checkers assert the sample-to-on-time timing (2 cycles, 3 for rail
+1 on a collision), the on-time limit, the frame finishing before the next
+sample, the anti-windup hold, the cleared state while a rail is off, and the
+neighbour rules above. A directed smoke test checks hand-derived on-times for
+the proportional and integral paths, a collision, the clamp with anti-windup,
+a restart, a preload of duty, a freeze and a period change. The bit-exact
+comparison against the reference model belongs to the unit testbench, and it
+had not been run against this RTL when this section was written.

@@ -1,0 +1,85 @@
+// Assertions on the update frame, anti-windup and off state of one compensator rail.
+module vgv_comp_rail_checker
+  import vgv_pkg::*;
+  import vgv_comp_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       run,
+    input logic                       start,
+    input logic        [FRAME_LAST:1] slot_q,
+    input frame_mode_e                mode_q,
+    input logic                       flag_hi,
+    input logic                       flag_lo,
+    input logic                       ki_e_pos,
+    input logic                       ki_e_neg,
+    input state_t                     integ_q,
+    input state_t                     integ_next,
+    input wide_t                      bound_hi,
+    input wide_t                      bound_lo,
+    input r_state_t                   pd_q,
+    input q_state_t                   a2_term_q,
+    input state_t                     sum_q,
+    input ps_t                        ps_q,
+    input ps_t                        ps_alt_q,
+    input logic                       pending_q
+);
+
+  logic normal_update;
+  logic in_bounds;
+
+  assign normal_update = run && slot_q[4] && (mode_q == MODE_NORMAL);
+  assign in_bounds = (WIDE_W'(integ_q) <= bound_hi) && (WIDE_W'(integ_q) >= bound_lo);
+
+  // UPDATE FINISHED BEFORE THE NEXT SAMPLE
+  // A new frame may overlap only the commit slot of the previous one.
+  a_frame_done :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !(|slot_q[FRAME_LAST-1:1]));
+  a_commit_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run && start ##1 run [* FRAME_LAST] |-> slot_q[FRAME_LAST]);
+
+  // ANTI-WINDUP
+  a_hold_high :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      normal_update && flag_hi && ki_e_pos |-> integ_next == integ_q);
+  a_hold_low :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      normal_update && flag_lo && ki_e_neg |-> integ_next == integ_q);
+  a_no_rise_at_max :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      normal_update && flag_hi && in_bounds |-> integ_next <= integ_q);
+  a_no_fall_at_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      normal_update && flag_lo && in_bounds |-> integ_next >= integ_q);
+
+  // OFF STATE
+  a_off_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !run |=> (integ_q == '0) && (pd_q == '0) && (a2_term_q == '0) && (sum_q == '0)
+      && (ps_q == '0) && (ps_alt_q == '0) && !pending_q);
+
+endmodule
+
+bind vgv_comp_rail vgv_comp_rail_checker u_rail_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .run       (run),
+    .start     (start),
+    .slot_q    (slot_q),
+    .mode_q    (mode_q),
+    .flag_hi   (flag_hi),
+    .flag_lo   (flag_lo),
+    .ki_e_pos  (ki_e_pos),
+    .ki_e_neg  (ki_e_neg),
+    .integ_q   (integ_q),
+    .integ_next(integ_next),
+    .bound_hi  (bound_hi),
+    .bound_lo  (bound_lo),
+    .pd_q      (pd_q),
+    .a2_term_q (a2_term_q),
+    .sum_q     (sum_q),
+    .ps_q      (ps_q),
+    .ps_alt_q  (ps_alt_q),
+    .pending_q (pending_q)
+);
