@@ -1,0 +1,495 @@
+Sense, reference and phase table
+================================
+
+Three units sit between the analog front end and the control loop. vgv_afe
+captures the error samples, sequences the current ADC and polls Vin and
+temperature. vgv_ref owns the reference of each rail, its ramps, the load
+line and the power-up order of the rails. vgv_phm builds the phase table that
+the modulator and the compensator switch to at a wrap.
+
+In this note cycle n is the cycle in which an event is present at an input of
+the unit, and a result "at n+k" is visible at the output of a register in
+cycle n+k. Cycle 0 is the first cycle after reset. Counters saturate at their
+maximum and are cleared only by reset.
+
+Sense front end (vgv_afe)
+-------------------------
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``err_valid[1:0]``, ``err_data[1:0]``
+     - in
+     - error sample strobe and 9-bit signed value per rail (1 mV)
+   * - ``iadc_req_valid``, ``iadc_req_ready``, ``iadc_req_chan``
+     - out, in, out
+     - current-ADC request, channel = phase index
+   * - ``iadc_rsp_valid``, ``iadc_rsp_chan``, ``iadc_rsp_data``
+     - in
+     - current-ADC result, tagged with its channel, 10-bit code
+   * - ``vt_req_valid``, ``vt_req_ready``, ``vt_req_chan``
+     - out, in, out
+     - Vin and temperature request (channel 0 Vin, 1 temperature)
+   * - ``vt_rsp_valid``, ``vt_rsp_chan``, ``vt_rsp_data``
+     - in
+     - Vin and temperature result, 12-bit code
+   * - ``pwm`` (vgv_pwm_if.sink)
+     - in
+     - ``mid_on`` and ``trail`` strobes per phase
+   * - ``sample`` (vgv_sample_if.afe)
+     - out
+     - trimmed sample, ``stale`` and ``sense_fault`` per rail
+   * - ``meas`` (vgv_meas_if.afe)
+     - out
+     - phase currents, rail sums, Vin, temperature
+   * - ``cfg`` (vgv_cfg_if.unit)
+     - in
+     - ``afe_rail``, ``afe``, ``phase``, ``fault_clear``
+   * - ``stat`` (vgv_stat_if.afe_out)
+     - out
+     - ``afe_rail`` and ``afe`` counters
+
+Error samples
+~~~~~~~~~~~~~
+
+A sample of rail r at the port in cycle n is accepted when no sample of the
+same rail was accepted in cycles n-7 to n-1. The first sample after reset is
+always accepted. An accepted sample is written at n+1 as
+
+``err = sat9(err_data + err_offset)``
+
+where ``err_offset`` is the rail's signed offset in mV and sat9 clamps to -256
+to 255. ``sample.valid[r]`` is high for exactly that one cycle. The register
+holds its value until the next accepted sample and is the only copy of the
+sample in the design. A sample that is not accepted is dropped, leaves the
+register unchanged and increments ``drop_count`` of the rail.
+
+Stale detection and sense fault
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each rail has a window of W cycles, where W is ``stale_window`` (values below 8
+are used as 8). If the last accepted sample was at the port in cycle t and
+none is accepted in cycles t+1 to t+W, a stale window ends and the following
+happens at t+W+1:
+
+- ``sample.stale[r]`` is asserted,
+- ``stale_count`` of the rail is incremented,
+- the rail's count of consecutive stale windows is incremented.
+
+The next window then starts, so a further window ends at t+2W+1, and so on. A
+sample accepted in the last cycle of a window prevents that window from
+ending. After reset the windows run as if a sample had been accepted in the
+last cycle of reset, so the first one ends W cycles later. ``stale`` stays
+high until the next accepted sample and falls at n+1 together with its
+``valid`` strobe. That sample also clears the consecutive count.
+
+``sample.sense_fault[r]`` is asserted in the cycle in which a window end
+brings the consecutive count to ``sense_count`` or above (``sense_count`` 0
+disables the fault). It is held until ``cfg.fault_clear[r]``, which also
+clears the consecutive count. A restart of the rail does not clear it. A
+window that ends in the same cycle as ``fault_clear`` is counted after the
+clear. Detection runs whatever the state of the rail, because protection and
+pre-bias tracking use the samples of a rail that is off.
+
+Current-ADC sequencing
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each phase has one pending-request bit. A ``mid_on[p]`` strobe in cycle n sets
+it at n+1. The request is then issued from the pending set, or dropped, as
+follows:
+
+- A pending request is issued when it is loaded into the request register.
+  From the next cycle ``iadc_req_valid`` is high with ``iadc_req_chan`` = p,
+  and both hold until ``iadc_req_ready``. An issued request is never
+  withdrawn.
+- The request register is loaded in any cycle in which it is empty or is
+  being accepted (valid and ready), a pending request exists and fewer than 16
+  requests are issued and not yet retired. A request is retired in the cycle
+  after its result arrives. The port can therefore accept one request per
+  cycle.
+- When several requests are pending, the first pending phase at or above the
+  phase after the last issued one is taken, wrapping from 15 to 0 (round
+  robin, the pointer starts at phase 0 after reset).
+- ``trail[p]`` in cycle n drops a request of phase p that is pending and not
+  loaded in cycle n.
+- A ``mid_on[p]`` strobe in the same cycle as ``trail[p]`` is dropped at once,
+  because the pulse has already ended.
+- A ``mid_on[p]`` strobe that finds a request of phase p still pending (and
+  not loaded in that cycle) is dropped, and the older request keeps its place.
+
+Every dropped request increments ``req_drop``, at most one per phase per
+cycle. Each trigger therefore ends in exactly one issue or one drop.
+
+Accepted requests enter a 16-entry tag queue. A result at the port in cycle n
+is compared at n+1 with the oldest outstanding request. On a match the result
+is trimmed. On a mismatch the result is discarded, ``tag_mismatch`` is
+incremented and the oldest request is retired all the same, because the ADC
+returns exactly one result per request. A result with no request outstanding
+is discarded and counted the same way.
+
+Current trim and rail sums
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A matched result of phase p with code c (10 bits) becomes
+
+``phase_cur[p] = sat12(((c - iadc_offset) * iadc_gain) >>> 10)``
+
+with ``iadc_offset`` signed, ``iadc_gain`` unsigned at 2^-10, an arithmetic
+shift that rounds toward minus infinity, and sat12 clamping to -2048 to 2047
+(0.125 A per LSB). For a result at the port in cycle n, ``phase_cur[p]`` is
+written at n+4 with a one-cycle ``phase_valid[p]``. The value holds until the
+next result of the phase.
+
+A phase belongs to rail r when its ``phase`` record has ``enable`` set and
+``rail`` = r. At n+6 ``rail_cur[r]`` holds the sum of ``phase_cur`` over the
+phases that belong to rail r, with the values of n+4, and ``rail_valid[r]``
+pulses when phase p belongs to rail r. Phases that belong to no rail still get
+``phase_cur`` but enter no sum. The sum cannot overflow its 16 bits.
+
+Vin and temperature
+~~~~~~~~~~~~~~~~~~~
+
+A poll is due every ``vt_interval`` cycles (0 disables polling), and the
+request of the first poll is presented in cycle ``vt_interval``. A due poll
+loads the request register with the next channel, Vin and temperature
+alternately starting with Vin, if no Vin or temperature request is presented
+or outstanding. Otherwise the poll is skipped and the channel order is kept.
+The request holds until ``vt_req_ready`` like the current request.
+
+The result is checked against the outstanding channel in the same way as a
+current result, and a mismatch or an unexpected result increments
+``tag_mismatch``. A matched result with code c (12 bits) at the port in cycle n
+gives at n+4 one of:
+
+- ``vin = usat12(((c - vin_offset) * vin_gain) >>> 10)``, clamped to 0 to
+  4095 (10 mV), with ``vin_valid``,
+- ``temp = sat12(c - temp_offset)``, c read as a signed code, clamped to -2048
+  to 2047 (0.125 degC), with ``temp_valid``.
+
+Both hold 0 from reset until their first result.
+
+Status counters
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Scope
+     - Incremented by
+   * - ``drop_count``
+     - rail
+     - an error sample closer than 8 cycles to the last accepted one
+   * - ``stale_count``
+     - rail
+     - every stale window that ends
+   * - ``req_drop``
+     - global
+     - every current request dropped
+   * - ``tag_mismatch``
+     - global
+     - every current, Vin or temperature result discarded
+
+A counter shows an event at most 3 cycles after the event.
+
+Diode emulation (not built)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In diode emulation a phase current sample will be scaled by the conduction
+time over the period, and a period whose pulse is skipped will count as a
+sample of zero. Light-load operation is not built yet, so the front end
+applies neither rule.
+
+Reference (vgv_ref)
+-------------------
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``sample`` (vgv_sample_if.sink)
+     - in
+     - trimmed error and ``stale`` per rail
+   * - ``meas`` (vgv_meas_if.sink)
+     - in
+     - ``rail_cur`` and ``rail_valid``
+   * - ``vid`` (vgv_vid_if.ref_in)
+     - in
+     - fast-VID targets
+   * - ``safe`` (vgv_safe_if.sink)
+     - in
+     - ``shutdown`` and ``pgood`` per rail
+   * - ``cfg`` (vgv_cfg_if.unit)
+     - in
+     - ``refc``, ``rail_enable``, ``target_valid``, ``target``
+   * - ``rail`` (vgv_rail_if.ref_out)
+     - out
+     - state, ``run``, ``ss_done``, ``ramp_busy``, ``settled``, ``dac``,
+       ``vref``
+
+With ``RAIL1_EN`` = 0 rail 1 has no logic and shows state off, ``run``,
+``ss_done``, ``ramp_busy`` and ``settled`` low, and ``dac`` and ``vref`` 0.
+
+Reference and updates
+~~~~~~~~~~~~~~~~~~~~~
+
+The reference of rail r is ``vref_q[r]``, 28 bits unsigned with 16 fraction
+bits below the DAC LSB. A divider counts from 0 after reset, and the reference
+of both rails is updated in every cycle in which it reads 7, so a new value is
+visible in cycles 8, 16 and so on. Each update moves the reference toward a
+ramp target T by at most a step s. If ``|T - vref_q| <= s`` the reference
+becomes T, otherwise it moves by exactly s. The step is ``slew * 3277`` in
+units of 2^-16 LSB, with the slew code clamped to 1 to 50 and taken from the
+configuration of the previous cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Ramp target T
+     - Slew code
+   * - off, wait, fault
+     - measured output (pre-bias tracking)
+     - 50
+   * - soft start
+     - ``target``
+     - ``ss_slew``
+   * - regulate
+     - ``target``
+     - ``slew``, or 50 after a fast-VID write with ``fast`` set
+   * - stop
+     - 0
+     - ``ss_slew``
+
+Pre-bias tracking keeps the reference at the measured output while the rail
+is off, so that the error stays in range and soft start begins from the
+measured output. The measured output is registered every cycle as
+``sat(dac - 2 * err)``, clamped to 0 to 4095, from the DAC port and the sample
+register of the rail (the DAC LSB is 0.5 mV and the error LSB 1 mV). An update
+uses the value registered in the cycle before it, with 16 zero fraction bits.
+While ``stale`` is high the tracking reference holds. Tracking moves at
+most 50 mV/us, so a rail that is enabled shortly after reset or after a
+pre-bias appears starts from the reference reached by then.
+
+In soft start, regulate and stop, an update that would move the reference
+down is skipped while the sample register of the rail holds an error below
+-128 mV (``err`` <= -129). The ramp resumes at the first update after the
+error rises to -128 or above.
+
+Targets
+~~~~~~~
+
+The rail's ``target`` register takes ``cfg.target`` on ``cfg.target_valid[r]``
+and ``vid.target`` on ``vid.valid[r]``. The last write wins, and in the same
+cycle the fast-VID write wins. A fast-VID write also records its ``fast`` flag,
+and a register write clears it. A new target redirects a ramp in progress from
+where it is. Entering soft start loads ``target`` with ``boot_target`` and
+clears the flag, overriding a write in the same cycle. Writes are accepted in
+every state, but only soft start and regulate follow ``target``, so a write
+made while the rail is off or stopping is replaced at the next soft start.
+
+``ramp_busy`` is set by a write in soft start or regulate, by entry into soft
+start and by entry into stop. It falls at the update at which the reference
+reaches the target in soft start or regulate, and ``settled`` pulses for one
+cycle with the new value. A write in the same cycle keeps ``ramp_busy`` set,
+and the strobe still fires. ``ramp_busy`` also falls when the rail reaches
+off, wait or fault.
+
+Sequencing
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - ``run``
+     - Leaves when
+   * - off
+     - 0
+     - enabled, to soft start (rail 1 with ``seq_after`` to wait)
+   * - wait
+     - 0
+     - delay after rail 0 power-good has passed, to soft start; disabled, to
+       off
+   * - soft start
+     - 1
+     - reference reaches ``target``, to regulate; stop condition, to stop
+   * - regulate
+     - 1
+     - stop condition, to stop
+   * - stop
+     - 1
+     - reference reaches 0, to off
+   * - fault
+     - 0
+     - ``shutdown`` released, to off
+
+``safe.shutdown[r]`` takes the rail to fault from any state in the next cycle.
+A rail leaves fault for off when ``shutdown`` falls, and from off starts again
+through the normal path if it is still enabled. Soft start and stop end at the
+update at which the reference reaches its target, and the new state is visible
+with the new reference. ``ss_done`` is high in regulate only.
+
+Rail 1 with ``seq_after`` set waits for ``safe.pgood[0]``. If the first cycle
+of ``pgood[0]`` high in wait is c, the rail enters soft start at
+c + ``seq_delay`` * 256 + 1. If ``pgood[0]`` falls before that, the count
+starts again.
+
+The stop condition of rail 1 is its enable low, or ``seq_after`` set and the
+enable of rail 0 low. The stop condition of rail 0 is its enable low while rail
+1 (with ``seq_after`` set) is not in soft start, regulate or stop. Rail 0
+therefore stays in its state until rail 1 has stopped. A stop ramps the
+reference to 0 at ``ss_slew``, and ``run`` falls in the cycle in which the
+state becomes off. A rail in stop finishes the stop even if it is enabled
+again.
+
+Load line and DAC
+~~~~~~~~~~~~~~~~~
+
+The rail current is filtered on every ``rail_valid[r]`` strobe. The filter
+state f is 32 bits signed with 16 fraction bits, reset to 0, and with k =
+``ll_filter`` and I = ``rail_cur[r]``
+
+``f = f - (f >>> k) + (I << (16 - k))``
+
+so the only rounding is the arithmetic shift of f, toward minus infinity.
+With k = 0 the filter passes I through. The droop code, registered one cycle
+after f, is
+
+``droop = (r_ll * f[31:16]) >>> 10``
+
+The DAC code is registered one cycle after the reference and the droop as
+
+``dac = sat(vref_q[27:16] - droop)``
+
+clamped to 0 to 4095. The droop is applied in regulate and stop only, and is 0
+in off, wait, soft start and fault. It is not slew limited, so a change of the
+droop term moves the DAC code at once, including the step when soft start
+ends. ``rail.vref`` shows ``vref_q[27:16]``.
+
+During reset the DAC code, the reference and the filter are 0 and every rail
+is off. After reset the DAC code follows the tracked reference.
+
+Phase table (vgv_phm)
+---------------------
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``cfg`` (vgv_cfg_if.unit)
+     - in
+     - ``pwm.period``, ``phm.n_max``, ``phase``
+   * - ``table`` (vgv_table_if.phm)
+     - out
+     - phase table and ``req`` per rail, ``ack`` in
+   * - ``preload`` (vgv_preload_if.phm)
+     - out
+     - driven 0
+   * - ``meas``, ``atr``, ``rail`` (sink modports)
+     - in
+     - not used yet
+   * - ``stat`` (vgv_stat_if.phm_out)
+     - out
+     - ``count`` of the applied table, the rest 0
+
+Active set and offsets
+~~~~~~~~~~~~~~~~~~~~~~
+
+The table of rail r is a function of three inputs: the period P
+(``pwm.period``), the phase count ``n_max`` and the set of phases whose
+``phase`` record has ``enable`` set and ``rail`` = r. ``auto_en`` is ignored
+for now. The table has
+
+- N = min(``n_max``, number of phases in the set),
+- ``mask`` = the N lowest-indexed phases of the set, ``count`` = N,
+- ``period`` = P, ``light`` = 0,
+- for the k-th phase of the mask (k from 0), ``offset`` = round(kP/N),
+  with halves rounded up, which is floor((2kP + N) / 2N).
+
+Offsets are formed without division as
+
+``offset = (kP * R[N] + 2^18) >> 19``, with R[N] = ceil(2^19 / N)
+
+where kP is accumulated by adding P once per active phase. This equals the
+exact rounding for every P from 160 to 1067 and N from 1 to 16. An offset is
+always below P. ``offset`` is shared by both rails and indexed by phase. A
+table writes only the offsets of the phases in its set, and a phase of the set
+outside the mask gets offset 0.
+
+Build and handshake
+~~~~~~~~~~~~~~~~~~~
+
+The table is built in a shadow from inputs sampled at the start of the build.
+A build starts in the first cycle after reset and in every cycle in which the
+inputs differ from those of the last build. If they change during a build, or
+while the built table waits to be offered, the build starts again with the new
+inputs.
+
+When the inputs change in cycle c, the table is complete in cycle c+21. It is
+offered in that cycle if no request of the rail is open, so ``req`` and the
+table outputs show it from cycle c+22. ``req`` and the offered table then hold
+until ``ack``. The compensator raises ``ready``, and the modulator applies the
+table and pulses ``ack`` at the rail's next wrap with ``req`` and ``ready``
+both high. A table completed while a request is open is offered in the cycle
+after the ``ack``, so its ``req`` rises two cycles after the ``ack``.
+``stat.phm[r].count`` takes the count of a table when it is acknowledged.
+
+With ``RAIL1_EN`` = 0 rail 1 builds no table and keeps ``req`` low. With
+``LIGHT_LOAD_EN`` set or not, ``light`` is 0 because light load is not built.
+Adding and dropping phases against the rail current and the light-load mode
+will be added in this unit and will change only the phase count and the mode
+that feed the build.
+
+Unit tests
+----------
+
+We check the three units with our own smoke tests. The bound checkers of
+all three units run in every test. The comparison with the reference model
+belongs to the verification tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Builds
+     - Covers
+     - Result
+   * - ``phm_offsets``
+     - default, min
+     - offsets against exact round(kP/N) for every P from 160 to 1067 and N
+       from 1 to 16, 3,000 random phase assignments, rebuild while a table
+       waits and during a build, build and offer timing
+     - pass
+   * - ``afe_smoke``
+     - default
+     - sample trim, drops, stale windows and sense fault against a model of
+       the rules above, current requests under backpressure with tag errors
+       and repeated triggers, trim and rail sums, Vin and temperature, reset
+       with requests outstanding
+     - pass
+   * - ``ref_smoke``
+     - default, min
+     - pre-bias tracking, soft start time, ramp update counts, fast-VID, a
+       reversal with the load line, the load-line arithmetic cycle by cycle,
+       falling-ramp pause, shutdown, rail 1 ordering, reset in soft start
+     - pass
+
+Light-load scaling of current samples and phase add and drop are not built,
+so nothing tests them yet.

@@ -1,0 +1,1 @@
+dv/unit/afe/tb_afe_smoke.sv

@@ -1,0 +1,1 @@
+dv/unit/phm/tb_phm_offsets.sv

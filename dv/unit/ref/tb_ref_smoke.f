@@ -1,0 +1,1 @@
+dv/unit/ref/tb_ref_smoke.sv

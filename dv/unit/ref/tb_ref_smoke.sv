@@ -1,0 +1,403 @@
+module tb_ref_smoke
+  import vgv_pkg::*;
+#(
+    parameter bit RAIL1_EN = 1'b1,
+    parameter bit ATR_EN = 1'b1,
+    parameter bit LIGHT_LOAD_EN = 1'b1,
+    parameter bit I2C_EN = 1'b1
+);
+
+  localparam longint WATCHDOG = 400_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+  int errors = 0;
+
+  always #5 clk = ~clk;
+
+  vgv_sample_if sample ();
+  vgv_meas_if meas ();
+  vgv_vid_if vid ();
+  vgv_safe_if safe ();
+  vgv_cfg_if cfg ();
+  vgv_rail_if rail ();
+
+  vgv_ref #(
+      .RAIL1_EN(RAIL1_EN)
+  ) u_ref (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .sample(sample.sink),
+      .meas  (meas.sink),
+      .vid   (vid.ref_in),
+      .safe  (safe.sink),
+      .cfg   (cfg.unit),
+      .rail  (rail.ref_out)
+  );
+
+  function automatic void fail(input string msg);
+    if (errors < 20) $display("ERROR cycle %0d: %s", cycle, msg);
+    errors++;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG) begin
+      $display("ERROR watchdog");
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // PLANT: output follows the DAC while the rail runs, holds while off
+  // ---------------------------------------------------------------------
+  real vout[NUM_RAILS];
+  bit err_override[NUM_RAILS];
+  int err_forced[NUM_RAILS];
+  int frame = 0;
+
+  always @(negedge clk) begin
+    sample.valid = '0;
+    frame = (frame + 1) % 8;
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      int e;
+      if (rail.run[r]) vout[r] += (real'(rail.dac[r]) * 0.5 - vout[r]) * 0.004;
+      e = int'(real'(rail.dac[r]) * 0.5 - vout[r]);
+      if (e > 255) e = 255;
+      if (e < -256) e = -256;
+      if (err_override[r]) e = err_forced[r];
+      if (frame == 0) begin
+        sample.valid[r] = 1'b1;
+        sample.err[r]   = err_t'(e);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // LOAD LINE MODEL, rail 0
+  // ---------------------------------------------------------------------
+  int load_current = 0;  // 0.125 A, driven on rail 0 every 16 cycles
+  longint filt = 0;
+  longint droop = 0;
+  int expected_dac = 0;
+  bit dac_checking = 0;
+  int dac_checks = 0;
+
+  always @(negedge clk) begin
+    longint next_droop;
+    int k;
+    bit ll_on;
+    int value;
+    k = int'(cfg.refc[0].ll_filter);
+    ll_on = rail.state[0] inside {RAIL_REGULATE, RAIL_STOP};
+    if (dac_checking) begin
+      if (int'(rail.dac[0]) != expected_dac)
+        fail($sformatf("DAC %0d, expected %0d", rail.dac[0], expected_dac));
+      dac_checks++;
+    end
+    value = int'(rail.vref[0]) - (ll_on ? int'(droop) : 0);
+    expected_dac = (value < 0) ? 0 : (value > 4095) ? 4095 : value;
+    next_droop = (longint'(cfg.refc[0].r_ll) * (filt >>> 16)) >>> 10;
+    meas.rail_valid = '0;
+    meas.rail_cur[0] = cur_sum_t'(load_current);
+    if (cycle % 16 == 3) begin
+      meas.rail_valid[0] = 1'b1;
+      filt = filt - (filt >>> k) + ((longint'(load_current) <<< 16) >>> k);
+    end
+    droop = next_droop;
+  end
+
+  // ---------------------------------------------------------------------
+  // SCENARIO HELPERS (inputs change just after a rising edge)
+  // ---------------------------------------------------------------------
+  task automatic step(input int cycles);
+    repeat (cycles) begin
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  // Cycles until a condition on rail r, or a failure after the limit
+  task automatic wait_state(input int r, input rail_state_e state, input int limit);
+    int waited = 0;
+    while (rail.state[r] != state) begin
+      step(1);
+      waited++;
+      if (waited > limit) begin
+        fail($sformatf("rail %0d did not reach state %s", r, state.name()));
+        return;
+      end
+    end
+  endtask
+
+  // Write a target and count reference moves until the settled strobe
+  task automatic ramp_to(input int r, input int target, input bit use_vid, input bit fast,
+                         input int slew_code);
+    longint distance;
+    longint expected_moves;
+    int moves = 0;
+    int waited = 0;
+    ref_t last;
+    distance = longint'(target) * 65536 - longint'(u_ref.vref_q[r]);
+    if (distance < 0) distance = -distance;
+    expected_moves = (distance + longint'(slew_code) * SLEW_UNIT - 1) /
+        (longint'(slew_code) * SLEW_UNIT);
+    if (use_vid) begin
+      vid.valid[r]  = 1'b1;
+      vid.target[r] = dac_t'(target);
+      vid.fast[r]   = fast;
+    end else begin
+      cfg.target_valid[r] = 1'b1;
+      cfg.target[r] = dac_t'(target);
+    end
+    last = u_ref.vref_q[r];
+    step(1);
+    vid.valid[r] = 1'b0;
+    cfg.target_valid[r] = 1'b0;
+    if (!rail.ramp_busy[r]) fail($sformatf("rail %0d ramp_busy low after a write", r));
+    while (!rail.settled[r]) begin
+      if (u_ref.vref_q[r] != last) moves++;
+      last = u_ref.vref_q[r];
+      step(1);
+      waited++;
+      if (waited > 200_000) begin
+        fail($sformatf("rail %0d ramp to %0d never settled", r, target));
+        return;
+      end
+    end
+    if (u_ref.vref_q[r] != last) moves++;
+    if (moves != expected_moves)
+      fail($sformatf(
+           "rail %0d ramp to %0d took %0d updates, expected %0d", r, target, moves, expected_moves
+           ));
+    if (int'(rail.vref[r]) != target)
+      fail($sformatf("rail %0d settled at %0d, expected %0d", r, rail.vref[r], target));
+  endtask
+
+  // ---------------------------------------------------------------------
+  // SCENARIO
+  // ---------------------------------------------------------------------
+  initial begin
+    cfg.refc = '{default: REF_CFG_RESET};
+    cfg.rail_enable = '0;
+    cfg.target_valid = '0;
+    cfg.target = '0;
+    cfg.fault_clear = '0;
+    vid.valid = '0;
+    vid.target = '0;
+    vid.fast = '0;
+    safe.shutdown = '0;
+    safe.pgood = '0;
+    safe.safe = '0;
+    safe.safe_low = '0;
+    sample.stale = '0;
+    sample.sense_fault = '0;
+    sample.err = '0;
+    meas.phase_valid = '0;
+    meas.phase_cur = '0;
+    meas.vin_valid = 1'b0;
+    meas.vin = '0;
+    meas.temp_valid = 1'b0;
+    meas.temp = '0;
+    vout[0] = 300.0;  // pre-biased output
+    vout[1] = 0.0;
+    err_override = '{default: 0};
+    err_forced = '{default: 0};
+
+    step(4);
+    if (rail.dac[0] != 0 || rail.run[0]) fail("DAC or run not cleared in reset");
+    rst_n = 1'b1;
+    dac_checking = 1;
+
+    // PRE-BIAS TRACKING
+    step(3000);
+    if (rail.state[0] != RAIL_OFF || rail.run[0]) fail("rail 0 not off");
+    if (rail.dac[0] < 596 || rail.dac[0] > 604)
+      fail($sformatf("tracked DAC %0d, expected near 600 for 300 mV", rail.dac[0]));
+
+    // SOFT START FROM THE MEASURED OUTPUT
+    begin
+      longint start;
+      longint step_size;
+      longint expected_updates;
+      longint begin_cycle;
+      start = longint'(u_ref.vref_q[0]);
+      step_size = 5 * longint'(SLEW_UNIT);
+      expected_updates = (longint'(REF_CFG_RESET.boot_target) * 65536 - start + step_size - 1) /
+          step_size;
+      cfg.rail_enable[0] = 1'b1;
+      step(1);
+      if (rail.state[0] != RAIL_SOFTSTART || !rail.run[0]) fail("soft start did not begin");
+      begin_cycle = cycle;
+      wait_state(0, RAIL_REGULATE, 400_000);
+      if (cycle - begin_cycle > expected_updates * 8 + 8 ||
+          cycle - begin_cycle < expected_updates * 8 - 8)
+        fail($sformatf(
+             "soft start took %0d cycles, expected %0d updates",
+             cycle - begin_cycle,
+             expected_updates
+             ));
+      if (!rail.ss_done[0] || rail.vref[0] != REF_CFG_RESET.boot_target)
+        fail("soft start did not end at the boot target");
+    end
+
+    // RAMPS: register, fast-VID slow and fast
+    ramp_to(0, 1800, 0, 0, REF_CFG_RESET.slew);
+    ramp_to(0, 1700, 1, 1, SLEW_MAX);
+    ramp_to(0, 1750, 1, 0, REF_CFG_RESET.slew);
+
+    // SAME-CYCLE WRITES: fast-VID wins
+    cfg.target_valid[0] = 1'b1;
+    cfg.target[0] = 12'd1500;
+    vid.valid[0] = 1'b1;
+    vid.target[0] = 12'd1760;
+    vid.fast[0] = 1'b0;
+    step(1);
+    cfg.target_valid[0] = 1'b0;
+    vid.valid[0] = 1'b0;
+    step(30 * 8);
+    if (rail.vref[0] != 12'd1760) fail($sformatf("same-cycle writes gave %0d", rail.vref[0]));
+
+    // VID REVERSAL MID-RAMP WITH THE LOAD LINE
+    cfg.refc[0].r_ll = 10'd200;
+    cfg.refc[0].ll_filter = 4'd2;
+    load_current = 2400;
+    step(400);
+    vid.valid[0]  = 1'b1;
+    vid.target[0] = 12'd2200;
+    step(1);
+    vid.valid[0] = 1'b0;
+    step(8 * 60);
+    load_current = -800;
+    step(300);
+    load_current = 1200;
+    ramp_to(0, 1650, 0, 0, REF_CFG_RESET.slew);
+    load_current = 0;
+    cfg.refc[0].r_ll = 10'd0;
+    step(200);
+
+    // FALLING RAMP PAUSES BELOW -128 mV
+    err_forced[0]   = -200;
+    err_override[0] = 1;
+    step(16);
+    cfg.target_valid[0] = 1'b1;
+    cfg.target[0] = 12'd1500;
+    step(1);
+    cfg.target_valid[0] = 1'b0;
+    begin
+      ref_t held;
+      held = u_ref.vref_q[0];
+      step(8 * 20);
+      if (u_ref.vref_q[0] != held) fail("falling ramp moved while the error was below -128 mV");
+      err_forced[0] = -128;
+      step(8 * 4);
+      if (u_ref.vref_q[0] >= held) fail("falling ramp did not resume at -128 mV");
+    end
+    err_override[0] = 0;
+    wait_settled(0);
+
+    // SHUTDOWN AND RESTART
+    safe.shutdown[0] = 1'b1;
+    step(1);
+    if (rail.state[0] != RAIL_FAULT || rail.run[0]) fail("shutdown did not reach fault");
+    step(50);
+    safe.shutdown[0] = 1'b0;
+    step(1);
+    if (rail.state[0] != RAIL_OFF) fail("fault did not release to off");
+    step(1);
+    if (rail.state[0] != RAIL_SOFTSTART) fail("enabled rail did not restart");
+    wait_state(0, RAIL_REGULATE, 400_000);
+    safe.pgood[0] = 1'b1;
+
+    // RAIL 1 AFTER RAIL 0 POWER-GOOD, STOPS FIRST
+    if (RAIL1_EN) begin
+      longint good_cycle;
+      safe.pgood[0] = 1'b0;
+      cfg.refc[1].seq_after = 1'b1;
+      cfg.refc[1].seq_delay = 16'd2;
+      cfg.refc[1].boot_target = 12'd1000;
+      cfg.refc[1].ss_slew = 6'd50;
+      cfg.rail_enable[1] = 1'b1;
+      step(1);
+      if (rail.state[1] != RAIL_WAIT) fail("rail 1 did not wait for rail 0");
+      step(100);
+      safe.pgood[0] = 1'b1;
+      good_cycle = cycle;
+      step(1);
+      while (rail.state[1] == RAIL_WAIT && cycle < good_cycle + 2000) step(1);
+      if (cycle - good_cycle != 2 * 256 + 1)
+        fail($sformatf(
+             "rail 1 started %0d cycles after power-good, expected %0d",
+             cycle - good_cycle,
+             2 * 256 + 1
+             ));
+      wait_state(1, RAIL_REGULATE, 100_000);
+      cfg.rail_enable[0] = 1'b0;
+      step(1);
+      if (rail.state[1] != RAIL_STOP || rail.state[0] != RAIL_REGULATE)
+        fail("rail 1 did not stop ahead of rail 0");
+      while (rail.state[1] != RAIL_OFF) begin
+        if (rail.state[0] != RAIL_REGULATE) fail("rail 0 left regulate before rail 1 was off");
+        step(1);
+      end
+      if (int'(rail.vref[1]) != 0) fail("rail 1 stopped above 0");
+      step(1);
+      if (rail.state[0] != RAIL_STOP) fail("rail 0 did not stop after rail 1");
+      safe.pgood[0] = 1'b0;
+      wait_state(0, RAIL_OFF, 400_000);
+      if (rail.state[1] != RAIL_WAIT) fail("enabled rail 1 is not waiting again");
+    end else begin
+      cfg.rail_enable[1] = 1'b1;
+      step(100);
+      if (rail.state[1] != RAIL_OFF || rail.run[1] || rail.dac[1] != 0)
+        fail("absent rail 1 is not held off");
+      cfg.rail_enable[0] = 1'b0;
+      wait_state(0, RAIL_OFF, 400_000);
+    end
+
+    // RESET DURING SOFT START, ENABLE IN THE FIRST CYCLE AFTER IT
+    cfg.rail_enable[0] = 1'b1;
+    step(2000);
+    if (rail.state[0] != RAIL_SOFTSTART) fail("rail 0 not in soft start before the reset");
+    dac_checking = 0;
+    rst_n = 1'b0;
+    step(1);
+    repeat (3) begin
+      if (rail.dac[0] != 0 || u_ref.vref_q[0] != 0 || rail.state[0] != RAIL_OFF || rail.run[0] ||
+          rail.ramp_busy[0] || rail.settled[0])
+        fail("rail 0 not cleared in reset");
+      step(1);
+    end
+    rst_n = 1'b1;
+    step(1);
+    if (rail.state[0] != RAIL_SOFTSTART || !rail.run[0])
+      fail("enable in the first cycle after reset did not start the rail");
+    step(7);
+    if (u_ref.vref_q[0] == 0) fail("reference did not move at the first update after reset");
+
+    $display("MEASURE ref_dac_checks %0d", dac_checks);
+    if (errors == 0 && dac_checks > 1000) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("errors %0d", errors);
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+  end
+
+  task automatic wait_settled(input int r);
+    int waited = 0;
+    while (!rail.settled[r]) begin
+      step(1);
+      waited++;
+      if (waited > 200_000) begin
+        fail("ramp never settled");
+        return;
+      end
+    end
+  endtask
+
+endmodule

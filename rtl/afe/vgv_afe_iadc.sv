@@ -1,0 +1,254 @@
+// Current-ADC request sequencing, result matching, trim and rail sums.
+module vgv_afe_iadc
+  import vgv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // PULSE EVENTS
+    input phase_mask_t mid_on,
+    input phase_mask_t trail,
+
+    // CURRENT ADC
+    output logic       req_valid,
+    input  logic       req_ready,
+    output phase_idx_t req_chan,
+    input  logic       rsp_valid,
+    input  phase_idx_t rsp_chan,
+    input  iadc_t      rsp_data,
+
+    input phase_cfg_t [NUM_PHASES-1:0] phase_cfg,
+
+    // RESULTS
+    output phase_mask_t                  phase_valid,
+    output cur_t        [NUM_PHASES-1:0] phase_cur,
+    output logic        [ NUM_RAILS-1:0] rail_valid,
+    output cur_sum_t    [ NUM_RAILS-1:0] rail_cur,
+
+    // EVENTS FOR THE COUNTERS
+    output phase_mask_t drop,     // requests dropped this cycle
+    output logic        mismatch  // result discarded this cycle
+);
+
+  localparam int unsigned QUEUE_DEPTH = NUM_PHASES;
+  localparam int unsigned CREDIT_W = $clog2(QUEUE_DEPTH) + 1;
+  localparam int unsigned DIFF_W = IADC_W + 2;  // code minus a signed 10-bit offset
+  localparam int unsigned GAIN_W = 12;
+  localparam int unsigned PROD_W = DIFF_W + GAIN_W + 1;
+  localparam int unsigned GROUP = 4;  // phases per partial sum
+  localparam int unsigned NUM_GROUPS = NUM_PHASES / GROUP;
+  localparam int unsigned PART_W = CUR_W + 2;
+
+  typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [PART_W-1:0] part_t;
+
+  // Lowest set bit of a mask
+  function automatic logic [PHASE_IDX_W:0] first_set(input phase_mask_t mask);
+    first_set = '0;
+    for (int i = NUM_PHASES - 1; i >= 0; i--) begin
+      if (mask[i]) first_set = {1'b1, PHASE_IDX_W'(i)};
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // REQUEST SEQUENCING
+  // ---------------------------------------------------------------------
+  phase_mask_t pending_q;
+  phase_idx_t rr_q;  // first phase in round-robin order
+  logic [CREDIT_W-1:0] credit_q;
+  phase_mask_t upper_mask;
+  logic [PHASE_IDX_W:0] pick_upper;
+  logic [PHASE_IDX_W:0] pick_any;
+  logic pick_valid;
+  phase_idx_t pick;
+  logic slot_free;
+  logic load;
+  phase_mask_t load_mask;
+  phase_mask_t keep;
+  logic retire;
+
+  assign upper_mask = pending_q & ~((phase_mask_t'(1) << rr_q) - phase_mask_t'(1));
+  assign pick_upper = first_set(upper_mask);
+  assign pick_any = first_set(pending_q);
+  assign pick_valid = pick_any[PHASE_IDX_W];
+  assign pick = pick_upper[PHASE_IDX_W] ? pick_upper[PHASE_IDX_W-1:0] : pick_any[PHASE_IDX_W-1:0];
+
+  assign slot_free = !req_valid || req_ready;
+  assign load = slot_free && pick_valid && (credit_q != '0);
+  assign load_mask = load ? (phase_mask_t'(1) << pick) : '0;
+
+  // Pending and not issued now
+  assign keep = pending_q & ~load_mask;
+
+  assign drop = (keep & trail) | (mid_on & (trail | keep));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+      rr_q      <= '0;
+      req_valid <= 1'b0;
+      req_chan  <= '0;
+      credit_q  <= CREDIT_W'(QUEUE_DEPTH);
+    end else begin
+      pending_q <= ~trail & (keep | mid_on);
+      if (load) begin
+        req_valid <= 1'b1;
+        req_chan  <= pick;
+        rr_q      <= pick + 1'b1;
+      end else if (req_ready) begin
+        req_valid <= 1'b0;
+      end
+      credit_q <= credit_q - CREDIT_W'(load) + CREDIT_W'(retire);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // TAG QUEUE AND MATCH
+  // ---------------------------------------------------------------------
+  phase_idx_t head;
+  logic queue_empty;
+
+  logic rsp_valid_q;
+  phase_idx_t rsp_chan_q;
+  iadc_t rsp_data_q;
+  logic match;
+
+  vgv_afe_tag_fifo #(
+      .WIDTH(PHASE_IDX_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_tags (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (req_valid && req_ready),
+      .push_data(req_chan),
+      .pop      (retire),
+      .head     (head),
+      .empty    (queue_empty)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+      rsp_chan_q  <= '0;
+      rsp_data_q  <= '0;
+    end else begin
+      rsp_valid_q <= rsp_valid;
+      rsp_chan_q  <= rsp_chan;
+      rsp_data_q  <= rsp_data;
+    end
+  end
+
+  assign retire = rsp_valid_q && !queue_empty;
+  assign match = retire && (head == rsp_chan_q);
+  assign mismatch = rsp_valid_q && !match;
+
+  // ---------------------------------------------------------------------
+  // TRIM PIPELINE
+  // ---------------------------------------------------------------------
+  logic diff_valid_q;
+  phase_idx_t diff_chan_q;
+  diff_t diff_q;
+  logic [GAIN_W-1:0] gain_q;
+
+  logic prod_valid_q;
+  phase_idx_t prod_chan_q;
+  prod_t prod_q;
+  prod_t scaled;
+  cur_t scaled_sat;
+
+  // Offset and gain selected by tag
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      diff_valid_q <= 1'b0;
+      diff_chan_q  <= '0;
+      diff_q       <= '0;
+      gain_q       <= '0;
+    end else begin
+      diff_valid_q <= match;
+      diff_chan_q  <= rsp_chan_q;
+      diff_q       <= $signed({2'b00, rsp_data_q}) - DIFF_W'(phase_cfg[rsp_chan_q].iadc_offset);
+      gain_q       <= phase_cfg[rsp_chan_q].iadc_gain;
+    end
+  end
+
+  // Gain
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prod_valid_q <= 1'b0;
+      prod_chan_q  <= '0;
+      prod_q       <= '0;
+    end else begin
+      prod_valid_q <= diff_valid_q;
+      prod_chan_q  <= diff_chan_q;
+      prod_q       <= diff_q * $signed({1'b0, gain_q});
+    end
+  end
+
+  // Shift and saturate
+  assign scaled = prod_q >>> 10;
+
+  always_comb begin
+    scaled_sat = scaled[CUR_W-1:0];
+    if (scaled > prod_t'(2 ** (CUR_W - 1) - 1)) scaled_sat = {1'b0, {(CUR_W - 1) {1'b1}}};
+    else if (scaled < -prod_t'(2 ** (CUR_W - 1))) scaled_sat = {1'b1, {(CUR_W - 1) {1'b0}}};
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_valid <= '0;
+      phase_cur   <= '0;
+    end else begin
+      phase_valid <= prod_valid_q ? (phase_mask_t'(1) << prod_chan_q) : '0;
+      if (prod_valid_q) phase_cur[prod_chan_q] <= scaled_sat;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // RAIL SUMS
+  // ---------------------------------------------------------------------
+  phase_mask_t member[NUM_RAILS];
+  part_t part_q[NUM_RAILS][NUM_GROUPS];
+  logic [NUM_RAILS-1:0] part_valid_q;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        member[r][p] = phase_cfg[p].enable && (phase_cfg[p].rail == RAIL_IDX_W'(r));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      part_valid_q <= '0;
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        for (int g = 0; g < NUM_GROUPS; g++) part_q[r][g] <= '0;
+      end
+    end else begin
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        part_valid_q[r] <= |(phase_valid & member[r]);
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          part_q[r][g] <= (member[r][GROUP*g+0] ? PART_W'(phase_cur[GROUP*g+0]) : '0) +
+              (member[r][GROUP*g+1] ? PART_W'(phase_cur[GROUP*g+1]) : '0) +
+              (member[r][GROUP*g+2] ? PART_W'(phase_cur[GROUP*g+2]) : '0) +
+              (member[r][GROUP*g+3] ? PART_W'(phase_cur[GROUP*g+3]) : '0);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rail_valid <= '0;
+      rail_cur   <= '0;
+    end else begin
+      rail_valid <= part_valid_q;
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        rail_cur[r] <= CUR_SUM_W'(part_q[r][0]) + CUR_SUM_W'(part_q[r][1]) +
+            CUR_SUM_W'(part_q[r][2]) + CUR_SUM_W'(part_q[r][3]);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,295 @@
+// Reference ramps, load line and power-up order of both rails.
+module vgv_ref
+  import vgv_pkg::*;
+#(
+    parameter bit RAIL1_EN = 1'b1
+) (
+    input logic               clk,
+    input logic               rst_n,
+          vgv_sample_if.sink  sample,
+          vgv_meas_if.sink    meas,
+          vgv_vid_if.ref_in   vid,
+          vgv_safe_if.sink    safe,
+          vgv_cfg_if.unit     cfg,
+          vgv_rail_if.ref_out rail
+);
+
+  localparam int unsigned STEP_W = 18;
+  localparam int unsigned DIFF_W = REF_W + 2;  // target minus reference, plus a step
+  localparam int unsigned FILT_W = CUR_SUM_W + 16;  // filtered current, 16 fraction bits
+  localparam int unsigned DROOP_W = CUR_SUM_W + 1;
+  localparam int unsigned MEAS_W = DAC_W + 2;
+  localparam int unsigned WAIT_W = 24;
+  localparam logic [5:0] SLEW_FAST = 6'(SLEW_MAX);
+  localparam logic [STEP_W-1:0] STEP_FAST = STEP_W'(SLEW_MAX * SLEW_UNIT);
+  localparam err_t FALL_PAUSE = -err_t'(128);  // a falling ramp waits below this error
+
+  typedef logic [STEP_W-1:0] step_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [FILT_W-1:0] filt_t;
+  typedef logic signed [DROOP_W-1:0] droop_t;
+
+  function automatic step_t slew_step(input logic [5:0] slew);
+    logic [5:0] code;
+    code = (slew < 6'(SLEW_MIN)) ? 6'(SLEW_MIN) : (slew > SLEW_FAST) ? SLEW_FAST : slew;
+    slew_step = STEP_W'(code * STEP_W'(SLEW_UNIT));
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // UPDATE DIVIDER
+  // ---------------------------------------------------------------------
+  logic [2:0] div_q;
+  logic       tick;
+
+  assign tick = (div_q == 3'(SAMPLE_DIV - 1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) div_q <= '0;
+    else div_q <= div_q + 3'd1;
+  end
+
+  // ---------------------------------------------------------------------
+  // PER-RAIL STATE
+  // ---------------------------------------------------------------------
+  rail_state_e                 state_q       [NUM_RAILS];
+  ref_t        [NUM_RAILS-1:0] vref_q;
+  dac_t                        target_q      [NUM_RAILS];
+  logic                        fast_q        [NUM_RAILS];
+  logic                        busy_q        [NUM_RAILS];
+  logic                        settled_q     [NUM_RAILS];
+  step_t                       step_ss_q     [NUM_RAILS];
+  step_t                       step_reg_q    [NUM_RAILS];
+  dac_t                        meas_q        [NUM_RAILS];  // measured output in DAC codes
+  filt_t                       filt_q        [NUM_RAILS];
+  droop_t                      droop_q       [NUM_RAILS];
+  dac_t                        dac_q         [NUM_RAILS];
+
+  // ---------------------------------------------------------------------
+  // ORDERING BETWEEN RAILS
+  // ---------------------------------------------------------------------
+  logic                        seq_after;
+  logic                        rail1_running;
+
+  assign seq_after = RAIL1_EN && cfg.refc[1].seq_after;
+  assign rail1_running = RAIL1_EN && (state_q[1] inside {RAIL_SOFTSTART, RAIL_REGULATE, RAIL_STOP});
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
+    if (r == 0 || RAIL1_EN) begin : g_on
+      rail_state_e                  state_next;
+      logic                         tracking;
+      logic                         ll_on;
+      ref_t                         ramp_target;
+      step_t                        step;
+      diff_t                        diff;
+      diff_t                        over_up;
+      diff_t                        over_dn;
+      logic                         rising;
+      logic                         falling;
+      logic                         hold;
+      logic                         reach;
+      ref_t                         vref_next;
+      logic                         write;
+      logic                         settle;
+      logic                         stop_cond;
+      logic                         wait_done;
+      logic signed [    MEAS_W-1:0] measured;
+      logic signed [   DROOP_W+1:0] dac_diff;
+      logic signed [CUR_SUM_W+10:0] droop_product;
+      filt_t                        filt_decay;
+      filt_t                        filt_input;
+
+      // RAMP STEP
+      always_comb begin
+        tracking = state_q[r] inside {RAIL_OFF, RAIL_WAIT, RAIL_FAULT};
+        ramp_target = '0;
+        step = step_ss_q[r];
+        unique case (state_q[r])
+          RAIL_SOFTSTART: ramp_target = {target_q[r], REF_FRAC_W'(0)};
+          RAIL_REGULATE: begin
+            ramp_target = {target_q[r], REF_FRAC_W'(0)};
+            step = fast_q[r] ? STEP_FAST : step_reg_q[r];
+          end
+          RAIL_STOP: ramp_target = '0;
+          default: begin
+            ramp_target = {meas_q[r], REF_FRAC_W'(0)};
+            step = STEP_FAST;
+          end
+        endcase
+      end
+
+      // The limit compares are formed beside the adds, not after them.
+      assign diff = diff_t'({1'b0, ramp_target}) - diff_t'({1'b0, vref_q[r]});
+      assign over_up = diff - diff_t'({1'b0, step});
+      assign over_dn = diff + diff_t'({1'b0, step});
+      assign rising = (diff > 0);
+      assign falling = (diff < 0);
+
+      assign hold = tracking ? sample.stale[r] : (falling && ($signed(sample.err[r]) < FALL_PAUSE));
+
+      always_comb begin
+        vref_next = vref_q[r];
+        reach = (diff == 0);
+        if (rising && !hold) begin
+          reach = (over_up <= 0);
+          vref_next = reach ? ramp_target : vref_q[r] + REF_W'(step);
+        end else if (falling && !hold) begin
+          reach = (over_dn >= 0);
+          vref_next = reach ? ramp_target : vref_q[r] - REF_W'(step);
+        end
+      end
+
+      // SEQUENCE
+      if (r == 0) begin : g_lead
+        assign stop_cond = !cfg.rail_enable[0] && !(seq_after && rail1_running);
+        assign wait_done = 1'b0;
+      end else begin : g_follow
+        logic [WAIT_W-1:0] wait_q;
+
+        assign stop_cond = !cfg.rail_enable[1] || (seq_after && !cfg.rail_enable[0]);
+        assign wait_done = safe.pgood[0] && (wait_q == {cfg.refc[r].seq_delay, 8'h00});
+
+        always_ff @(posedge clk) begin
+          if (!rst_n) wait_q <= '0;
+          else if (state_q[r] != RAIL_WAIT || !safe.pgood[0] || wait_done) wait_q <= '0;
+          else wait_q <= wait_q + 1'b1;
+        end
+      end
+
+      always_comb begin
+        state_next = state_q[r];
+        if (safe.shutdown[r]) begin
+          state_next = RAIL_FAULT;
+        end else begin
+          unique case (state_q[r])
+            RAIL_OFF: begin
+              if (cfg.rail_enable[r])
+                state_next = (r == 1 && seq_after) ? RAIL_WAIT : RAIL_SOFTSTART;
+            end
+            RAIL_WAIT: begin
+              if (!cfg.rail_enable[r]) state_next = RAIL_OFF;
+              else if (wait_done) state_next = RAIL_SOFTSTART;
+            end
+            RAIL_SOFTSTART: begin
+              if (stop_cond) state_next = RAIL_STOP;
+              else if (tick && reach) state_next = RAIL_REGULATE;
+            end
+            RAIL_REGULATE: begin
+              if (stop_cond) state_next = RAIL_STOP;
+            end
+            RAIL_STOP: begin
+              if (tick && reach) state_next = RAIL_OFF;
+            end
+            RAIL_FAULT: state_next = RAIL_OFF;
+            default: state_next = RAIL_FAULT;
+          endcase
+        end
+      end
+
+      // TARGET AND RAMP STATUS
+      assign write = cfg.target_valid[r] || vid.valid[r];
+      assign settle = tick && reach && busy_q[r] &&
+          (state_q[r] inside {RAIL_SOFTSTART, RAIL_REGULATE}) &&
+          (state_next inside {RAIL_SOFTSTART, RAIL_REGULATE});
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          state_q[r]   <= RAIL_OFF;
+          vref_q[r]    <= '0;
+          target_q[r]  <= '0;
+          fast_q[r]    <= 1'b0;
+          busy_q[r]    <= 1'b0;
+          settled_q[r] <= 1'b0;
+        end else begin
+          state_q[r] <= state_next;
+          if (tick) vref_q[r] <= vref_next;
+
+          if (state_next == RAIL_SOFTSTART && state_q[r] != RAIL_SOFTSTART) begin
+            target_q[r] <= cfg.refc[r].boot_target;
+            fast_q[r]   <= 1'b0;
+          end else if (vid.valid[r]) begin
+            target_q[r] <= vid.target[r];
+            fast_q[r]   <= vid.fast[r];
+          end else if (cfg.target_valid[r]) begin
+            target_q[r] <= cfg.target[r];
+            fast_q[r]   <= 1'b0;
+          end
+
+          if (state_next inside {RAIL_OFF, RAIL_WAIT, RAIL_FAULT}) busy_q[r] <= 1'b0;
+          else if (state_next != state_q[r] && state_next inside {RAIL_SOFTSTART, RAIL_STOP})
+            busy_q[r] <= 1'b1;
+          else if (write && state_q[r] inside {RAIL_SOFTSTART, RAIL_REGULATE}) busy_q[r] <= 1'b1;
+          else if (settle) busy_q[r] <= 1'b0;
+
+          settled_q[r] <= settle;
+        end
+      end
+
+      // STEPS AND MEASURED OUTPUT
+      assign measured = MEAS_W'({1'b0, dac_q[r]}) - (MEAS_W'($signed(sample.err[r])) <<< 1);
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          step_ss_q[r]  <= '0;
+          step_reg_q[r] <= '0;
+          meas_q[r]     <= '0;
+        end else begin
+          step_ss_q[r]  <= slew_step(cfg.refc[r].ss_slew);
+          step_reg_q[r] <= slew_step(cfg.refc[r].slew);
+          if (measured < 0) meas_q[r] <= '0;
+          else if (measured > MEAS_W'(2 ** DAC_W - 1)) meas_q[r] <= '1;
+          else meas_q[r] <= measured[DAC_W-1:0];
+        end
+      end
+
+      // LOAD LINE AND DAC
+      assign filt_decay = filt_q[r] >>> cfg.refc[r].ll_filter;
+      assign filt_input = (filt_t'($signed(meas.rail_cur[r])) <<< 16) >>> cfg.refc[r].ll_filter;
+      assign droop_product = $signed(filt_q[r][FILT_W-1:16]) * $signed({1'b0, cfg.refc[r].r_ll});
+      assign ll_on = state_q[r] inside {RAIL_REGULATE, RAIL_STOP};
+      assign dac_diff = (DROOP_W + 2)'({1'b0, vref_q[r][REF_W-1:REF_FRAC_W]}) -
+          (ll_on ? (DROOP_W + 2)'(droop_q[r]) : '0);
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          filt_q[r]  <= '0;
+          droop_q[r] <= '0;
+          dac_q[r]   <= '0;
+        end else begin
+          if (meas.rail_valid[r]) begin
+            filt_q[r] <= filt_q[r] - filt_decay + filt_input;
+          end
+          droop_q[r] <= DROOP_W'(droop_product >>> 10);
+          if (dac_diff < 0) dac_q[r] <= '0;
+          else if (dac_diff > (DROOP_W + 2)'(2 ** DAC_W - 1)) dac_q[r] <= '1;
+          else dac_q[r] <= dac_diff[DAC_W-1:0];
+        end
+      end
+
+    end else begin : g_off
+      always_ff @(posedge clk) begin
+        state_q[r]    <= RAIL_OFF;
+        vref_q[r]     <= '0;
+        target_q[r]   <= '0;
+        fast_q[r]     <= 1'b0;
+        busy_q[r]     <= 1'b0;
+        settled_q[r]  <= 1'b0;
+        step_ss_q[r]  <= '0;
+        step_reg_q[r] <= '0;
+        meas_q[r]     <= '0;
+        filt_q[r]     <= '0;
+        droop_q[r]    <= '0;
+        dac_q[r]      <= '0;
+      end
+    end
+
+    // OUTPUTS
+    assign rail.state[r]     = state_q[r];
+    assign rail.run[r]       = state_q[r] inside {RAIL_SOFTSTART, RAIL_REGULATE, RAIL_STOP};
+    assign rail.ss_done[r]   = (state_q[r] == RAIL_REGULATE);
+    assign rail.ramp_busy[r] = busy_q[r];
+    assign rail.settled[r]   = settled_q[r];
+    assign rail.dac[r]       = dac_q[r];
+    assign rail.vref[r]      = vref_q[r][REF_W-1:REF_FRAC_W];
+  end
+
+endmodule
