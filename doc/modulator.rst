@@ -1,0 +1,536 @@
+Modulator and output stage
+==========================
+
+The modulator (vgv_dpwm) turns the on-time of each rail into a requested state
+per phase, and the output stage (vgv_gate) turns each requested state into the
+three-state command and fine code at the pins. Each rail has one period
+counter. Each of the 16 phases has its own scheduler, and all 16 work in
+parallel every cycle. A phase is high from its leading edge, placed at the
+phase's offset in the rail's period, to its trailing edge, placed at its edge
+register counted from its own leading edge (trailing-edge modulation). Nothing
+between an on-time and an edge waits on a handshake.
+
+We use these conventions throughout:
+
+- Cycle n is the cycle in which an input is present at the unit. A result "at
+  n+k" is visible at the output of a register in cycle n+k.
+- Times inside a period are counted in fine steps of 1/32 cycle. A time_t
+  value {c, f} is c cycles plus f fine steps (c * 32 + f).
+- A requested state or command that changes at the clock edge that starts
+  cycle X, with fine code f, takes effect at time X * 32 + f.
+- For phase k, r is the rail given by ``cfg.phase[k].rail``. A phase is
+  enabled when ``cfg.phase[k].enable`` is set and active when its bit is set
+  in the mask of the last table applied for rail r.
+- Per-rail settings come from ``cfg.pwm[r]`` (``min_on``, ``min_off``,
+  ``dead_rise``, ``dead_fall``, ``max_duty``) and ``cfg.phm[r].de_ratio``.
+
+Ports
+-----
+
+vgv_dpwm:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``clk``, ``rst_n``
+     - in
+     - clock, synchronous active-low reset
+   * - ``ontime_if`` (vgv_ontime_if.dpwm)
+     - in/out
+     - on-time per rail in, ``wrap``, ``apply`` and ``skip`` per rail out
+   * - ``table_if`` (vgv_table_if.dpwm)
+     - in/out
+     - phase table per rail in, ``ack`` out
+   * - ``trim_if`` (vgv_trim_if.dpwm)
+     - in
+     - balance trim per phase, signed fine steps
+   * - ``atr_if`` (vgv_atr_if.sink)
+     - in
+     - ``force_on``, ``blank`` and ``blank_low`` per rail
+   * - ``pwm_if`` (vgv_pwm_if.dpwm)
+     - out
+     - requested state, fine code and pulse strobes per phase
+   * - ``cfg_if`` (vgv_cfg_if.unit)
+     - in
+     - ``pwm``, ``phm`` and ``phase`` records
+   * - ``stat_if`` (vgv_stat_if.dpwm_out)
+     - out
+     - ``wrap`` per rail
+   * - ``rail_if`` (vgv_rail_if.sink)
+     - in
+     - ``run`` and ``ss_done`` per rail
+
+vgv_gate:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``clk``, ``rst_n``
+     - in
+     - clock, synchronous active-low reset
+   * - ``pwm_if`` (vgv_pwm_if.sink)
+     - in
+     - ``state``, ``fine`` and ``lead`` per phase
+   * - ``safe_if`` (vgv_safe_if.sink)
+     - in
+     - ``safe`` and ``safe_low`` per phase
+   * - ``cfg_if`` (vgv_cfg_if.unit)
+     - in
+     - ``pwm`` and ``phase`` records
+   * - ``pwm_cmd[15:0]``
+     - out
+     - pwm_cmd_e per phase, straight from a register
+   * - ``pwm_fine[15:0]``
+     - out
+     - fine_t per phase, straight from a register
+
+The observation point for the linear-loop latency is ``edge_q[k]`` in
+vgv_dpwm, the edge register of phase k (time_t).
+
+Period counter
+--------------
+
+Each rail has a counter that runs from 0 to P - 1 and then returns to 0, where
+P is the period of the last applied table. It runs whenever the block is out
+of reset, whether or not the rail is running. After reset the counter is 0,
+P is 640 and the mask is empty, so the rail has no active phase until its
+first table is applied.
+
+``ontime_if.wrap[r]`` and ``stat_if.wrap[r]`` are high in the last cycle of
+every period (count = P - 1). Configuration commits and bank swaps of the
+register file therefore take effect from count 0 of the next period.
+
+Table apply
+~~~~~~~~~~~
+
+A table is applied in a wrap cycle of rail r in which ``table_if.req[r]`` and
+``table_if.ready[r]`` are both high. In that cycle ``table_if.ack[r]`` and
+``ontime_if.apply[r]`` are high (they are formed from the registered wrap and
+the two inputs of the same cycle). From the next cycle, which is count 0 of
+the new period:
+
+- P is ``table_if.period[r]``,
+- the mask of rail r is ``table_if.mask[r]``,
+- every phase in the new mask has the offset ``table_if.offset[k]`` (offsets
+  of other phases are kept, because the other rail may own them),
+- the light-load flag of rail r is ``table_if.light[r]``,
+- every edge register of rail r holds its reload value (see below).
+
+.. list-table:: Table apply at the end of a period of 640 cycles
+   :header-rows: 1
+
+   * - cycle
+     - count
+     - req, ready
+     - wrap, ack, apply
+     - edge_q of the rail
+   * - W - 1
+     - 638
+     - 1, 1
+     - 0, 0, 0
+     - old
+   * - W
+     - 639
+     - 1, 1
+     - 1, 1, 1
+     - old
+   * - W + 1
+     - 0 (new P)
+     - 0 (dropped by the phase manager)
+     - 0, 0, 0
+     - reloaded for the new P
+
+Without ``req`` and ``ready`` both high the wrap passes and nothing changes.
+The modulator never acknowledges in another cycle.
+
+Edge registers
+--------------
+
+Each rail has two derived limits, in fine steps:
+
+- min_edge = ``min_on`` * 32 + ``dead_rise``,
+- max_on = (P * ``max_duty``) >> 3, which is P * 32 * ``max_duty`` / 256
+  truncated.
+
+Both are registered, so they follow a change of configuration one cycle late.
+max_on takes the new period's value in the cycle after an apply.
+
+An on-time strobe ``ontime_if.valid[r]`` with ``ontime[r]`` = T at n+3 writes,
+at n+4, the edge register of every phase k assigned to rail r (active or not):
+
+``edge_q[k] = max(min(T + trim[k], max_on), min_edge)``
+
+where ``trim[k]`` is the signed 10-bit trim of cycle n+3 and the sum is formed
+without overflow. If the limits cross (min_edge above max_on), min_edge wins.
+Trims therefore reach the edges only with an on-time. In the same cycle the
+rail's skip flag is written as T < min_edge (the on-time before the trim), and
+``ontime_if.skip[r]`` shows the flag.
+
+At an apply the same formula is used with T = ``ontime_if.ontime_next[r]``
+(the compensator's last on-time redone for the new period) and the max_on of
+the new period, and the skip flag is written from that T. The reload takes
+priority over an on-time strobe of the apply cycle, which belongs to the old
+period.
+
+While ``rail_if.run[r]`` is low the skip flag of rail r is held set, so a
+restart fires no pulse until the compensator sends its first on-time. After
+reset every edge register is 0 and every skip flag is set.
+
+Phase scheduler
+---------------
+
+Each phase has a requested state (``pwm_if.state[k]``: HIGH, LOW or TRI), the
+fine code of its change (``pwm_if.fine[k]``, 0 in a cycle without a change)
+and a local count, which is 0 in the cycle of the leading edge and counts up
+by one per cycle (saturating at 2047). The rules below give the state of
+cycle X + 1 from the registers and inputs of cycle X, with one exception.
+Whether a phase is active is taken from the mask in effect in cycle X + 1, so
+a phase added with offset 0 fires in the first cycle of the new period and a
+dropped phase that is not HIGH goes to TRI there. The skip flag, in contrast,
+is that of cycle X, so a flag written at an apply first acts one cycle later.
+Every strobe of ``pwm_if`` is high for one cycle.
+
+Leading edge
+~~~~~~~~~~~~
+
+A crossing of phase k happens in the cycle in which the rail's count equals
+the phase's offset. A crossing of an active, enabled phase sets a pending
+leading edge. The pending edge fires in the first cycle, the crossing cycle
+or later, in which all of these hold:
+
+- the rail runs (``run``) and is not blanked,
+- the phase is not HIGH,
+- min off has passed (see below).
+
+When it fires and the rail's skip flag is clear, the state is HIGH with fine
+code 0, ``lead[k]`` is high and the local count starts at 0. When it fires
+and the skip flag is set, the state is unchanged, ``skipped[k]`` is high and
+no pulse is made. Either way the pending edge is cleared, so one crossing
+gives at most one pulse. A pulse that is still high at the next crossing
+therefore delays that period's leading edge until the pulse has ended and min
+off has passed.
+
+Trailing edge and in-cycle update
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While a phase is HIGH with local count c in cycle X and edge register
+{ec, ef}, it ends as follows:
+
+- if ec = c + 1, the state leaves HIGH in cycle X + 1 with fine code ef, so
+  the pulse lasts exactly edge_q fine steps,
+- if ec < c + 1 (the edge has already passed), the state leaves HIGH in cycle
+  X + 1 with fine code 0,
+- otherwise it stays HIGH.
+
+The compare uses the edge register of cycle X, so a new value moves an edge
+that has not passed and ends the pulse in the next cycle if it has. Because
+edge_q is never below min_edge, an update never cuts a pulse short of min on.
+A pulse that has ended is not restarted in its period. ``trail[k]`` is high in
+the cycle in which the state leaves HIGH, whatever the cause. The state after
+a trailing edge is LOW, except for a phase that is no longer active or
+enabled, which goes to TRI.
+
+max_on caps every pulse that ends by its edge register. Forced pulses are
+capped only by the transient engine.
+
+Min off
+~~~~~~~
+
+A leading edge (normal or forced) in cycle L after a trailing edge at time
+T * 32 + f must satisfy
+
+``L * 32 - (T * 32 + f) >= min_off * 32 + dead_fall``
+
+and otherwise waits. Counted in cycles, L - T >= (min_off * 32 + dead_fall +
+f + 31) >> 5. Since the stage sees the low side from T * 32 + f + dead_fall,
+every low interval at the pins is at least ``min_off`` cycles, and every
+not-high interval is longer.
+
+Mid-on trigger
+~~~~~~~~~~~~~~
+
+The trigger is armed at each leading edge. ``mid_on[k]`` is high in the first
+cycle of the pulse in which local count * 32 >= edge_q >> 1, with the edge
+register of that cycle, or in the trailing-edge cycle if the pulse ends
+first. It then disarms until the next leading edge, so it fires exactly once
+per pulse however the edge moves.
+
+Off states
+~~~~~~~~~~
+
+A phase rests in one of two off states, LOW (low side on) or TRI. The state is
+TRI after reset and while the rail's ``run`` is low or the phase is disabled,
+and stays TRI until the first real pulse. A skipped period leaves the off
+state as it is, so soft start from 0 V and a rail held near zero duty do not
+pull the output down.
+
+The rail is in diode-emulation (DE) mode while ``rail_if.ss_done[r]`` is low
+(soft start) or the light flag of its applied table is set. In DE mode the low
+interval after a trailing edge of a pulse that ended by its edge register at
+time T * 32 + ef is limited. The state returns to TRI, with fine code 0, in
+cycle T + D, where
+
+- D = max(D_ratio, D_min),
+- D_ratio = ((E - dead_rise) * de_ratio) >> 8, with E the edge register of
+  cycle T - 1 (``de_ratio`` is the low interval over the dead-time-corrected
+  on-time in steps of 1/8),
+- D_min = (ef + dead_fall + 63) >> 5, which leaves at least one cycle of low
+  side at the pins after the dead time.
+
+A leading edge before cycle T + D ends the low interval as usual. The DE mode
+is sampled in cycle T - 1.
+
+Pulse example
+~~~~~~~~~~~~~
+
+P = 640, offset 160, edge_q = {40, 12}, ``dead_rise`` = ``dead_fall`` = 32,
+not in DE mode. Cycle L is the cycle with count 160.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - state, fine
+     - strobe
+     - pwm_cmd, pwm_fine
+   * - L - 1
+     - LOW, 0
+     -
+     - LOW, 0
+   * - L
+     - HIGH, 0
+     - lead
+     - LOW, 0
+   * - L + 1
+     - HIGH, 0
+     -
+     - TRI, 0
+   * - L + 2
+     - HIGH, 0
+     -
+     - HIGH, 0
+   * - L + 21
+     - HIGH, 0
+     - mid_on (21 * 32 >= 646)
+     - HIGH, 0
+   * - L + 40
+     - LOW, 12
+     - trail
+     - HIGH, 0
+   * - L + 41
+     - LOW, 0
+     -
+     - TRI, 12
+   * - L + 42
+     - LOW, 0
+     -
+     - LOW, 12
+
+The stage sees the high side for 1292 - 32 = 1260 fine steps, which is the
+edge register less ``dead_rise``.
+
+Transient inputs
+----------------
+
+``atr_if.force_on[r]`` and ``atr_if.blank[r]`` apply to every enabled phase
+assigned to rail r, active or shed. They are driven 0 until the transient
+engine is built.
+
+- Force. ``force_on[r]`` high at n+2 makes the state HIGH at n+3 for every
+  such phase that is not HIGH, waiting for min off where it has not passed.
+  The skip flag is ignored, a pending leading edge is used up, and ``lead``
+  and the mid-on trigger behave as for a normal leading edge. While force stays
+  high the phase stays HIGH. When it falls, the pulse ends by the trailing
+  edge rule, counted from its own leading edge, so min on holds from the
+  actual turn-on whatever caused it.
+- Blank. ``blank[r]`` high at n+2 ends every pulse of such phases at n+3 with
+  fine code 0, regardless of min on, and puts every such phase in LOW if
+  ``blank_low[r]`` is set and in TRI otherwise, for as long as blank stays
+  high. Blank wins over force. A crossing during blanking stays pending. When
+  blank falls, a phase left LOW goes to TRI in the next cycle if the rail is in
+  DE mode and stays LOW otherwise.
+
+.. list-table:: Transient timing for a phase that is not HIGH, with min off passed
+   :header-rows: 1
+
+   * - cycle
+     - unit
+     - event
+   * - n+1
+     - vgv_afe
+     - trimmed sample
+   * - n+2
+     - vgv_atr
+     - ``force_on`` registered
+   * - n+3
+     - vgv_dpwm
+     - state HIGH, ``lead``
+   * - n+4
+     - vgv_gate
+     - ``pwm_cmd`` TRI
+   * - n+4 + dead_rise / 32
+     - vgv_gate
+     - ``pwm_cmd`` HIGH, with fine code ``dead_rise`` mod 32
+
+A phase that was TRI also waits ``dead_rise`` after n+4, because every leading
+edge passes through TRI for the dead time. This is the dead-time extension of
+the transient target.
+
+Run and enable
+~~~~~~~~~~~~~~
+
+When ``rail_if.run[r]`` is low, every phase of the rail goes to TRI in the next
+cycle with fine code 0 (a HIGH phase is cut, with ``trail``), its pending
+leading edge is cleared and it fires nothing. A phase that is disabled
+(``cfg.phase[k].enable`` low) is treated the same way. Protection reaches the
+pins through vgv_gate and is not seen by the modulator.
+
+Period change
+-------------
+
+A period change is a table apply with a new P. The counter restarts at 0 with
+the new P, every edge register of the rail is reloaded for the new P, and the
+phases take their new offsets. Nothing else is special:
+
+- a pulse that is high at the apply continues against its reloaded edge
+  register, counted from its own leading edge, and ends in the next cycle if
+  that edge has passed,
+- a pending leading edge stays pending, and min off still holds across the
+  wrap,
+- the next crossing of each phase is at its new offset in the new period,
+- a phase added by the table starts in TRI and fires at its first crossing,
+- a phase dropped by the table finishes its present pulse, then goes to TRI
+  and fires no more.
+
+Output stage
+------------
+
+vgv_gate keeps per phase a command register, a fine-code register, the time
+since the last turn-off and a hold flag. The command and fine-code registers
+drive ``pwm_cmd`` and ``pwm_fine`` directly and are the last flops before the
+pins. A turn-off is a change of the command from HIGH or LOW to TRI, and a
+turn-on a change from TRI to HIGH or LOW. The command never changes between
+HIGH and LOW directly and never takes the value 11.
+
+Normal operation
+~~~~~~~~~~~~~~~~
+
+The gate follows the requested state of the previous cycle. In a cycle X in
+which ``pwm_if.lead[k]`` is high, the command of cycle X + 1 is TRI with fine
+code 0, and the gate counts a turn-off at the start of cycle X + 1 even when
+the phase was already TRI. The high side therefore turns on exactly
+``dead_rise`` after the start of cycle X + 1 at every leading edge, whether the
+phase was LOW or TRI before, so the stage sees every pulse for its edge
+register less ``dead_rise`` and the phase spacing at the pins equals the
+spacing of the offsets. For any other request in cycle X with fine code rf,
+the command of cycle X + 1 is:
+
+- requested state equal to the command: no change, fine code 0,
+- HIGH or LOW requested while the command is the other one of the two: TRI
+  with fine code rf (the turn-off happens at its requested time),
+- TRI requested: TRI with fine code rf,
+- HIGH (LOW) requested while the command is TRI: HIGH (LOW) with fine code t
+  = max(rf, need), if t <= 31, where need is ``dead_rise`` (``dead_fall``)
+  minus the fine steps from the last turn-off to the start of cycle X + 1.
+  Otherwise it stays TRI and tries again in the next cycle.
+
+A requested high-to-low change therefore becomes HIGH, TRI, LOW, and every
+turn-on follows the last turn-off by at least its dead time. Because dead
+times are at least 32 fine steps, a turn-off and the following turn-on are
+never in the same cycle, so at most one change per phase happens per cycle and
+each change has its own fine code. A LOW request (blanking with
+``blank_low``) to a phase that has been TRI for longer than ``dead_fall``
+turns the low side on at the requested time.
+
+Enables and protection
+~~~~~~~~~~~~~~~~~~~~~~
+
+The inputs are taken in this order of priority:
+
+#. ``safe_if.safe[k]``. The command becomes TRI with fine code 0, or, when
+   ``safe_if.safe_low[k]`` is set, LOW once ``dead_fall`` has passed since
+   the last turn-off. The request enters the command register
+   combinationally, so a safe request registered by protection at n+2 shows
+   at the pins at n+3. The turn-off it makes is recorded like any other, so
+   the gate's dead-time state always matches the pins.
+#. ``cfg.phase[k].enable`` low. The command becomes TRI with fine code 0.
+#. Hold. Both cases above set the hold flag, and so does reset. While the flag
+   is set the command is TRI (fine code 0 on the change), whatever the
+   request. It clears in a cycle in which ``pwm_if.lead[k]`` is high, and the
+   leading edge is then handled as above, so the first turn-on passes through
+   TRI for ``dead_rise``.
+#. The leading edge and the requested state, as above.
+
+After a safe request or a disable is released, the phase therefore stays off
+until its next leading edge. A pulse cut by a stage flag is not restarted in
+its period, because the modulator's leading edge for that period has already
+been used.
+
+.. list-table:: Protection timing
+   :header-rows: 1
+
+   * - cycle
+     - stage-fault pin
+     - over-voltage sample
+   * - n+1
+     - vgv_sync first flop
+     - trimmed sample registered
+   * - n+2
+     - vgv_sync second flop, vgv_prot registers ``safe``
+     - vgv_prot compare registered
+   * - n+3
+     - ``pwm_cmd`` in its safe state
+     - ``pwm_cmd`` in its safe state
+
+Reset
+~~~~~
+
+While ``rst_n`` is low, and in the first cycle after it, every ``pwm_cmd`` is
+TRI and every ``pwm_fine`` is 0. The hold flags are set and the time since the
+last turn-off counts as longer than any dead time.
+
+Assertions
+----------
+
+The bound checkers vgv_dpwm_checker and vgv_gate_checker assert:
+
+- no direct change between HIGH and LOW, and no command value 11,
+- every turn-on follows the last turn-off by at least ``dead_rise`` (HIGH)
+  or ``dead_fall`` (LOW), timed with the fine codes,
+- every turn-on of the high side follows its last turn-off by at least
+  ``min_off`` cycles,
+- no HIGH command in the cycle after ``safe`` or a low ``enable``,
+- the safe state in the cycle after ``safe``,
+- exactly one ``mid_on`` per pulse, between ``lead`` and ``trail``,
+- every edge register written lies between min_edge and max_on of the write
+  cycle,
+- ``ack`` and ``apply`` only in a wrap cycle with ``req`` and ``ready``.
+
+Verification status
+-------------------
+
+We ran the checkers above inside a smoke test of vgv_dpwm and vgv_gate
+together (``make test-dpwm_smoke``, default build). It drives one rail with
+four phases and checks against values computed in the testbench from the
+rules in this note:
+
+- the edge register one cycle after each on-time strobe, with random trims,
+  and the skip flag,
+- the turn-on and turn-off time of every pulse at the pins and its leading
+  edge at the phase offset, before and after a period change with reload,
+- skipped periods (no pulse, the phase stays LOW),
+- the safe state in one cycle, TRI until the next leading edge after release
+  and the first turn-on one dead time after it, and the low-side safe state
+  after ``dead_fall``,
+- force to HIGH in one cycle and blank to TRI in one cycle,
+- the DE low interval during soft start, ending exactly at T + D.
+
+Not run yet: the unit testbench against the reference model, rail 1, light
+load through the table flag, blank with ``blank_low``, min on and min off at
+their extremes, and the minimum build at the top level.

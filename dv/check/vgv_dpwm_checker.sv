@@ -1,0 +1,100 @@
+// Assertions on the modulator's table apply, edge registers and pulse events.
+module vgv_dpwm_checker
+  import vgv_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic        [ NUM_RAILS-1:0] last_q,
+    input logic        [ NUM_RAILS-1:0] req,
+    input logic        [ NUM_RAILS-1:0] ready,
+    input logic        [ NUM_RAILS-1:0] ack,
+    input logic        [ NUM_RAILS-1:0] apply,
+    input logic        [ NUM_RAILS-1:0] valid,
+    input time_t       [ NUM_RAILS-1:0] min_edge_q,
+    input time_t       [ NUM_RAILS-1:0] max_on_q,
+    input time_t       [ NUM_RAILS-1:0] max_on_next_q,
+    input phase_cfg_t  [NUM_PHASES-1:0] phase_cfg,
+    input time_t       [NUM_PHASES-1:0] edge_q,
+    input pwm_cmd_e    [NUM_PHASES-1:0] state,
+    input phase_mask_t                  lead,
+    input phase_mask_t                  trail,
+    input phase_mask_t                  mid_on
+);
+
+  // TABLE APPLY
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
+    a_ack_at_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ack[r] |-> last_q[r] && req[r] && ready[r]);
+    a_apply_is_ack :
+    assert property (@(posedge clk) disable iff (!rst_n) apply[r] == ack[r]);
+    a_wrap_applies :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        last_q[r] && req[r] && ready[r] |-> ack[r]);
+  end
+
+  for (genvar k = 0; k < NUM_PHASES; k++) begin : g_phase
+    logic  rail;
+    logic  written;
+    time_t low_limit;
+    time_t high_limit;
+    logic  mid_seen_q;
+
+    assign rail = phase_cfg[k].rail;
+    assign written = apply[rail] || valid[rail];
+    assign low_limit = min_edge_q[rail];
+    assign high_limit = apply[rail] ? max_on_next_q[rail] : max_on_q[rail];
+
+    // EDGE CLAMPS
+    a_edge_min :
+    assert property (@(posedge clk) disable iff (!rst_n) written ##1 1'b1 |-> edge_q[k] >= $past(
+        low_limit
+    ));
+    a_edge_max :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        written && (high_limit >= low_limit) ##1 1'b1 |-> edge_q[k] <= $past(
+        high_limit
+    ));
+
+    // MID-ON ONCE PER PULSE
+    always_ff @(posedge clk) begin
+      if (!rst_n) mid_seen_q <= 1'b0;
+      else if (lead[k]) mid_seen_q <= 1'b0;
+      else if (mid_on[k]) mid_seen_q <= 1'b1;
+    end
+
+    a_mid_once :
+    assert property (@(posedge clk) disable iff (!rst_n) mid_on[k] |-> !mid_seen_q || lead[k]);
+    a_mid_inside :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mid_on[k] |-> (state[k] == PWM_HIGH) || trail[k]);
+    a_mid_by_trail :
+    assert property (@(posedge clk) disable iff (!rst_n) trail[k] |-> mid_seen_q || mid_on[k]);
+    a_lead_from_off :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lead[k] |-> (state[k] == PWM_HIGH) && ($past(
+        state[k]
+    ) != PWM_HIGH));
+  end
+
+endmodule
+
+bind vgv_dpwm vgv_dpwm_checker u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .last_q       (last_q),
+    .req          (table_if.req),
+    .ready        (table_if.ready),
+    .ack          (table_if.ack),
+    .apply        (ontime_if.apply),
+    .valid        (ontime_if.valid),
+    .min_edge_q   (min_edge_q),
+    .max_on_q     (max_on_q),
+    .max_on_next_q(max_on_next_q),
+    .phase_cfg    (cfg_if.phase),
+    .edge_q       (edge_q),
+    .state        (pwm_if.state),
+    .lead         (pwm_if.lead),
+    .trail        (pwm_if.trail),
+    .mid_on       (pwm_if.mid_on)
+);

@@ -1,0 +1,108 @@
+// Assertions on the gate commands: encoding, dead time and overrides.
+module vgv_gate_checker
+  import vgv_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input pwm_cmd_e    [NUM_PHASES-1:0] pwm_cmd,
+    input fine_t       [NUM_PHASES-1:0] pwm_fine,
+    input phase_mask_t                  safe,
+    input phase_mask_t                  safe_low,
+    input phase_cfg_t  [NUM_PHASES-1:0] phase_cfg,
+    input pwm_cfg_t    [ NUM_RAILS-1:0] pwm_cfg
+);
+
+  longint cycle_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) cycle_q <= 0;
+    else cycle_q <= cycle_q + 1;
+  end
+
+  for (genvar k = 0; k < NUM_PHASES; k++) begin : g_phase
+    pwm_cmd_e prev_q;
+    logic     off_seen_q;  // a real turn-off has happened since reset
+    longint   off_time_q;  // fine steps
+    logic     high_seen_q;
+    longint   high_off_q;  // last high-side turn-off, fine steps
+    longint   now_fine;
+    logic     rise;
+    logic     fall;
+    dead_t    dead_rise;
+    dead_t    dead_fall;
+
+    assign now_fine = cycle_q * 32 + longint'(pwm_fine[k]);
+    assign rise = (prev_q == PWM_TRI) && (pwm_cmd[k] == PWM_HIGH);
+    assign fall = (prev_q == PWM_TRI) && (pwm_cmd[k] == PWM_LOW);
+    assign dead_rise = pwm_cfg[phase_cfg[k].rail].dead_rise;
+    assign dead_fall = pwm_cfg[phase_cfg[k].rail].dead_fall;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        prev_q      <= PWM_TRI;
+        off_seen_q  <= 1'b0;
+        off_time_q  <= 0;
+        high_seen_q <= 1'b0;
+        high_off_q  <= 0;
+      end else begin
+        prev_q <= pwm_cmd[k];
+        if ((prev_q != PWM_TRI) && (pwm_cmd[k] == PWM_TRI)) begin
+          off_seen_q <= 1'b1;
+          off_time_q <= now_fine;
+        end
+        if ((prev_q == PWM_HIGH) && (pwm_cmd[k] != PWM_HIGH)) begin
+          high_seen_q <= 1'b1;
+          high_off_q  <= now_fine;
+        end
+      end
+    end
+
+    // ENCODING AND CHANGES
+    a_legal :
+    assert property (@(posedge clk) disable iff (!rst_n) pwm_cmd[k] != pwm_cmd_e'(2'b11));
+    a_through_tri :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !((prev_q == PWM_HIGH) && (pwm_cmd[k] == PWM_LOW))
+        && !((prev_q == PWM_LOW) && (pwm_cmd[k] == PWM_HIGH)));
+    a_fine_on_change :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (pwm_cmd[k] == prev_q) |-> (pwm_fine[k] == '0));
+
+    // DEAD TIME
+    a_dead_rise :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rise && off_seen_q |-> (now_fine - off_time_q) >= longint'(dead_rise));
+    a_dead_fall :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fall && off_seen_q |-> (now_fine - off_time_q) >= longint'(dead_fall));
+
+    // MIN OFF AT THE PINS
+    a_min_off :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rise && high_seen_q |->
+        (now_fine - high_off_q) >= 32 * longint'(pwm_cfg[phase_cfg[k].rail].min_off));
+
+    // OVERRIDES
+    a_no_high_when_safe :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        safe[k] || !phase_cfg[k].enable |=> pwm_cmd[k] != PWM_HIGH);
+    a_safe_tri :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        safe[k] && !safe_low[k] |=> pwm_cmd[k] == PWM_TRI);
+    a_disabled_tri :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !safe[k] && !phase_cfg[k].enable |=> pwm_cmd[k] == PWM_TRI);
+  end
+
+endmodule
+
+bind vgv_gate vgv_gate_checker u_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .pwm_cmd  (pwm_cmd),
+    .pwm_fine (pwm_fine),
+    .safe     (safe_if.safe),
+    .safe_low (safe_if.safe_low),
+    .phase_cfg(cfg_if.phase),
+    .pwm_cfg  (cfg_if.pwm)
+);

@@ -1,0 +1,191 @@
+// Digital PWM modulator for sixteen phases on two rails.
+module vgv_dpwm
+  import vgv_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+          vgv_ontime_if.dpwm   ontime_if,
+          vgv_table_if.dpwm    table_if,
+          vgv_trim_if.dpwm     trim_if,
+          vgv_atr_if.sink      atr_if,
+          vgv_pwm_if.dpwm      pwm_if,
+          vgv_cfg_if.unit      cfg_if,
+          vgv_stat_if.dpwm_out stat_if,
+          vgv_rail_if.sink     rail_if
+);
+
+  localparam int unsigned SumW = TIME_W + 2;  // on-time plus signed trim
+
+  // RAIL STATE
+  coarse_t     [ NUM_RAILS-1:0]       period_q;
+  coarse_t     [ NUM_RAILS-1:0]       count_next;
+  logic        [ NUM_RAILS-1:0]       last_q;
+  logic        [ NUM_RAILS-1:0]       apply;
+  phase_mask_t [ NUM_RAILS-1:0]       mask_q;
+  logic        [ NUM_RAILS-1:0]       light_q;
+  logic        [ NUM_RAILS-1:0]       skip_q;
+  logic        [ NUM_RAILS-1:0]       de_mode;
+
+  // RAIL LIMITS
+  time_t       [ NUM_RAILS-1:0]       min_edge_q;  // min_on * 32 + dead_rise
+  time_t       [ NUM_RAILS-1:0]       max_on_q;
+  time_t       [ NUM_RAILS-1:0]       max_on_next_q;  // for the offered table
+  logic        [ NUM_RAILS-1:0][13:0] off_need_q;
+  logic        [ NUM_RAILS-1:0][ 8:0] de_base_q;
+
+  // PHASE STATE
+  time_t       [NUM_PHASES-1:0]       edge_q;
+  coarse_t     [NUM_PHASES-1:0]       offset_q;
+  coarse_t     [NUM_PHASES-1:0]       offset_next;
+  logic        [NUM_PHASES-1:0]       active_next;
+  logic        [NUM_PHASES-1:0]       crossing;
+
+  // ---------------------------------------------------------------------
+  // PER RAIL
+  // ---------------------------------------------------------------------
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
+    logic  [TIME_W+8-1:0] max_on_product;
+    logic  [TIME_W+8-1:0] max_on_next_product;
+    time_t                max_on_now;
+
+    assign apply[r]   = last_q[r] && table_if.req[r] && table_if.ready[r];
+    assign de_mode[r] = light_q[r] || !rail_if.ss_done[r];
+
+    vgv_dpwm_counter u_counter (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .apply     (apply[r]),
+        .period_new(table_if.period[r]),
+        .period_q  (period_q[r]),
+        .count_next(count_next[r]),
+        .last_q    (last_q[r])
+    );
+
+    assign max_on_product = period_q[r] * cfg_if.pwm[r].max_duty;
+    assign max_on_next_product = table_if.period[r] * cfg_if.pwm[r].max_duty;
+    assign max_on_now = apply[r] ? max_on_next_q[r] : TIME_W'(max_on_product >> 3);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        mask_q[r]        <= '0;
+        light_q[r]       <= 1'b0;
+        skip_q[r]        <= 1'b1;
+        min_edge_q[r]    <= '0;
+        max_on_q[r]      <= '0;
+        max_on_next_q[r] <= '0;
+        off_need_q[r]    <= '0;
+        de_base_q[r]     <= '0;
+      end else begin
+        min_edge_q[r] <= TIME_W'({cfg_if.pwm[r].min_on, {FINE_W{1'b0}}})
+            + TIME_W'(cfg_if.pwm[r].dead_rise);
+        max_on_q[r] <= max_on_now;
+        max_on_next_q[r] <= TIME_W'(max_on_next_product >> 3);
+        off_need_q[r] <= {1'b0, cfg_if.pwm[r].min_off, {FINE_W{1'b0}}}
+            + 14'(cfg_if.pwm[r].dead_fall) + 14'd31;
+        de_base_q[r] <= 9'(cfg_if.pwm[r].dead_fall) + 9'd63;
+
+        if (apply[r]) begin
+          mask_q[r]  <= table_if.mask[r];
+          light_q[r] <= table_if.light[r];
+        end
+
+        // skip flag
+        if (!rail_if.run[r]) skip_q[r] <= 1'b1;
+        else if (apply[r]) skip_q[r] <= ontime_if.ontime_next[r] < min_edge_q[r];
+        else if (ontime_if.valid[r]) skip_q[r] <= ontime_if.ontime[r] < min_edge_q[r];
+      end
+    end
+
+    assign ontime_if.wrap[r] = last_q[r];
+    assign ontime_if.apply[r] = apply[r];
+    assign ontime_if.skip[r] = skip_q[r];
+    assign table_if.ack[r] = apply[r];
+    assign stat_if.wrap[r] = last_q[r];
+  end
+
+  // ---------------------------------------------------------------------
+  // PER PHASE
+  // ---------------------------------------------------------------------
+  for (genvar k = 0; k < NUM_PHASES; k++) begin : g_phase
+    logic                   rail;
+    logic                   enabled;
+    logic                   reload;
+    time_t                  ontime;
+    time_t                  max_on;
+    logic                   crossed;
+    logic signed [SumW-1:0] over_max;
+    logic signed [SumW-1:0] under_min;
+    time_t                  sum;
+    time_t                  edge_new;
+
+    assign rail = cfg_if.phase[k].rail;
+    assign enabled = cfg_if.phase[k].enable;
+
+    // crossing of the next cycle
+    assign active_next[k] = apply[rail] ? table_if.mask[rail][k] : mask_q[rail][k];
+    assign offset_next[k] = (apply[rail] && table_if.mask[rail][k]) ? table_if.offset[k]
+        : offset_q[k];
+    assign crossing[k] = active_next[k] && enabled && (count_next[rail] == offset_next[k]);
+
+    // edge from on-time and trim
+    assign reload = apply[rail];
+    assign ontime = reload ? ontime_if.ontime_next[rail] : ontime_if.ontime[rail];
+    assign max_on = reload ? max_on_next_q[rail] : max_on_q[rail];
+    assign crossed = (max_on < min_edge_q[rail]);
+
+    // Limit compares are formed from the operands, beside the sum.
+    assign sum = ontime + TIME_W'(trim_if.trim[k]);
+    assign over_max = $signed(
+        {2'b00, ontime}
+    ) + SumW'(trim_if.trim[k]) - $signed(
+        {2'b00, max_on}
+    ) - SumW'(1);
+    assign under_min = $signed(
+        {2'b00, ontime}
+    ) + SumW'(trim_if.trim[k]) - $signed(
+        {2'b00, min_edge_q[rail]}
+    );
+
+    always_comb begin
+      if (under_min[SumW-1] || (!over_max[SumW-1] && crossed)) edge_new = min_edge_q[rail];
+      else if (!over_max[SumW-1]) edge_new = max_on;
+      else edge_new = sum;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        edge_q[k]   <= '0;
+        offset_q[k] <= '0;
+      end else begin
+        offset_q[k] <= offset_next[k];
+        if (reload || ontime_if.valid[rail]) edge_q[k] <= edge_new;
+      end
+    end
+
+    vgv_dpwm_phase u_phase (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .run      (rail_if.run[rail]),
+        .enabled  (enabled),
+        .active   (active_next[k]),
+        .crossing (crossing[k]),
+        .skip     (skip_q[rail]),
+        .force_on (atr_if.force_on[rail]),
+        .blank    (atr_if.blank[rail]),
+        .blank_low(atr_if.blank_low[rail]),
+        .de_mode  (de_mode[rail]),
+        .edge_time(edge_q[k]),
+        .dead_rise(cfg_if.pwm[rail].dead_rise),
+        .de_ratio (cfg_if.phm[rail].de_ratio),
+        .off_need (off_need_q[rail]),
+        .de_base  (de_base_q[rail]),
+        .state_q  (pwm_if.state[k]),
+        .fine_q   (pwm_if.fine[k]),
+        .lead_q   (pwm_if.lead[k]),
+        .trail_q  (pwm_if.trail[k]),
+        .mid_on   (pwm_if.mid_on[k]),
+        .skipped_q(pwm_if.skipped[k])
+    );
+  end
+
+endmodule

@@ -1,0 +1,176 @@
+// Pulse scheduler of one phase.
+module vgv_dpwm_phase
+  import vgv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // RAIL AND PHASE CONTROL
+    input logic         run,
+    input logic         enabled,
+    input logic         active,     // in the mask of the next cycle
+    input logic         crossing,   // next cycle is the phase's offset
+    input logic         skip,
+    input logic         force_on,
+    input logic         blank,
+    input logic         blank_low,
+    input logic         de_mode,    // soft start or light load
+    input time_t        edge_time,
+    input dead_t        dead_rise,
+    input logic  [ 7:0] de_ratio,
+    input logic  [13:0] off_need,   // min_off * 32 + dead_fall + 31
+    input logic  [ 8:0] de_base,    // dead_fall + 63
+
+    // REQUESTED STATE AND EVENTS
+    output pwm_cmd_e state_q,
+    output fine_t    fine_q,
+    output logic     lead_q,
+    output logic     trail_q,
+    output logic     mid_on,
+    output logic     skipped_q
+);
+
+  localparam int unsigned WaitW = 9;
+  localparam int unsigned DeCountW = 16;
+
+  coarse_t                 local_q;  // cycles since the leading edge
+  logic                    pend_q;  // leading edge waiting to fire
+  logic                    armed_q;  // mid-on trigger armed
+  logic                    blank_q;
+  logic     [   WaitW-1:0] off_wait_q;  // cycles until min off has passed
+  time_t                   on_q;  // edge less dead_rise, for diode emulation
+  logic                    de_run_q;
+  logic     [DeCountW-1:0] de_count_q;  // cycles since the trailing edge
+  logic     [DeCountW-1:0] de_limit_q;
+  logic     [         3:0] de_min_q;
+
+  pwm_cmd_e                state_next;
+  fine_t                   fine_next;
+  logic                    high;
+  logic                    can_lead;
+  logic                    pend_any;
+  logic                    lead_next;
+  logic                    skip_event;
+  logic                    trail_next;
+  logic                    reach;
+  logic                    exact;
+  logic                    edge_end;
+  logic                    de_start;
+  logic                    de_end;
+  logic                    blank_fall;
+  logic     [  COARSE_W:0] local_inc;
+  logic     [        13:0] off_exact;
+  logic     [         8:0] de_min_exact;
+  logic     [  DeCountW:0] de_count_inc;
+  logic     [DeCountW-1:0] de_limit_next;
+  pwm_cmd_e                rest_state;
+  pwm_cmd_e                blank_state;
+
+  // EDGE COMPARES
+  assign high = (state_q == PWM_HIGH);
+  assign local_inc = {1'b0, local_q} + 1'b1;
+  assign reach = ({1'b0, edge_time[TIME_W-1:FINE_W]} <= local_inc);
+  assign exact = ({1'b0, edge_time[TIME_W-1:FINE_W]} == local_inc);
+  assign mid_on = armed_q && ((high && ({local_q, {FINE_W{1'b0}}} >= (edge_time >> 1))) || trail_q);
+
+  // LEADING EDGE
+  assign pend_any = pend_q || crossing;
+  assign can_lead = run && enabled && !blank && !high && (off_wait_q <= 1);
+  assign lead_next = can_lead && (force_on || (pend_any && active && !skip));
+  assign skip_event = can_lead && !force_on && pend_any && active && skip;
+
+  // DIODE EMULATION
+  assign de_count_inc = {1'b0, de_count_q} + 1'b1;
+  assign de_end = de_run_q && (de_count_inc >= {1'b0, de_limit_q})
+      && (de_count_inc >= {{(DeCountW - 3) {1'b0}}, de_min_q});
+  assign de_limit_next = DeCountW'(({8'b0, on_q} * {16'b0, de_ratio}) >> 8);
+  assign blank_fall = blank_q && !blank;
+
+  // NEXT STATE
+  assign rest_state = active ? PWM_LOW : PWM_TRI;
+  assign blank_state = blank_low ? PWM_LOW : PWM_TRI;
+  assign edge_end = high && run && enabled && !blank && !force_on && reach;
+  assign de_start = edge_end && de_mode && active;
+
+  always_comb begin
+    state_next = state_q;
+    fine_next  = '0;
+
+    if (!run || !enabled) begin
+      state_next = PWM_TRI;
+    end else if (blank) begin
+      state_next = blank_state;
+    end else if (high) begin
+      if (edge_end) begin
+        state_next = rest_state;
+        if (exact) fine_next = edge_time[FINE_W-1:0];
+      end
+    end else if (lead_next) begin
+      state_next = PWM_HIGH;
+    end else if (!active || de_end || (blank_fall && de_mode)) begin
+      state_next = PWM_TRI;
+    end
+  end
+
+  assign trail_next = high && (state_next != PWM_HIGH);
+
+  // Both min-off and DE-minimum sums are formed beside the compare that
+  // picks the trailing fine code, so the mux comes last.
+  assign off_exact = off_need + 14'(edge_time[FINE_W-1:0]);
+  assign de_min_exact = de_base + 9'(edge_time[FINE_W-1:0]);
+
+  // REGISTERS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q    <= PWM_TRI;
+      fine_q     <= '0;
+      lead_q     <= 1'b0;
+      trail_q    <= 1'b0;
+      skipped_q  <= 1'b0;
+      local_q    <= '0;
+      pend_q     <= 1'b0;
+      armed_q    <= 1'b0;
+      blank_q    <= 1'b0;
+      off_wait_q <= '0;
+      on_q       <= '0;
+      de_run_q   <= 1'b0;
+      de_count_q <= '0;
+      de_limit_q <= '0;
+      de_min_q   <= '0;
+    end else begin
+      state_q   <= state_next;
+      fine_q    <= (state_next != state_q) ? fine_next : '0;
+      lead_q    <= lead_next;
+      trail_q   <= trail_next;
+      skipped_q <= skip_event;
+      blank_q   <= blank;
+      pend_q    <= run && enabled && active && pend_any && !can_lead;
+      armed_q   <= lead_next || (armed_q && !mid_on);
+      on_q      <= (edge_time > TIME_W'(dead_rise)) ? edge_time - TIME_W'(dead_rise) : '0;
+
+      // local count
+      if (lead_next) local_q <= '0;
+      else if (!local_inc[COARSE_W]) local_q <= local_inc[COARSE_W-1:0];
+
+      // min off
+      if (trail_next) begin
+        if (edge_end && exact) off_wait_q <= WaitW'(off_exact >> FINE_W);
+        else off_wait_q <= WaitW'(off_need >> FINE_W);
+      end else if (off_wait_q != 0) begin
+        off_wait_q <= off_wait_q - 1'b1;
+      end
+
+      // diode emulation
+      de_run_q <= de_start || (de_run_q && !blank && (state_q == PWM_LOW)
+          && (state_next == PWM_LOW));
+      if (de_start) begin
+        de_count_q <= '0;
+        de_min_q   <= exact ? 4'(de_min_exact >> FINE_W) : 4'(de_base >> FINE_W);
+      end else if (!de_count_inc[DeCountW]) begin
+        de_count_q <= de_count_inc[DeCountW-1:0];
+      end
+      if (de_run_q && (de_count_q == 0)) de_limit_q <= de_limit_next;
+    end
+  end
+
+endmodule
