@@ -50,11 +50,16 @@ $(BUILD)/test/%.result: FORCE
 	@scripts/run_test.sh $* "$($(notdir $*).top)" "$($(notdir $*).f)" "$($(notdir $*).args)" "$(PARAMS_$(patsubst %/,%,$(dir $*)))" $(BUILD)/test
 
 test-%: FORCE
-	@for b in $(or $($*.builds),$(BUILDS)); do \
-	  scripts/run_test.sh $$b/$* "$($*.top)" "$($*.f)" "$($*.args)" "$(PARAMS_$$b)" $(BUILD)/test; \
-	done; scripts/summary.sh $(foreach b,$(or $($*.builds),$(BUILDS)),$(BUILD)/test/$(b)/$*.result)
+	@$(foreach b,$(or $($*.builds),$(BUILDS)),scripts/run_test.sh $(b)/$* "$($*.top)" "$($*.f)" "$($*.args)" "$(PARAMS_$(b))" $(BUILD)/test;) \
+	  scripts/summary.sh $(foreach b,$(or $($*.builds),$(BUILDS)),$(BUILD)/test/$(b)/$*.result)
 
 FORCE:
 
 clean:
 	rm -rf $(BUILD)
+
+# SYNTHESIS (outside CI): the stock OpenROAD flow on ASAP7
+.PHONY: synth
+synth:
+	$(MAKE) -C $(BUILD) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  VGV_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(BUILD)/syn NUM_CORES=$(JOBS) synth

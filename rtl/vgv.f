@@ -14,4 +14,28 @@ rtl/if/vgv_cfg_if.sv
 rtl/if/vgv_stat_if.sv
 rtl/common/vgv_sync.sv
 rtl/common/vgv_mem_1r1w.sv
+rtl/pkg/vgv_regs_pkg.sv
+rtl/comp/vgv_comp_pkg.sv
+rtl/afe/vgv_afe.sv
+rtl/afe/vgv_afe_err.sv
+rtl/afe/vgv_afe_iadc.sv
+rtl/afe/vgv_afe_tag_fifo.sv
+rtl/afe/vgv_afe_vt.sv
+rtl/comp/vgv_comp.sv
+rtl/comp/vgv_comp_fast.sv
+rtl/comp/vgv_comp_lane.sv
+rtl/comp/vgv_comp_period.sv
+rtl/comp/vgv_comp_rail.sv
+rtl/dpwm/vgv_dpwm.sv
+rtl/dpwm/vgv_dpwm_counter.sv
+rtl/dpwm/vgv_dpwm_phase.sv
+rtl/gate/vgv_gate.sv
+rtl/gate/vgv_gate_phase.sv
+rtl/host/vgv_host.sv
+rtl/host/vgv_host_apb.sv
+rtl/host/vgv_host_glb.sv
+rtl/host/vgv_host_rail.sv
+rtl/phm/vgv_phm.sv
+rtl/phm/vgv_phm_table.sv
+rtl/ref/vgv_ref.sv
 rtl/top/vgv_top.sv

@@ -29,18 +29,29 @@ if [ -z "$top" ] || [ ! -f "$flist" ]; then
   exit 1
 fi
 
-if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-initial unique --x-assign unique -O1 --output-split 20000 \
-    -Irtl -Idv -f rtl/vgv.f -f dv/check/checkers.f -f "$flist" \
-    --top-module "$top" $params -Mdir "$dir/obj" -o sim \
-    -CFLAGS -O1 -j 0 > "$dir/build.log" 2>&1; then
-  tail -20 "$dir/build.log"
+# Tests that share a testbench top and file list share one build.
+key=$(echo "$top $flist $params" | md5sum | cut -c1-12)
+obj="$out/$build/obj_${top}_$key"
+mkdir -p "$obj"
+(
+  flock 9
+  if [ ! -x "$obj/sim" ] || [ -n "$(find rtl dv -newer "$obj/sim" -type f | head -1)" ]; then
+    rm -f "$obj/sim"
+    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      --x-initial unique --x-assign unique -O1 --output-split 20000 \
+      -Irtl -Idv -f rtl/vgv.f -f dv/check/checkers.f -f "$flist" \
+      --top-module "$top" $params -Mdir "$obj" -o sim \
+      -CFLAGS -O1 -j 0 > "$obj/build.log" 2>&1
+  fi
+) 9> "$obj.lock"
+if [ ! -x "$obj/sim" ]; then
+  tail -20 "$obj/build.log"
   echo "FAIL $build/$name: build error" | tee "$result"
   exit 1
 fi
 
 start=$(date +%s)
-"$dir/obj/sim" +verilator+rand+reset+2 +verilator+seed+1 $args > "$dir/run.log" 2>&1
+"$obj/sim" +verilator+rand+reset+2 +verilator+seed+1 $args > "$dir/run.log" 2>&1
 rc=$?
 secs=$(( $(date +%s) - start ))
 grep -E '^(MEASURE|KNOWN)' "$dir/run.log" | sed "s|^|$build/$name: |"

@@ -1,0 +1,9 @@
+dv/check/vgv_afe_checker.sv
+dv/check/vgv_comp_checker.sv
+dv/check/vgv_comp_rail_checker.sv
+dv/check/vgv_dpwm_checker.sv
+dv/check/vgv_gate_checker.sv
+dv/check/vgv_host_checker.sv
+dv/check/vgv_host_rail_checker.sv
+dv/check/vgv_phm_checker.sv
+dv/check/vgv_ref_checker.sv

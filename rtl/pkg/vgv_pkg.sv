@@ -9,7 +9,6 @@ package vgv_pkg;
   localparam int unsigned PHASE_CNT_W = 5;
 
   // CLOCK AND SAMPLING
-  localparam int unsigned CLK_MHZ = 320;
   localparam int unsigned SAMPLE_DIV = 8;  // error samples and ramp updates
 
   // NUMBER FORMATS

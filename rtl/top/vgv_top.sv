@@ -64,4 +64,184 @@ module vgv_top
     output logic                 alert_oe
 );
 
+  // UNIT INTERFACES
+  vgv_cfg_if     cfg_if ();
+  vgv_stat_if    stat_if ();
+  vgv_sample_if  sample_if ();
+  vgv_meas_if    meas_if ();
+  vgv_rail_if    rail_if ();
+  vgv_ontime_if  ontime_if ();
+  vgv_table_if   table_if ();
+  vgv_trim_if    trim_if ();
+  vgv_atr_if     atr_if ();
+  vgv_preload_if preload_if ();
+  vgv_pwm_if     pwm_if ();
+  vgv_safe_if    safe_if ();
+  vgv_vid_if     vid_if ();
+
+  // HOST INTERFACES
+  vgv_host #(
+      .RAIL1_EN(RAIL1_EN),
+      .ATR_EN(ATR_EN),
+      .LIGHT_LOAD_EN(LIGHT_LOAD_EN),
+      .I2C_EN(I2C_EN)
+  ) u_host (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .pready(pready),
+      .prdata(prdata),
+      .pslverr(pslverr),
+      .cfg(cfg_if.host),
+      .stat(stat_if.host),
+      .rail(rail_if.sink),
+      .safe(safe_if.sink),
+      .vid(vid_if.host)
+  );
+
+  // I2C target, built later in vgv_host
+  assign sda_oe = 1'b0;
+
+  // Fast-VID port, built later in vgv_host
+  assign fvid_data_oe  = 1'b0;
+  assign fvid_alert_oe = 1'b0;
+
+  // SENSE FRONT END
+  vgv_afe u_afe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .err_valid(err_valid),
+      .err_data(err_data),
+      .iadc_req_valid(iadc_req_valid),
+      .iadc_req_ready(iadc_req_ready),
+      .iadc_req_chan(iadc_req_chan),
+      .iadc_rsp_valid(iadc_rsp_valid),
+      .iadc_rsp_chan(iadc_rsp_chan),
+      .iadc_rsp_data(iadc_rsp_data),
+      .vt_req_valid(vt_req_valid),
+      .vt_req_ready(vt_req_ready),
+      .vt_req_chan(vt_req_chan),
+      .vt_rsp_valid(vt_rsp_valid),
+      .vt_rsp_chan(vt_rsp_chan),
+      .vt_rsp_data(vt_rsp_data),
+      .pwm(pwm_if.sink),
+      .sample(sample_if.afe),
+      .meas(meas_if.afe),
+      .cfg(cfg_if.unit),
+      .stat(stat_if.afe_out)
+  );
+
+  // REFERENCE AND SEQUENCING
+  vgv_ref #(
+      .RAIL1_EN(RAIL1_EN)
+  ) u_ref (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sample(sample_if.sink),
+      .meas(meas_if.sink),
+      .vid(vid_if.ref_in),
+      .safe(safe_if.sink),
+      .cfg(cfg_if.unit),
+      .rail(rail_if.ref_out)
+  );
+
+  assign dac_code = rail_if.dac;
+
+  // COMPENSATOR
+  vgv_comp #(
+      .RAIL1_EN(RAIL1_EN)
+  ) u_comp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sample_if(sample_if.sink),
+      .ontime_if(ontime_if.comp),
+      .table_if(table_if.comp),
+      .atr_if(atr_if.sink),
+      .preload_if(preload_if.comp),
+      .cfg_if(cfg_if.unit),
+      .stat_if(stat_if.comp_out),
+      .rail_if(rail_if.sink)
+  );
+
+  // PHASE MANAGER
+  vgv_phm #(
+      .RAIL1_EN(RAIL1_EN),
+      .LIGHT_LOAD_EN(LIGHT_LOAD_EN)
+  ) u_phm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg_if.unit),
+      .tbl(table_if.phm),
+      .preload(preload_if.phm),
+      .meas(meas_if.sink),
+      .atr(atr_if.sink),
+      .stat(stat_if.phm_out),
+      .rail(rail_if.sink)
+  );
+
+  // MODULATOR
+  vgv_dpwm u_dpwm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ontime_if(ontime_if.dpwm),
+      .table_if(table_if.dpwm),
+      .trim_if(trim_if.dpwm),
+      .atr_if(atr_if.sink),
+      .pwm_if(pwm_if.dpwm),
+      .cfg_if(cfg_if.unit),
+      .stat_if(stat_if.dpwm_out),
+      .rail_if(rail_if.sink)
+  );
+
+  // OUTPUT STAGE
+  vgv_gate u_gate (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pwm_if(pwm_if.sink),
+      .safe_if(safe_if.sink),
+      .cfg_if(cfg_if.unit),
+      .pwm_cmd(pwm_cmd),
+      .pwm_fine(pwm_fine)
+  );
+
+  // CURRENT BALANCE, built later in vgv_bal
+  assign trim_if.trim = '0;
+
+  // TRANSIENT ENGINE, built later in vgv_atr
+  assign atr_if.force_on    = '0;
+  assign atr_if.blank       = '0;
+  assign atr_if.blank_low   = '0;
+  assign atr_if.active      = '0;
+  assign atr_if.full_phases = '0;
+  assign stat_if.atr        = '0;
+
+  // PROTECTION, built later in vgv_prot
+  vgv_sync #(
+      .WIDTH(NUM_PHASES)
+  ) u_stage_fault_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .async_in(stage_fault),
+      .sync_out(stat_if.stage_fault)
+  );
+
+  assign safe_if.safe     = '0;
+  assign safe_if.safe_low = '0;
+  assign safe_if.shutdown = '0;
+  assign safe_if.pgood    = '0;
+  assign stat_if.prot     = '0;
+  assign stat_if.log_valid = 1'b0;
+  assign stat_if.log_entry = '0;
+  assign pgood            = safe_if.pgood;
+  assign alert_oe         = 1'b0;
+
+  // TELEMETRY, built later in vgv_tlm
+  assign stat_if.tlm = '0;
+
 endmodule
