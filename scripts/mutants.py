@@ -4,6 +4,7 @@
 draw UNIT COUNT TEST   add COUNT rows for UNIT, alternating control and data lines
 run [UNIT ...]         apply each row to a copy of the tree and run its test
 """
+import concurrent.futures
 import csv
 import os
 import re
@@ -96,41 +97,42 @@ def draw(unit, count, test):
     write_table(rows)
 
 
+def run_one(row):
+    work = f"build/mutants/{row['id']}"
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+    target = os.path.join(work, row["file"])
+    lines = open(target).read().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        moved = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(moved) != 1:
+            return False, f"{row['id']} line gone: {row['file']}:{row['line']}"
+        index = moved[0]
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    open(target, "w").writelines(lines)
+    result = subprocess.run(["make", "-C", work, f"test-{row['test']}", "BUILD=build"],
+                            capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    if "build error" in log:
+        return False, f"{row['id']} does not build: {row['file']}:{row['line']}"
+    if result.returncode != 0:
+        shutil.rmtree(work, ignore_errors=True)
+        return True, f"{row['id']} killed by {row['test']}"
+    return False, f"{row['id']} SURVIVED {row['test']}: {row['file']}:{row['line']}"
+
+
 def run(units):
     rows = [r for r in read_table() if not units or r["unit"] in units]
-    killed = survived = 0
-    for row in rows:
-        work = f"build/mutants/{row['id']}"
-        shutil.rmtree(work, ignore_errors=True)
-        shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
-        target = os.path.join(work, row["file"])
-        lines = open(target).read().splitlines(keepends=True)
-        index = int(row["line"]) - 1
-        if index >= len(lines) or lines[index].strip() != row["old"]:
-            moved = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-            if len(moved) != 1:
-                print(f"{row['id']} line gone: {row['file']}:{row['line']}")
-                survived += 1
-                continue
-            index = moved[0]
-        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-        lines[index] = indent + row["new"] + "\n"
-        open(target, "w").writelines(lines)
-        result = subprocess.run(["make", "-C", work, f"test-{row['test']}", "BUILD=build"],
-                                capture_output=True, text=True)
-        log = result.stdout + result.stderr
-        if "build error" in log:
-            print(f"{row['id']} does not build: {row['file']}:{row['line']}")
-            survived += 1
-        elif result.returncode != 0:
-            print(f"{row['id']} killed by {row['test']}")
-            killed += 1
-            shutil.rmtree(work, ignore_errors=True)
-        else:
-            print(f"{row['id']} SURVIVED {row['test']}: {row['file']}:{row['line']}")
-            survived += 1
-    print(f"mutants: {killed} killed, {survived} not killed")
-    return survived == 0
+    workers = max(1, (os.cpu_count() or 2) // 2)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        outcomes = list(pool.map(run_one, rows))
+    for _, message in outcomes:
+        print(message)
+    killed = sum(1 for ok, _ in outcomes if ok)
+    print(f"mutants: {killed} killed, {len(outcomes) - killed} not killed")
+    return killed == len(outcomes)
 
 
 if __name__ == "__main__":
