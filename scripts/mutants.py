@@ -13,7 +13,7 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants/mutants.tsv"
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 
 # Fixed list of operators, tried in this order on a drawn line.
 OPERATORS = [
@@ -92,7 +92,7 @@ def draw(unit, count, test):
         old, new = next((o, n) for o, n in OPERATORS if o in text)
         rows.append({"id": f"M{len(rows) + 1:02d}", "unit": unit, "kind": kind, "file": path,
                      "line": number, "old": text.strip(), "new": text.replace(old, new, 1).strip(),
-                     "test": test})
+                     "test": test, "waiver": ""})
         taken.add((path, number))
     write_table(rows)
 
@@ -120,6 +120,8 @@ def run_one(row):
     if result.returncode != 0:
         shutil.rmtree(work, ignore_errors=True)
         return True, f"{row['id']} killed by {row['test']}"
+    if row.get("waiver"):
+        return True, f"{row['id']} survived {row['test']}, waived: {row['waiver']}"
     return False, f"{row['id']} SURVIVED {row['test']}: {row['file']}:{row['line']}"
 
 
@@ -131,7 +133,8 @@ def run(units):
     for _, message in outcomes:
         print(message)
     killed = sum(1 for ok, _ in outcomes if ok)
-    print(f"mutants: {killed} killed, {len(outcomes) - killed} not killed")
+    waived = sum(1 for ok, message in outcomes if ok and "waived" in message)
+    print(f"mutants: {killed - waived} killed, {waived} waived, {len(outcomes) - killed} not killed")
     return killed == len(outcomes)
 
 
