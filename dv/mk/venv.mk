@@ -1,0 +1,18 @@
+# MODEL TESTS
+TESTS += plant_model adc_model apb_bfm
+plant_model.top := tb_plant
+plant_model.f := dv/tb/tb_plant.f
+plant_model.builds := default
+adc_model.top := tb_adc
+adc_model.f := dv/tb/tb_adc.f
+adc_model.builds := default
+apb_bfm.top := tb_apb
+apb_bfm.f := dv/tb/tb_apb.f
+apb_bfm.builds := default
+
+# TOP-LEVEL TESTS
+TOP_TESTS := closed_loop load_step vid lost_sample coincident bank_swap freq_change reset regs
+TESTS += $(addprefix top_,$(TOP_TESTS))
+$(foreach t,$(TOP_TESTS),$(eval top_$(t).top := tb_top))
+$(foreach t,$(TOP_TESTS),$(eval top_$(t).f := dv/tb/tb_top.f))
+$(foreach t,$(TOP_TESTS),$(eval top_$(t).args := +test=$(t)))

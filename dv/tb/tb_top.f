@@ -1,0 +1,12 @@
+dv/tb/vgv_tb_pkg.sv
+dv/tb/vgv_regs_tb_pkg.sv
+dv/tb/vgv_plant.sv
+dv/tb/vgv_err_adc_model.sv
+dv/tb/vgv_adc_model.sv
+dv/tb/vgv_stage_model.sv
+dv/tb/vgv_apb_bfm.sv
+dv/tb/vgv_loop_monitor.sv
+dv/tb/vgv_slew_monitor.sv
+dv/check/vgv_pin_checker.sv
++incdir+dv/tb
+dv/tb/tb_top.sv
