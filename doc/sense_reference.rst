@@ -287,6 +287,10 @@ down is skipped while the sample register of the rail holds an error below
 -128 mV (``err`` <= -129). The ramp resumes at the first update after the
 error rises to -128 or above.
 
+A ramp in soft start, regulate or stop goes on while the rail is stale,
+because it does not depend on the samples. The pause above then acts on the
+last sample that was accepted.
+
 Targets
 ~~~~~~~
 

@@ -1,0 +1,195 @@
+Design review
+=============
+
+The plan was reviewed before any design work. Each finding below is a fault shown
+by a concrete case worked through the plan step by step. A second review of the
+revised plan added DR-12 to DR-17. Every finding was fixed in the plan before the
+RTL was written, and each one is covered by a test or a run. A test marked "not yet
+written" is planned and belongs to a unit or a check that has not landed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 32 30 24
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-1
+     - high
+     - Balance compared N I_k with w_k Sum(I). The errors then sum to
+       Sum(I) (N - Sum(w)), so a derate above the temperature knee, or one base
+       weight below 1.0, drove every trim to its limit together and the DCR spread
+       came back (about 10% against 4%).
+     - The error is I_k Sum(w) - w_k Sum(I), which sums to zero over the active
+       phases. The trims are kept zero-mean per rail.
+     - Current-balance target run with a uniform derate and with one unequal base
+       weight, and an assertion that the active errors sum to zero. Not yet written,
+       because balance is not built.
+   * - DR-2
+     - high
+     - A period change from 1067 to 160 reached the compensator at once but the
+       modulator one long period later, and P S was still formed with the old P
+       after the wrap. The phases ran at 1% duty for 3.3 us and then overshot, and
+       phase 0 lost 85% of its first pulse.
+     - One period per rail, switched for every consumer at the wrap where the
+       modulator applies the phase table. The compensator prepares P kf, P S and the
+       limits for the new period beforehand, and every edge register of the rail is
+       reloaded for it in the same cycle.
+     - ``comp_unit`` (period change in both directions through the table
+       handshake), ``dpwm_unit`` (table apply with edge reload) and
+       ``venv_top_freq_change`` (160, 1067 and 640 cycles under load, with the duty
+       of every pulse after the wrap checked). The same change during a phase add is
+       not yet written.
+   * - DR-3
+     - high
+     - In soft start from 0 V an on-time near 0 was raised to min on, so every phase
+       ran at 5% duty, the output ran ahead of the ramp, the error saturated negative
+       and unload or OVP tripped.
+     - An on-time below the minimum pulse is skipped in every mode and build, and
+       the compensator treats the skip as a clamp at zero.
+     - ``comp_unit`` and ``dpwm_unit`` (skip cases) and ``venv_top_closed_loop``
+       (soft start of both rails in both builds). A rail held near zero duty is not
+       yet written.
+   * - DR-4
+     - high
+     - The protection override acted at the output mux only. On hiccup release the
+       hidden gate state was mid-pulse, so the pins went from LOW to HIGH with no
+       dead time. A stage flag that cleared restarted the cut pulse in the same
+       period.
+     - The override drives the dead-time state of the gate. After release the phase
+       stays off until its next leading edge and turns on through TRI. A cut pulse is
+       not restarted in its period.
+     - ``dpwm_unit`` (safe override and release with the dead-time checker). Random
+       fault set and release under traffic, and a stage flag pulsed mid on-time, are
+       not yet written.
+   * - DR-5
+     - high
+     - A restart after hiccup or latch-off reused compensator and transient state
+       that had wound up while the rail was off, so the first pulses ran at the old
+       or the maximum duty and every retry tripped again.
+     - While a rail is off its compensator and transient state are held cleared. A
+       restart preloads duty 0, and the transient engine is armed only after soft
+       start.
+     - ``comp_unit`` (rail off and restart). A hiccup with a short that clears after
+       the first retry is not yet written.
+   * - DR-6
+     - medium
+     - The mid-on current trigger was an equality on a moving edge. An update of two
+       fine steps moved half the edge past the local count (a missed sample) or back
+       (two samples).
+     - The trigger is armed at the leading edge and fires once, at or past half the
+       present edge, or at the trailing edge.
+     - ``dpwm_unit`` (one trigger per pulse under random duty dither), the bound
+       checker of ``vgv_afe`` (one request or drop per trigger) and
+       ``venv_top_closed_loop`` (one current request per pulse at the pins).
+   * - DR-7
+     - medium
+     - Min on and min off were applied before dead time. With a dead time of 48 and
+       a min on of 64 fine steps the stage saw a pulse of 1.5 cycles, and a short
+       on-time put two command changes into one cycle.
+     - The edge is clamped to min on plus dead time, the off interval to min off
+       plus dead time, and the diode-emulation low interval to dead time plus one
+       cycle.
+     - ``dpwm_unit`` (pin intervals at the extremes of dead time, min on and min
+       off), the gate checker (one command change per cycle) and the pin checker of
+       every top-level test.
+   * - DR-8
+     - medium
+     - Error samples stopped during a force-on. The exit band and OVP were blind, and
+       only the maximum duration ended the event, by which time each phase had
+       gained tens of amperes.
+     - A stale flag during an event ends it at once, and the phases return to their
+       held edges.
+     - Lost samples during load insertion and unload. Not yet written, because the
+       transient engine is not built. ``venv_top_lost_sample`` covers the loop
+       alone.
+   * - DR-9
+     - medium
+     - The 2-LSB bound of the float model broke at a clamp. The float value 0.3 LSB
+       inside the limit integrated while the fixed-point value 0.2 LSB outside held,
+       and the integrators parted for good (about 42 LSB).
+     - The float model takes every clamp, anti-windup and bound decision from the
+       bit-exact model, and w carries about 17 guard bits.
+     - ``comp_float``, over random coefficients and inputs, including runs that hit
+       the clamps.
+   * - DR-10
+     - medium
+     - A stage of two adds and a compare takes 3.2 to 3.3 ns at the slow corner
+       before flop overhead, against a cycle of 3.125 ns.
+     - One carry-propagate add or one multiply per stage. Multi-operand sums are
+       carry-save, and compares are formed in parallel with the add.
+     - Synthesis and timing of the full design at the slow corner (``make synth``).
+       Not yet run.
+   * - DR-11
+     - low
+     - The plan bounded the DAC code to one step per update. Truncation moves it by
+       3 LSB on a 2.5 LSB step, and by one whole LSB every 20 updates at 1 mV/us.
+     - The invariant is checked on the internal reference. At the port the bound is
+       the step rounded up plus the change of the load-line term.
+     - The slew assertion on ``vref_q`` in the bound checker of ``vgv_ref``, and the
+       slew monitor of every top-level test, with VID steps and reversals in
+       ``venv_top_vid``.
+   * - DR-12
+     - high
+     - Over-voltage was judged from the error alone, and a rail that was off kept its
+       DAC at 0. A pre-charged output saturated the error at -256 mV, so protection
+       could not see how far above the reference the output was, and a falling ramp
+       could push the error past full scale.
+     - Over-voltage is an absolute voltage (Vout = DAC - e). While a rail is off its
+       DAC tracks the measured output, so soft start begins from the output as it
+       is. A falling ramp pauses while the error is below -128 mV, and a sample at
+       -256 counts as over-voltage.
+     - ``ref_smoke`` (pre-bias tracking and the falling-ramp pause) and
+       ``venv_top_reset`` (the DAC follows a charged output after reset).
+       Over-voltage at full scale is not yet written, because protection is not
+       built.
+   * - DR-13
+     - high
+     - A restart into a charged output turned the low sides on in the first off
+       interval and discharged the output through them before the loop had control.
+     - After any off period each phase stays TRI until its first real pulse. Until
+       soft start completes every low-side interval is limited as in diode emulation,
+       in every build.
+     - ``dpwm_unit`` (TRI after an off period) and ``venv_top_reset`` (soft start
+       from a charged output must neither pull it down nor sink current).
+   * - DR-14
+     - medium
+     - The transient handback preloaded the total duty into the integrator with the
+       PD history cleared. The PD part of the last duty stayed in the integrator for
+       good, and a nonzero error at exit gave a derivative kick.
+     - The handback restores the integrator saved at entry and seeds the PD history
+       from the present error. Phase-count and mode preloads keep the present output
+       and seed the PD history in the same way.
+     - ``comp_unit`` (handback and preload). Handback after a real transient event
+       at the top level is not yet written.
+   * - DR-15
+     - medium
+     - A write to a shadow between a commit and the wrap that applied it reached the
+       units in part, and a write to the inactive bank while a swap was pending
+       changed the bank as it became active. A commit written just before a wrap
+       could split across two wraps.
+     - A commit or swap takes effect at the first wrap at least ``COMMIT_SETUP``
+       cycles after its write. Until then writes to the affected shadows, or to the
+       bank about to become active, are refused with an error, and a pending bit can
+       be read.
+     - ``host_directed`` and ``host_random`` (commit and swap one cycle short of
+       ``COMMIT_SETUP``, writes while pending) and ``venv_top_bank_swap``.
+   * - DR-16
+     - medium
+     - In diode emulation the mid-on sample sees the peak of a pulse whose current
+       returns to zero before the period ends, so the average phase current was
+       overstated, and a skipped period was not counted at all.
+     - A sample in diode emulation is scaled by conduction time over the period, and
+       a skipped period counts as zero current.
+     - Light-load current sensing. Not yet written, because light load is not built.
+   * - DR-17
+     - medium
+     - A forced pulse (a transient force-on that ended soon after it began) ended
+       before min on, because min on was timed from the scheduled leading edge only.
+     - Min on is timed in each phase from the actual high-side turn-on, whatever
+       caused it, and only blanking and protection cut it short. A requested on-time
+       below min on plus dead time is skipped.
+     - ``dpwm_unit`` (min on at the pins). A forced pulse at the top level is not
+       yet written, because the transient engine is not built.
