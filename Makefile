@@ -47,7 +47,7 @@ test: $(TEST_RUNS)
 	@scripts/summary.sh $(TEST_RUNS)
 
 $(BUILD)/test/%.result: FORCE
-	@scripts/run_test.sh $* "$($(notdir $*).top)" "$($(notdir $*).f)" "$($(notdir $*).args)" "$(PARAMS_$(patsubst %/,%,$(dir $*)))" $(BUILD)/test
+	-@scripts/run_test.sh $* "$($(notdir $*).top)" "$($(notdir $*).f)" "$($(notdir $*).args)" "$(PARAMS_$(patsubst %/,%,$(dir $*)))" $(BUILD)/test
 
 test-%: FORCE
 	@$(foreach b,$(or $($*.builds),$(BUILDS)),scripts/run_test.sh $(b)/$* "$($*.top)" "$($*.f)" "$($*.args)" "$(PARAMS_$(b))" $(BUILD)/test;) \
@@ -58,8 +58,13 @@ FORCE:
 clean:
 	rm -rf $(BUILD)
 
-# SYNTHESIS (outside CI): the stock OpenROAD flow on ASAP7
+# SYNTHESIS (outside CI): the stock OpenROAD flow on ASAP7, then setup timing at the slow corner
+SYN_DIR    := $(BUILD)/syn
+SYN_BASE   := asap7/vgv_top/base
 .PHONY: synth
 synth:
-	$(MAKE) -C $(BUILD) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  VGV_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(BUILD)/syn NUM_CORES=$(JOBS) synth
+	@mkdir -p $(SYN_DIR)
+	$(MAKE) -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  VGV_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(SYN_DIR) NUM_CORES=$(JOBS) synth
+	NETLIST=$(SYN_DIR)/results/$(SYN_BASE)/1_2_yosys.v SDC_FILE=syn/constraints.sdc \
+	  REPORT_DIR=$(SYN_DIR)/reports/$(SYN_BASE) sta -no_splash -exit syn/timing.tcl

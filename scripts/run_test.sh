@@ -38,10 +38,10 @@ mkdir -p "$obj"
   if [ ! -x "$obj/sim" ] || [ -n "$(find rtl dv -newer "$obj/sim" -type f | head -1)" ]; then
     rm -f "$obj/sim"
     verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-initial unique --x-assign unique -O1 --output-split 20000 \
+      --x-initial unique --x-assign unique -O1 --output-split 20000 --output-split-cfuncs 2000 \
       -Irtl -Idv -f rtl/vgv.f -f dv/check/checkers.f -f "$flist" \
       --top-module "$top" $params -Mdir "$obj" -o sim \
-      -CFLAGS -O1 -j 0 > "$obj/build.log" 2>&1
+      -CFLAGS -O1 -j "${VERILATOR_JOBS:-0}" > "$obj/build.log" 2>&1
   fi
 ) 9> "$obj.lock"
 if [ ! -x "$obj/sim" ]; then

@@ -1,0 +1,368 @@
+package vgv_model_pkg;
+  import vgv_pkg::*;
+
+  typedef logic signed [63:0] wide_t;
+
+  // FIXED-POINT HELPERS
+  function automatic wide_t sat_bits(wide_t value, int unsigned bits);
+    wide_t top;
+    wide_t bottom;
+    top = (wide_t'(1) <<< (bits - 1)) - 1;
+    bottom = -(wide_t'(1) <<< (bits - 1));
+    if (value > top) return top;
+    if (value < bottom) return bottom;
+    return value;
+  endfunction
+
+  function automatic wide_t floor_shift(wide_t value, int unsigned bits);
+    return value >>> bits;
+  endfunction
+
+  function automatic wide_t clamp_range(wide_t value, wide_t low, wide_t high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // REFERENCE RAMP
+  // ---------------------------------------------------------------------
+
+  localparam int unsigned SLEW_TRACK = 50;  // pre-bias tracking slew code
+  localparam int signed PAUSE_ERR = -129;  // falling ramp waits at or below this error
+
+  typedef struct packed {
+    rail_state_e state;
+    dac_t        target;    // target register of the rail
+    logic        fast;      // last target came from fast-VID with fast set
+    dac_t        measured;  // registered sat(dac - 2 err) of the previous cycle
+    err_t        err;       // sample register
+    logic        stale;
+  } ramp_in_t;
+
+  function automatic wide_t ramp_step_size(int unsigned slew_code);
+    return wide_t'(clamp_range(wide_t'(slew_code), wide_t'(SLEW_MIN), wide_t'(SLEW_MAX))) *
+        SLEW_UNIT;
+  endfunction
+
+  // One move toward a target, landing on it when within the step
+  function automatic ref_t ramp_toward(ref_t vref, ref_t target, wide_t step);
+    wide_t now;
+    wide_t goal;
+    now  = wide_t'(vref);
+    goal = wide_t'(target);
+    if (goal - now <= step && now - goal <= step) return target;
+    if (goal > now) return ref_t'(now + step);
+    return ref_t'(now - step);
+  endfunction
+
+  // Measured output in DAC LSB, also the absolute voltage seen by protection
+  function automatic dac_t vout_code(dac_t dac, err_t err);
+    return dac_t'(clamp_range(wide_t'(dac) - 2 * wide_t'(err), 0, (1 << DAC_W) - 1));
+  endfunction
+
+  // Reference after one update (every eighth cycle)
+  function automatic ref_t ramp_update(ref_t vref, ramp_in_t in, ref_cfg_t cfg);
+    ref_t        goal;
+    int unsigned slew;
+    ref_t        next;
+
+    case (in.state)
+      RAIL_SOFTSTART: begin
+        goal = {in.target, REF_FRAC_W'(0)};
+        slew = int'(cfg.ss_slew);
+      end
+      RAIL_REGULATE: begin
+        goal = {in.target, REF_FRAC_W'(0)};
+        slew = in.fast ? SLEW_TRACK : int'(cfg.slew);
+      end
+      RAIL_STOP: begin
+        goal = '0;
+        slew = int'(cfg.ss_slew);
+      end
+      default: begin
+        goal = {in.measured, REF_FRAC_W'(0)};
+        slew = SLEW_TRACK;
+      end
+    endcase
+
+    // Pre-bias tracking stops while samples are missing
+    if (in.stale && !(in.state inside {RAIL_SOFTSTART, RAIL_REGULATE, RAIL_STOP})) return vref;
+
+    next = ramp_toward(vref, goal, ramp_step_size(slew));
+
+    // Falling-ramp pause
+    if (in.state inside {RAIL_SOFTSTART, RAIL_REGULATE, RAIL_STOP} && next < vref &&
+        wide_t'(in.err) <= wide_t'(PAUSE_ERR))
+      return vref;
+    return next;
+  endfunction
+
+  // LOAD LINE AND DAC
+  function automatic logic signed [31:0] ll_filter_step(logic signed [31:0] filt, logic [3:0] shift,
+                                                        cur_sum_t current);
+    logic signed [31:0] scaled;
+    scaled = 32'(signed'(current)) <<< (16 - shift);
+    return filt - (filt >>> shift) + scaled;
+  endfunction
+
+  function automatic wide_t droop_code(logic [9:0] r_ll, logic signed [31:0] filt);
+    return floor_shift(wide_t'(r_ll) * wide_t'(signed'(filt[31:16])), 10);
+  endfunction
+
+  function automatic dac_t dac_from_ref(ref_t vref, wide_t droop, rail_state_e state);
+    wide_t applied;
+    applied = (state inside {RAIL_REGULATE, RAIL_STOP}) ? droop : 0;
+    return dac_t'(clamp_range(wide_t'(vref[REF_W-1:REF_FRAC_W]) - applied, 0, (1 << DAC_W) - 1));
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // COMPENSATOR
+  // State in units of 2^-32 duty, on-times in fine steps
+  // ---------------------------------------------------------------------
+
+  localparam int unsigned INT_W = 36;
+  localparam int unsigned BOUND_SHIFT = 18;  // int_hi and int_lo are at 2^-14
+
+  typedef enum logic [1:0] {
+    FRAME_NORMAL = 2'd0,
+    FRAME_FROZEN = 2'd1,
+    FRAME_KEEP   = 2'd2,
+    FRAME_DUTY   = 2'd3
+  } frame_mode_e;
+
+  typedef enum logic [1:0] {
+    INT_FREE = 2'd0,
+    INT_HOLD = 2'd1,
+    INT_HIGH = 2'd2,  // bounded at HI
+    INT_LOW  = 2'd3   // bounded at LO
+  } int_decision_e;
+
+  typedef struct packed {
+    wide_t integ;  // I
+    wide_t pd_rest;  // R
+    wide_t pd_next;  // Q
+    wide_t sum;  // S
+  } comp_state_t;
+
+  typedef struct packed {
+    wide_t raw;  // T before the clamp
+    time_t ontime;  // T_out
+    logic flag_hi;
+    logic flag_lo;
+    time_t max_on;
+    time_t min_pulse;
+  } comp_fast_t;
+
+  typedef struct packed {
+    comp_state_t   next;
+    wide_t         pd;        // w of this frame
+    int_decision_e decision;
+    logic          pd_sat;    // w saturated
+    logic          sum_sat;   // S' saturated
+  } comp_frame_t;
+
+  function automatic time_t max_on_time(coarse_t period, logic [7:0] max_duty);
+    return time_t'((wide_t'(period) * wide_t'(max_duty)) >>> 3);
+  endfunction
+
+  function automatic time_t min_pulse_time(pwm_cfg_t pwm);
+    return time_t'(wide_t'(pwm.min_on) * 32 + wide_t'(pwm.dead_rise));
+  endfunction
+
+  function automatic wide_t scaled_gain(coarse_t period, coef_bank_t bank);
+    return wide_t'(period) * (wide_t'(bank.ki) + wide_t'(bank.b0));
+  endfunction
+
+  function automatic wide_t scaled_sum(coarse_t period, wide_t sum);
+    return floor_shift(wide_t'(period) * sum, 8);
+  endfunction
+
+  // Fast path of one sample at one period
+  function automatic comp_fast_t comp_fast(comp_state_t state, err_t err, coef_bank_t bank,
+                                           coarse_t period, pwm_cfg_t pwm);
+    comp_fast_t out;
+    wide_t      sum;
+
+    sum = scaled_gain(period, bank) * wide_t'(err) + scaled_sum(period, state.sum) + (1 << 18);
+    out.raw = floor_shift(sum, 19);
+    out.max_on = max_on_time(period, pwm.max_duty);
+    out.min_pulse = min_pulse_time(pwm);
+    out.flag_hi = out.raw > wide_t'(out.max_on);
+    if (out.raw < 0) out.ontime = '0;
+    else if (out.flag_hi) out.ontime = out.max_on;
+    else out.ontime = time_t'(out.raw);
+    out.flag_lo = out.ontime < out.min_pulse;
+    return out;
+  endfunction
+
+  function automatic wide_t int_bound(wide_t value, comp_cfg_t limits,
+                                      output int_decision_e decision);
+    wide_t high;
+    wide_t low;
+    high = wide_t'(limits.int_hi) <<< BOUND_SHIFT;
+    low = wide_t'(limits.int_lo) <<< BOUND_SHIFT;
+    decision = INT_FREE;
+    if (value > high) begin
+      decision = INT_HIGH;
+      return high;
+    end
+    if (value < low) begin
+      decision = INT_LOW;
+      return low;
+    end
+    return value;
+  endfunction
+
+  // Background update of one frame, with the flags of its own sample
+  function automatic comp_frame_t comp_frame(comp_state_t state, err_t err, coef_bank_t bank,
+                                             frame_mode_e mode, logic flag_hi, logic flag_lo,
+                                             duty_t duty, comp_cfg_t limits);
+    comp_frame_t out;
+    wide_t       e;
+    wide_t       b0e;
+    wide_t       b1e;
+    wide_t       kie;
+    wide_t       pd_raw;
+    wide_t       sum_raw;
+
+    e = wide_t'(err);
+    b0e = (wide_t'(bank.b0) * e) <<< 8;
+    b1e = (wide_t'(bank.b1) * e) <<< 8;
+    kie = (wide_t'(bank.ki) * e) <<< 8;
+    out.pd_sat = 1'b0;
+    out.decision = INT_FREE;
+    out.pd = 0;
+
+    case (mode)
+      FRAME_NORMAL: begin
+        pd_raw = b0e + state.pd_rest;
+        out.pd = sat_bits(pd_raw, INT_W);
+        out.pd_sat = out.pd != pd_raw;
+        out.next.pd_rest = b1e + floor_shift(wide_t'(bank.a1) * out.pd, 16) + state.pd_next;
+        out.next.pd_next = floor_shift(wide_t'(bank.a2) * out.pd, 16);
+        if ((flag_hi && kie > 0) || (flag_lo && kie < 0)) begin
+          out.decision   = INT_HOLD;
+          out.next.integ = state.integ;
+        end else begin
+          out.next.integ = int_bound(state.integ + kie, limits, out.decision);
+        end
+      end
+      FRAME_FROZEN: begin
+        out.next.pd_rest = b1e;
+        out.next.pd_next = 0;
+        out.next.integ   = state.integ;
+      end
+      FRAME_KEEP: begin
+        out.next.pd_rest = b1e;
+        out.next.pd_next = 0;
+        out.next.integ   = int_bound(state.sum + kie - b1e, limits, out.decision);
+      end
+      default: begin
+        out.next.pd_rest = 0;
+        out.next.pd_next = 0;
+        out.next.integ   = int_bound(wide_t'(duty) <<< 16, limits, out.decision);
+      end
+    endcase
+
+    sum_raw = out.next.integ + out.next.pd_rest;
+    out.next.sum = sat_bits(sum_raw, INT_W);
+    out.sum_sat = out.next.sum != sum_raw;
+    return out;
+  endfunction
+
+  function automatic logic comp_at_bound(comp_state_t state, comp_cfg_t limits);
+    return state.integ == (wide_t'(limits.int_hi) <<< BOUND_SHIFT) ||
+        state.integ == (wide_t'(limits.int_lo) <<< BOUND_SHIFT);
+  endfunction
+
+  // Status duty of a sample, from the state before its frame
+  function automatic duty_t comp_duty(comp_state_t state, err_t err, coef_bank_t bank);
+    wide_t gain;
+    gain = wide_t'(bank.ki) + wide_t'(bank.b0);
+    return duty_t'(clamp_range(
+        floor_shift(state.sum + ((gain * wide_t'(err)) <<< 8), 16), 0, 65535
+    ));
+  endfunction
+
+  function automatic frame_mode_e comp_mode(logic atr_active, logic preload_pending,
+                                            logic use_duty);
+    if (atr_active) return FRAME_FROZEN;
+    if (preload_pending) return use_duty ? FRAME_DUTY : FRAME_KEEP;
+    return FRAME_NORMAL;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // EDGE SCHEDULING
+  // ---------------------------------------------------------------------
+
+  function automatic time_t edge_min(pwm_cfg_t pwm);
+    return min_pulse_time(pwm);
+  endfunction
+
+  // Edge register written for an on-time, min_edge winning when the limits cross
+  function automatic time_t edge_value(time_t ontime, trim_t trim, time_t max_on, time_t min_edge);
+    wide_t value;
+    value = wide_t'(ontime) + wide_t'(trim);
+    if (value > wide_t'(max_on)) value = wide_t'(max_on);
+    if (value < wide_t'(min_edge)) value = wide_t'(min_edge);
+    return time_t'(value);
+  endfunction
+
+  function automatic logic edge_skip(time_t ontime, time_t min_edge);
+    return ontime < min_edge;
+  endfunction
+
+  // Leading-edge offset of the k-th active phase, round(kP/N) with halves up
+  function automatic coarse_t phase_offset(int unsigned k, int unsigned count, coarse_t period);
+    return coarse_t'((2 * k * period + count) / (2 * count));
+  endfunction
+
+  // Cycles from a trailing edge at fine code f to the earliest leading edge
+  function automatic int unsigned min_off_cycles(pwm_cfg_t pwm, fine_t fine);
+    return (int'(pwm.min_off) * 32 + int'(pwm.dead_fall) + int'(fine) + 31) >> 5;
+  endfunction
+
+  // Diode-emulation low interval in cycles after a trailing edge
+  function automatic int unsigned de_low_cycles(time_t edge_reg, pwm_cfg_t pwm,
+                                                logic [7:0] de_ratio);
+    wide_t by_ratio;
+    wide_t floor_cycles;
+    by_ratio = floor_shift((wide_t'(edge_reg) - wide_t'(pwm.dead_rise)) * wide_t'(de_ratio), 8);
+    floor_cycles = (wide_t'(edge_reg[FINE_W-1:0]) + wide_t'(pwm.dead_fall) + 63) >>> 5;
+    return int'((by_ratio > floor_cycles) ? by_ratio : floor_cycles);
+  endfunction
+
+  function automatic logic mid_on_due(int unsigned local_count, time_t edge_reg);
+    return local_count * 32 >= (int'(edge_reg) >> 1);
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // PROTECTION
+  // Only what the specification fixes today: the absolute output, the
+  // full-scale rule, the phases each cause reaches and the safe state.
+  // ---------------------------------------------------------------------
+
+  function automatic logic ov_full_scale(err_t err);
+    return err == err_t'(-256);
+  endfunction
+
+  // Phases a rail-level fault shuts down (a bare stage flag cuts only its own phase)
+  function automatic phase_mask_t fault_phases(fault_e cause, logic rail,
+                                               phase_cfg_t [NUM_PHASES-1:0] phases);
+    phase_mask_t mask;
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      case (cause)
+        FAULT_OTP, FAULT_UVLO: mask[k] = 1'b1;
+        FAULT_NONE: mask[k] = 1'b0;
+        default: mask[k] = phases[k].enable && phases[k].rail == rail;
+      endcase
+    end
+    return mask;
+  endfunction
+
+  function automatic logic safe_is_low(fault_e cause, logic ovp_low);
+    return cause == FAULT_OVP && ovp_low;
+  endfunction
+
+endpackage

@@ -1,0 +1,992 @@
+module tb_dpwm #(
+    parameter bit RAIL1_EN = 1'b1,
+    parameter bit ATR_EN = 1'b1,
+    parameter bit LIGHT_LOAD_EN = 1'b1,
+    parameter bit I2C_EN = 1'b1
+);
+  import vgv_pkg::*;
+  import vgv_model_pkg::*;
+
+  localparam int unsigned WATCHDOG = 400000;
+  localparam int unsigned MAX_REPORTS = 4;
+  localparam longint NEVER = -1000000;
+
+  // CLOCK, RESET, WATCHDOG
+  logic   clk = 1'b0;
+  logic   rst_n;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // INTERFACES AND DUT
+  vgv_ontime_if ontime_if ();
+  vgv_table_if table_if ();
+  vgv_trim_if trim_if ();
+  vgv_atr_if atr_if ();
+  vgv_pwm_if pwm_if ();
+  vgv_cfg_if cfg_if ();
+  vgv_stat_if stat_if ();
+  vgv_rail_if rail_if ();
+  vgv_safe_if safe_if ();
+
+  pwm_cmd_e [NUM_PHASES-1:0] pwm_cmd;
+  fine_t [NUM_PHASES-1:0]    pwm_fine;
+
+  vgv_dpwm u_dpwm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ontime_if(ontime_if),
+      .table_if(table_if),
+      .trim_if(trim_if),
+      .atr_if(atr_if),
+      .pwm_if(pwm_if),
+      .cfg_if(cfg_if),
+      .stat_if(stat_if),
+      .rail_if(rail_if)
+  );
+
+  vgv_gate u_gate (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pwm_if(pwm_if),
+      .safe_if(safe_if),
+      .cfg_if(cfg_if),
+      .pwm_cmd(pwm_cmd),
+      .pwm_fine(pwm_fine)
+  );
+
+  // INPUTS OF THE PREVIOUS CYCLE
+  // The modulator and gate form cycle X + 1 from the registers and inputs of cycle X.
+  typedef struct {
+    logic                      rst_n;
+    logic [NUM_RAILS-1:0]      run;
+    logic [NUM_RAILS-1:0]      de;
+    logic [NUM_RAILS-1:0]      force_on;
+    logic [NUM_RAILS-1:0]      blank;
+    logic [NUM_RAILS-1:0]      blank_low;
+    logic [NUM_RAILS-1:0]      valid;
+    time_t [NUM_RAILS-1:0]     ontime;
+    time_t [NUM_RAILS-1:0]     ontime_next;
+    logic [NUM_RAILS-1:0]      apply;
+    trim_t [NUM_PHASES-1:0]    trim;
+    time_t [NUM_PHASES-1:0]    edge_q;
+    pwm_cmd_e [NUM_PHASES-1:0] state;
+    fine_t [NUM_PHASES-1:0]    fine;
+    phase_mask_t               lead;
+    phase_mask_t               safe;
+    phase_mask_t               safe_low;
+    phase_mask_t               active;
+    logic [NUM_RAILS-1:0]      skip;
+  } snapshot_t;
+
+  snapshot_t prev;
+
+  // TESTBENCH STATE
+  int unsigned errors = 0;
+  string phase_name = "start";
+  int unsigned reports[string];
+
+  coarse_t period_now[NUM_RAILS];
+  int unsigned count[NUM_RAILS];
+  phase_mask_t mask_now[NUM_RAILS];
+  coarse_t offset_now[NUM_PHASES];
+  logic table_req[NUM_RAILS];
+  coarse_t table_period[NUM_RAILS];
+  phase_mask_t table_mask[NUM_RAILS];
+  logic table_light[NUM_RAILS];
+  coarse_t table_offset[NUM_PHASES];
+  logic light_now[NUM_RAILS];
+
+  // On-time traffic
+  logic traffic_on = 1'b0;
+  int unsigned base_ontime[NUM_RAILS];
+  int unsigned dither = 16;
+  int trim_span = 0;
+  longint quiet_until[NUM_RAILS];  // scheduler timing not checked exactly before this
+
+  // Per-phase scheduler monitor
+  logic pending[NUM_PHASES];
+  longint lead_at[NUM_PHASES];
+  longint trail_at[NUM_PHASES];
+  fine_t trail_fine[NUM_PHASES];
+  logic armed[NUM_PHASES];
+  int unsigned mid_count[NUM_PHASES];
+  logic de_pending[NUM_PHASES];
+  longint de_tri_at[NUM_PHASES];
+  logic forced_pulse[NUM_PHASES];
+
+  // Gate model
+  pwm_cmd_e gate_cmd[NUM_PHASES];
+  fine_t gate_fine[NUM_PHASES];
+  longint gate_off_time[NUM_PHASES];
+  logic gate_hold[NUM_PHASES];
+
+  // Pin intervals
+  longint pin_on_time[NUM_PHASES];
+  pwm_cmd_e pin_prev[NUM_PHASES];
+  longint pin_last_off[NUM_PHASES];
+  logic pin_cut[NUM_PHASES];  // interval touched by safe, blank, force or run
+  longint run_fell_at[NUM_RAILS];
+  logic first_pulse_done[NUM_PHASES];
+
+  // Coverage
+  int unsigned pulses = 0;
+  int unsigned skips = 0;
+  int unsigned moved_edges = 0;
+  int unsigned passed_edges = 0;
+  int unsigned mid_by_half = 0;
+  int unsigned mid_by_trail = 0;
+  int unsigned applies = 0;
+  int unsigned reloads_checked = 0;
+  int unsigned de_returns = 0;
+  int unsigned safe_events = 0;
+  int unsigned forced = 0;
+  int unsigned blanked = 0;
+  int unsigned max_on_hits = 0;
+  int unsigned min_edge_hits = 0;
+  int unsigned turn_ons = 0;
+
+  function automatic int rand_range(int low, int high);
+    return low + int'($urandom() % (high - low + 1));
+  endfunction
+
+  task automatic begin_phase(string name);
+    phase_name = name;
+    $display("cycle %0d: %s", cycle, name);
+  endtask
+
+  task automatic fail(string what);
+    string kind;
+    int    cut;
+    errors++;
+
+    // Reports are limited per phase and per kind of message (its text before the first number)
+    cut = what.len();
+    for (int i = 0; i < what.len(); i++) begin
+      if (what[i] >= "0" && what[i] <= "9") begin
+        cut = i;
+        break;
+      end
+    end
+    kind = {phase_name, ":", what.substr(0, cut - 1)};
+    if (!reports.exists(kind)) reports[kind] = 0;
+    reports[kind]++;
+    if (reports[kind] <= MAX_REPORTS) $display("ERROR cycle %0d [%s] %s", cycle, phase_name, what);
+  endtask
+
+  function automatic logic phase_of(int k, int r);
+    return cfg_if.phase[k].enable && cfg_if.phase[k].rail == r[0];
+  endfunction
+
+  function automatic int rail_of(int k);
+    return int'(cfg_if.phase[k].rail);
+  endfunction
+
+  function automatic time_t max_on_of(int r);
+    return max_on_time(period_now[r], cfg_if.pwm[r].max_duty);
+  endfunction
+
+  // DEFAULTS
+  task automatic set_defaults();
+    cfg_if.pwm = '{default: PWM_CFG_RESET};
+    cfg_if.refc = '{default: REF_CFG_RESET};
+    cfg_if.afe_rail = '{default: AFE_RAIL_CFG_RESET};
+    cfg_if.comp = '0;
+    cfg_if.phm = '0;
+    cfg_if.atr = '0;
+    cfg_if.prot = '0;
+    cfg_if.bank = '0;
+    cfg_if.bank_sel = '0;
+    cfg_if.phase = '0;
+    cfg_if.afe = '0;
+    cfg_if.bal = '0;
+    cfg_if.prot_glb = '0;
+    cfg_if.tlm = '0;
+    cfg_if.rail_enable = '0;
+    cfg_if.target_valid = '0;
+    cfg_if.target = '0;
+    cfg_if.fault_clear = '0;
+    cfg_if.tlm_clear = 1'b0;
+    for (int r = 0; r < NUM_RAILS; r++) cfg_if.phm[r].de_ratio = 8'd12;
+    ontime_if.valid = '0;
+    ontime_if.ontime = '0;
+    ontime_if.ontime_next = '0;
+    table_if.req = '0;
+    table_if.ready = '0;
+    table_if.period = '{default: 11'd640};
+    table_if.mask = '0;
+    table_if.count = '0;
+    table_if.offset = '0;
+    table_if.light = '0;
+    trim_if.trim = '0;
+    atr_if.force_on = '0;
+    atr_if.blank = '0;
+    atr_if.blank_low = '0;
+    atr_if.active = '0;
+    atr_if.full_phases = '0;
+    rail_if.state = '{default: RAIL_OFF};
+    rail_if.run = '0;
+    rail_if.ss_done = '0;
+    rail_if.ramp_busy = '0;
+    rail_if.settled = '0;
+    rail_if.dac = '0;
+    rail_if.vref = '0;
+    safe_if.safe = '0;
+    safe_if.safe_low = '0;
+    safe_if.shutdown = '0;
+    safe_if.pgood = '0;
+  endtask
+
+  task automatic clear_monitors();
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      period_now[r] = 11'd640;
+      count[r] = 0;
+      mask_now[r] = '0;
+      table_req[r] = 1'b0;
+      light_now[r] = 1'b0;
+      quiet_until[r] = cycle + 4;
+      run_fell_at[r] = cycle;
+    end
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      offset_now[k] = '0;
+      pending[k] = 1'b0;
+      lead_at[k] = NEVER;
+      trail_at[k] = NEVER;
+      trail_fine[k] = '0;
+      armed[k] = 1'b0;
+      mid_count[k] = 0;
+      de_pending[k] = 1'b0;
+      forced_pulse[k] = 1'b0;
+      gate_cmd[k] = PWM_TRI;
+      gate_fine[k] = '0;
+      gate_off_time[k] = NEVER;
+      gate_hold[k] = 1'b1;
+      pin_on_time[k] = NEVER;
+      pin_prev[k] = PWM_TRI;
+      pin_last_off[k] = NEVER;
+      pin_cut[k] = 1'b1;
+      first_pulse_done[k] = 1'b0;
+    end
+  endtask
+
+  // ONE CYCLE
+  // Sequence code runs at the falling edge of cycle X, after the outputs of X are checked,
+  // and step() records the inputs of X and moves to X + 1.
+  task automatic step();
+    drive_cycle();
+
+    // Ack and apply are combinational from req and ready of the same cycle, so they are
+    // sampled only once every input of the cycle is driven.
+    #1;
+    check_handshake();
+    take_snapshot();
+    @(negedge clk);
+    check_cycle();
+  endtask
+
+  task automatic steps(int n);
+    repeat (n) step();
+  endtask
+
+  task automatic take_snapshot();
+    prev.rst_n = rst_n;
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      prev.run[r] = rail_if.run[r];
+      prev.de[r]  = !rail_if.ss_done[r] || light_now[r];
+    end
+    prev.force_on = atr_if.force_on;
+    prev.blank = atr_if.blank;
+    prev.blank_low = atr_if.blank_low;
+    prev.valid = ontime_if.valid;
+    prev.ontime = ontime_if.ontime;
+    prev.ontime_next = ontime_if.ontime_next;
+    prev.apply = ontime_if.apply;
+    prev.trim = trim_if.trim;
+    prev.edge_q = u_dpwm.edge_q;
+    prev.state = pwm_if.state;
+    prev.fine = pwm_if.fine;
+    prev.lead = pwm_if.lead;
+    prev.safe = safe_if.safe;
+    prev.safe_low = safe_if.safe_low;
+    prev.skip = ontime_if.skip;
+    for (int k = 0; k < NUM_PHASES; k++)
+      prev.active[k] = cfg_if.phase[k].enable && mask_now[rail_of(k)][k];
+  endtask
+
+  // STIMULUS OF ONE CYCLE
+  task automatic drive_cycle();
+    ontime_if.valid = '0;
+    if (!rst_n) return;
+
+    // On-time strobes every eighth cycle per rail, with random dither
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      if (traffic_on && ((cycle + 3 * r) % 8 == 0)) begin
+        int value;
+        value = int'(base_ontime[r]) + rand_range(-int'(dither), int'(dither));
+        if (value < 0) value = 0;
+        ontime_if.valid[r] = 1'b1;
+        ontime_if.ontime[r] = time_t'(value);
+        ontime_if.ontime_next[r] = time_t'((longint'(value) * table_period[r]) / period_now[r]);
+      end
+    end
+    for (int k = 0; k < NUM_PHASES; k++)
+      if ($urandom() % 64 == 0) trim_if.trim[k] = trim_t'(rand_range(-trim_span, trim_span));
+  endtask
+
+  // CHECKS OF CYCLE X AGAINST THE INPUTS AND REGISTERS OF X - 1
+  task automatic check_cycle();
+    if (!rst_n) return;
+    if (!prev.rst_n) begin
+      // First cycle after reset: every command TRI with fine code 0
+      for (int k = 0; k < NUM_PHASES; k++)
+      if (pwm_cmd[k] !== PWM_TRI || pwm_fine[k] !== '0)
+        fail($sformatf("phase %0d not TRI in the first cycle after reset", k));
+      return;
+    end
+    advance_counters();
+    check_edges();
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      check_scheduler(k);
+      check_gate(k);
+      check_pins(k);
+    end
+  endtask
+
+  // Wrap, apply and ack of the present cycle, once its inputs are driven
+  task automatic check_handshake();
+    if (!rst_n) return;
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      logic wrap;
+      logic apply;
+      wrap  = count[r] == int'(period_now[r]) - 1;
+      apply = wrap && table_if.req[r] && table_if.ready[r];
+      if (ontime_if.wrap[r] !== wrap || stat_if.wrap[r] !== wrap)
+        fail($sformatf(
+             "rail %0d wrap %0b at count %0d of %0d", r, ontime_if.wrap[r], count[r], period_now[r]
+             ));
+      if (ontime_if.apply[r] !== apply || table_if.ack[r] !== apply)
+        fail($sformatf(
+             "rail %0d apply %0b ack %0b, model %0b", r, ontime_if.apply[r], table_if.ack[r], apply
+             ));
+    end
+  endtask
+
+  task automatic advance_counters();
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      if (prev.apply[r] === 1'b1) begin
+        period_now[r] = table_period[r];
+        mask_now[r]   = table_mask[r];
+        light_now[r]  = table_light[r];
+        for (int k = 0; k < NUM_PHASES; k++) if (table_mask[r][k]) offset_now[k] = table_offset[k];
+        table_req[r] = 1'b0;
+        count[r] = 0;
+        applies++;
+      end else if (count[r] == int'(period_now[r]) - 1) begin
+        count[r] = 0;
+      end else begin
+        count[r]++;
+      end
+    end
+  endtask
+
+  // Edge registers: written the cycle after an on-time strobe, reloaded after an apply
+  task automatic check_edges();
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      time_t min_edge;
+      time_t max_on;
+      logic  write;
+      time_t source;
+      min_edge = edge_min(cfg_if.pwm[r]);
+      write = prev.valid[r] || prev.apply[r];
+      source = prev.apply[r] ? prev.ontime_next[r] : prev.ontime[r];
+      // A reload uses the new period's limit, which is in force from the next cycle anyway
+      max_on = max_on_time(period_now[r], cfg_if.pwm[r].max_duty);
+      for (int k = 0; k < NUM_PHASES; k++) begin
+        time_t want;
+        if (!phase_of(k, r)) continue;
+        want = write ? edge_value(source, prev.trim[k], max_on, min_edge) : prev.edge_q[k];
+        if (u_dpwm.edge_q[k] !== want)
+          fail($sformatf(
+               "phase %0d edge %0d, model %0d (on-time %0d trim %0d %s)",
+               k,
+               u_dpwm.edge_q[k],
+               want,
+               source,
+               prev.trim[k],
+               prev.apply[r] ? "reload" : (prev.valid[r] ? "strobe" : "hold")
+               ));
+        if (write && want == max_on) max_on_hits++;
+        if (write && want == min_edge) min_edge_hits++;
+        if (prev.apply[r]) reloads_checked++;
+      end
+      if (write && prev.run[r] && ontime_if.skip[r] !== edge_skip(source, min_edge))
+        fail($sformatf("rail %0d skip flag %0b for on-time %0d", r, ontime_if.skip[r], source));
+      if (!prev.run[r] && ontime_if.skip[r] !== 1'b1)
+        fail($sformatf("rail %0d skip flag clear while not running", r));
+    end
+  endtask
+
+  // Scheduler rules for one phase
+  task automatic check_scheduler(int k);
+    int     r;
+    logic   exact;
+    logic   high_before;
+    logic   high_now;
+    longint local_count;
+    time_t  edge_before;
+    logic   leave;
+    fine_t  leave_fine;
+
+    r = rail_of(k);
+    exact = cycle >= quiet_until[r] && !prev.force_on[r] && !prev.blank[r] && prev.run[r] &&
+        rail_if.run[r] && cfg_if.phase[k].enable;
+    high_before = prev.state[k] == PWM_HIGH;
+    high_now = pwm_if.state[k] == PWM_HIGH;
+
+    // Strobes are one cycle wide and only with their state change
+    if (pwm_if.lead[k] && !(high_now && !high_before))
+      fail($sformatf("phase %0d lead without a turn-on", k));
+    if (pwm_if.trail[k] !== (high_before && !high_now))
+      fail($sformatf(
+           "phase %0d trail %0b with state %0d to %0d",
+           k,
+           pwm_if.trail[k],
+           prev.state[k],
+           pwm_if.state[k]
+           ));
+
+    // Crossing of the offset sets a pending leading edge
+    if (prev.active[k] && count[r] == int'(offset_now[k])) pending[k] = 1'b1;
+
+    // Leading edge or skip: first cycle at or after the crossing with min off passed
+    if (exact && pending[k] && !high_before && prev.active[k]) begin
+      longint need;
+      need = trail_at[k] == NEVER ? 0 : min_off_cycles(cfg_if.pwm[r], trail_fine[k]);
+      if (cycle - trail_at[k] >= need) begin
+        if (!(pwm_if.lead[k] || pwm_if.skipped[k]))
+          fail($sformatf(
+               "phase %0d no leading edge at count %0d (offset %0d)", k, count[r], offset_now[k]));
+        else if (prev.skip[r] === ontime_if.skip[r] && pwm_if.skipped[k] !== prev.skip[r])
+          fail($sformatf(
+               "phase %0d skipped %0b with the skip flag %0b", k, pwm_if.skipped[k], prev.skip[r]));
+      end else if (pwm_if.lead[k]) begin
+        fail($sformatf(
+             "phase %0d leading edge %0d cycles after a trailing edge at fine %0d",
+             k,
+             cycle - trail_at[k],
+             trail_fine[k]
+             ));
+      end
+    end else if (exact && (pwm_if.lead[k] || pwm_if.skipped[k]) && !pending[k]) begin
+      fail($sformatf("phase %0d leading edge without a crossing", k));
+    end
+    if (pwm_if.lead[k] || pwm_if.skipped[k]) pending[k] = 1'b0;
+    if (pwm_if.skipped[k]) skips++;
+
+    // Trailing edge from the edge register of the previous cycle
+    if (high_before) begin
+      local_count = cycle - 1 - lead_at[k];
+      edge_before = prev.edge_q[k];
+      leave = longint'(edge_before[TIME_W-1:FINE_W]) <= local_count + 1;
+      leave_fine = (longint'(edge_before[TIME_W-1:FINE_W]) == local_count + 1) ?
+          edge_before[FINE_W-1:0] : '0;
+      if (exact && !forced_pulse[k]) begin
+        if (high_now === leave)
+          fail($sformatf(
+               "phase %0d at local count %0d, edge %0d: high %0b",
+               k,
+               local_count,
+               edge_before,
+               high_now
+               ));
+        else if (leave && pwm_if.fine[k] !== leave_fine)
+          fail($sformatf("phase %0d trailing fine %0d, model %0d", k, pwm_if.fine[k], leave_fine));
+        if (leave && longint'(edge_before[TIME_W-1:FINE_W]) < local_count + 1) passed_edges++;
+      end
+    end
+
+    // Mid-on trigger: once per pulse, by the half-edge compare or at the trailing edge
+    if (pwm_if.lead[k]) begin
+      lead_at[k] = cycle;
+      armed[k] = 1'b1;
+      mid_count[k] = 0;
+      pulses++;
+      forced_pulse[k] = prev.force_on[r];
+      de_pending[k] = 1'b0;
+      first_pulse_done[k] = 1'b1;
+    end
+    if (high_now || pwm_if.trail[k]) begin
+      logic due;
+      due = armed[k] && (mid_on_due(int'(cycle - lead_at[k]), u_dpwm.edge_q[k]) || pwm_if.trail[k]);
+      if (pwm_if.mid_on[k] !== due)
+        fail($sformatf(
+             "phase %0d mid-on %0b at local count %0d, edge %0d",
+             k,
+             pwm_if.mid_on[k],
+             cycle - lead_at[k],
+             u_dpwm.edge_q[k]
+             ));
+      if (pwm_if.mid_on[k]) begin
+        armed[k] = 1'b0;
+        mid_count[k]++;
+        if (pwm_if.trail[k] && !mid_on_due(int'(cycle - lead_at[k]), u_dpwm.edge_q[k]))
+          mid_by_trail++;
+        else mid_by_half++;
+      end
+    end else if (pwm_if.mid_on[k]) begin
+      fail($sformatf("phase %0d mid-on outside a pulse", k));
+    end
+    if (pwm_if.trail[k] && mid_count[k] != 1)
+      fail($sformatf("phase %0d pulse with %0d mid-on triggers", k, mid_count[k]));
+
+    // Off state after the trailing edge, and the diode-emulation return to TRI
+    if (pwm_if.trail[k]) begin
+      trail_at[k]   = cycle;
+      trail_fine[k] = pwm_if.fine[k];
+      if (exact && !forced_pulse[k]) begin
+        pwm_cmd_e rest;
+        rest = prev.active[k] ? PWM_LOW : PWM_TRI;
+        if (pwm_if.state[k] !== rest)
+          fail($sformatf("phase %0d state %0d after its trailing edge", k, pwm_if.state[k]));
+        if (prev.de[r] && prev.active[k]) begin
+          de_pending[k] = 1'b1;
+          de_tri_at[k] = cycle +
+              de_low_cycles(prev.edge_q[k], cfg_if.pwm[r], cfg_if.phm[r].de_ratio);
+        end
+      end
+    end
+    if (de_pending[k] && exact && !pwm_if.lead[k] && pwm_if.state[k] != PWM_HIGH) begin
+      pwm_cmd_e want;
+      want = cycle >= de_tri_at[k] ? PWM_TRI : PWM_LOW;
+      if (pwm_if.state[k] !== want)
+        fail($sformatf(
+             "phase %0d diode emulation state %0d, model %0d (%0d cycles left)",
+             k,
+             pwm_if.state[k],
+             want,
+             de_tri_at[k] - cycle
+             ));
+      if (cycle >= de_tri_at[k]) begin
+        de_pending[k] = 1'b0;
+        de_returns++;
+      end
+    end else if (!exact || pwm_if.lead[k]) begin
+      de_pending[k] = 1'b0;
+    end
+
+    // Run low or a disabled phase: TRI from the next cycle, nothing fires
+    if ((!prev.run[r] || !cfg_if.phase[k].enable) && pwm_if.state[k] !== PWM_TRI)
+      fail($sformatf(
+           "phase %0d state %0d while its rail is off or it is disabled", k, pwm_if.state[k]));
+    if (!prev.run[r]) pending[k] = 1'b0;
+
+    // Transient inputs
+    if (prev.blank[r] && cfg_if.phase[k].enable && high_now)
+      fail($sformatf("phase %0d high while blanked", k));
+    if (prev.force_on[r] && !prev.blank[r] && cfg_if.phase[k].enable && prev.run[r] &&
+        !high_now && cycle - trail_at[k] >= min_off_cycles(
+            cfg_if.pwm[r], trail_fine[k]
+        ))
+      fail($sformatf("phase %0d not forced on", k));
+  endtask
+
+  // Gate model: the command of cycle X from the request and inputs of X - 1
+  task automatic check_gate(int k);
+    int       r;
+    pwm_cmd_e cmd;
+    fine_t    fine;
+    longint   start;
+    r = rail_of(k);
+    cmd = gate_cmd[k];
+    fine = '0;
+    start = cycle * 32;
+
+    if (prev.safe[k]) begin
+      gate_hold[k] = 1'b1;
+      if (prev.safe_low[k] && cmd != PWM_HIGH) begin
+        longint need;
+        need = longint'(cfg_if.pwm[r].dead_fall) - (start - gate_off_time[k]);
+        if (cmd == PWM_TRI && need <= 31) begin
+          cmd  = PWM_LOW;
+          fine = fine_t'(need < 0 ? 0 : need);
+        end
+      end else if (cmd != PWM_TRI) begin
+        cmd = PWM_TRI;
+        gate_off_time[k] = start;
+      end
+    end else if (!cfg_if.phase[k].enable) begin
+      gate_hold[k] = 1'b1;
+      if (cmd != PWM_TRI) begin
+        cmd = PWM_TRI;
+        gate_off_time[k] = start;
+      end
+    end else if (gate_hold[k]) begin
+      if (cmd != PWM_TRI) begin
+        cmd = PWM_TRI;
+        gate_off_time[k] = start;
+      end
+      if (prev.lead[k]) begin
+        gate_hold[k] = 1'b0;
+        gate_off_time[k] = start;
+      end
+    end else if (prev.state[k] != cmd) begin
+      if (prev.state[k] == PWM_TRI || cmd != PWM_TRI) begin
+        // Turn-off at its requested time
+        cmd = PWM_TRI;
+        fine = prev.fine[k];
+        gate_off_time[k] = start + prev.fine[k];
+      end else begin
+        longint need;
+        longint dead;
+        dead = prev.state[k] == PWM_HIGH ? cfg_if.pwm[r].dead_rise : cfg_if.pwm[r].dead_fall;
+        need = dead - (start - gate_off_time[k]);
+        if (need < longint'(prev.fine[k])) need = prev.fine[k];
+        if (need <= 31) begin
+          cmd  = prev.state[k];
+          fine = fine_t'(need);
+        end
+      end
+    end
+
+    gate_cmd[k]  = cmd;
+    gate_fine[k] = fine;
+    if (pwm_cmd[k] !== cmd || pwm_fine[k] !== fine) begin
+      fail($sformatf(
+           {
+             "phase %0d pins %0d/%0d, model %0d/%0d (request %0d/%0d, hold %0b, ",
+             "%0d since off, lead %0d ago, dead %0d/%0d)"
+           },
+           k,
+           pwm_cmd[k],
+           pwm_fine[k],
+           cmd,
+           fine,
+           prev.state[k],
+           prev.fine[k],
+           gate_hold[k],
+           start - gate_off_time[k],
+           cycle - lead_at[k],
+           cfg_if.pwm[r].dead_rise,
+           cfg_if.pwm[r].dead_fall
+           ));
+      // Follow the design so one fault is reported once
+      gate_cmd[k] = pwm_cmd[k];
+    end
+  endtask
+
+  // Pin rules that hold whatever the request was
+  task automatic check_pins(int k);
+    int       r;
+    pwm_cmd_e now;
+    pwm_cmd_e was;
+    longint   at;
+    r   = rail_of(k);
+    now = pwm_cmd[k];
+    was = pin_prev[k];
+    at  = cycle * 32 + pwm_fine[k];
+
+    if (now == pwm_cmd_e'(2'b11)) fail($sformatf("phase %0d command 11", k));
+    if (now == was && pwm_fine[k] != 0) fail($sformatf("phase %0d fine code without a change", k));
+    if ((was == PWM_HIGH && now == PWM_LOW) || (was == PWM_LOW && now == PWM_HIGH))
+      fail($sformatf("phase %0d direct change %0d to %0d", k, was, now));
+
+    // Dead time on every turn-on
+    if (was == PWM_TRI && now != PWM_TRI) begin
+      longint dead;
+      dead = now == PWM_HIGH ? cfg_if.pwm[r].dead_rise : cfg_if.pwm[r].dead_fall;
+      turn_ons++;
+      if (pin_last_off[k] != NEVER && at - pin_last_off[k] < dead)
+        fail($sformatf(
+             "phase %0d turn-on %0d fine steps after turn-off, dead time %0d",
+             k,
+             at - pin_last_off[k],
+             dead
+             ));
+    end
+
+    // Interval lengths at the stage for pulses nothing cut short
+    if (was != PWM_TRI && now == PWM_TRI) begin
+      longint length;
+      length = at - pin_on_time[k];
+      if (was == PWM_HIGH && !pin_cut[k]) begin
+        if (length < longint'(cfg_if.pwm[r].min_on) * 32)
+          fail($sformatf("phase %0d high for %0d fine steps, below min on", k, length));
+        if (length > longint'(max_on_of(r)))
+          fail($sformatf(
+               "phase %0d high for %0d fine steps, above max on %0d", k, length, max_on_of(r)));
+      end
+      if (was == PWM_LOW && !pin_cut[k] && !prev.de[r] && pwm_if.state[k] == PWM_HIGH &&
+          length < longint'(cfg_if.pwm[r].min_off) * 32)
+        fail($sformatf("phase %0d low for %0d fine steps, below min off", k, length));
+      pin_last_off[k] = at;
+    end
+    if (was == PWM_TRI && now != PWM_TRI) begin
+      pin_on_time[k] = at;
+      pin_cut[k] = 1'b0;
+    end
+    if (prev.safe[k] || prev.force_on[r] || prev.blank[r] || !prev.run[r] ||
+        !cfg_if.phase[k].enable || cycle < quiet_until[r])
+      pin_cut[k] = 1'b1;
+
+    // Safe state in the cycle after a safe request
+    if (prev.safe[k] && (now == PWM_HIGH || (!prev.safe_low[k] && now != PWM_TRI)))
+      fail($sformatf("phase %0d command %0d after a safe request", k, now));
+
+    // After an off period the phase stays TRI until its first real pulse
+    if (run_fell_at[r] != NEVER && cycle > run_fell_at[r] + 2 && !first_pulse_done[k] &&
+        now != PWM_TRI && !prev.safe[k])
+      fail($sformatf("phase %0d command %0d before its first pulse after an off period", k, now));
+    pin_prev[k] = now;
+  endtask
+
+  // SEQUENCE HELPERS
+  task automatic offer_table(int r, coarse_t period, phase_mask_t mask, logic light = 1'b0);
+    int n;
+    int position;
+    n = $countones(mask);
+    position = 0;
+    table_period[r] = period;
+    table_mask[r] = mask;
+    table_if.period[r] = period;
+    table_if.mask[r] = mask;
+    table_if.count[r] = phase_cnt_t'(n);
+    table_if.light[r] = light;
+    table_light[r] = light;
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      if (mask[k]) begin
+        table_if.offset[k] = phase_offset(position, n, period);
+        table_offset[k] = table_if.offset[k];
+        position++;
+      end
+    end
+    table_if.req[r] = 1'b1;
+    table_if.ready[r] = 1'b1;
+    table_req[r] = 1'b1;
+    while (table_req[r]) step();
+    table_if.req[r] = 1'b0;
+    table_if.ready[r] = 1'b0;
+    quiet_until[r] = cycle + 4;
+  endtask
+
+  function automatic phase_mask_t rail_phases(int r);
+    phase_mask_t mask;
+    for (int k = 0; k < NUM_PHASES; k++) mask[k] = phase_of(k, r);
+    return mask;
+  endfunction
+
+  task automatic set_run(int r, logic value);
+    rail_if.run[r]   = value;
+    rail_if.state[r] = value ? RAIL_REGULATE : RAIL_OFF;
+    if (!value) begin
+      run_fell_at[r] = cycle;
+      for (int k = 0; k < NUM_PHASES; k++) if (phase_of(k, r)) first_pulse_done[k] = 1'b0;
+    end
+    quiet_until[r] = cycle + 4;
+  endtask
+
+  // Timing settings are changed while the rail is off
+  task automatic new_timing(int r, int min_on, int min_off, int dead_rise, int dead_fall,
+                            int max_duty);
+    set_run(r, 1'b0);
+    steps(4);
+    cfg_if.pwm[r].min_on = 8'(min_on);
+    cfg_if.pwm[r].min_off = 8'(min_off);
+    cfg_if.pwm[r].dead_rise = dead_t'(dead_rise);
+    cfg_if.pwm[r].dead_fall = dead_t'(dead_fall);
+    cfg_if.pwm[r].max_duty = 8'(max_duty);
+    steps(4);
+    set_run(r, 1'b1);
+  endtask
+
+  task automatic safe_pulses(int cycles);
+    longint stop;
+    stop = cycle + cycles;
+    while (cycle < stop) begin
+      if ($urandom() % 40 == 0) begin
+        int k;
+        k = rand_range(0, NUM_PHASES - 1);
+        safe_if.safe[k] = 1'b1;
+        safe_if.safe_low[k] = $urandom() % 2 == 1;
+        safe_events++;
+      end
+      step();
+      for (int k = 0; k < NUM_PHASES; k++)
+      if (safe_if.safe[k] && $urandom() % 12 == 0) safe_if.safe[k] = 1'b0;
+    end
+    safe_if.safe = '0;
+  endtask
+
+  task automatic transient(int r, logic blank, int length);
+    if (!ATR_EN) return;
+    if (blank) begin
+      atr_if.blank[r] = 1'b1;
+      atr_if.blank_low[r] = $urandom() % 2 == 1;
+      blanked++;
+    end else begin
+      atr_if.force_on[r] = 1'b1;
+      forced++;
+    end
+    steps(length);
+    atr_if.blank[r] = 1'b0;
+    atr_if.force_on[r] = 1'b0;
+    quiet_until[r] = cycle + 2 * PERIOD_MAX;
+    steps(2);
+  endtask
+
+  task automatic run_periods(int periods);
+    steps(periods * int'(period_now[0]));
+  endtask
+
+  task automatic reset_dut(int length);
+    rst_n = 1'b0;
+    steps(length);
+    set_defaults();
+    clear_monitors();
+    rst_n = 1'b1;
+  endtask
+
+  // SEQUENCE
+  initial begin
+    set_defaults();
+    clear_monitors();
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Rail 0 owns phases 0 to 7 and rail 1 phases 8 to 13, while 14 and 15 stay disabled
+    begin_phase("bring-up");
+    for (int k = 0; k < 14; k++) begin
+      cfg_if.phase[k].enable = 1'b1;
+      cfg_if.phase[k].rail   = k >= 8;
+    end
+    base_ontime[0] = 2000;
+    base_ontime[1] = 1500;
+    steps(3);
+    offer_table(0, 11'd640, rail_phases(0));
+    offer_table(1, 11'd400, rail_phases(1));
+    traffic_on = 1'b1;
+    set_run(0, 1'b1);
+    set_run(1, 1'b1);
+
+    // Soft start in diode emulation, then regulation
+    begin_phase("diode emulation");
+    run_periods(6);
+    rail_if.ss_done = '1;
+    quiet_until[0]  = cycle + 4;
+    quiet_until[1]  = cycle + 4;
+
+    begin_phase("steady with dither");
+    trim_span = 40;
+    run_periods(10);
+
+    begin_phase("in-cycle update");
+    dither = 1500;
+    run_periods(10);
+    dither = 16;
+
+    begin_phase("skip");
+    base_ontime[0] = 100;
+    base_ontime[1] = 150;
+    run_periods(4);
+    base_ontime[0] = 400;
+    dither = 300;
+    run_periods(6);
+
+    begin_phase("max duty");
+    base_ontime[0] = 30000;
+    base_ontime[1] = 30000;
+    dither = 16;
+    run_periods(4);
+    base_ontime[0] = 2000;
+    base_ontime[1] = 1500;
+
+    begin_phase("timing extremes");
+    new_timing(0, 1, 1, 32, 32, 255);
+    run_periods(4);
+    new_timing(0, 1, 1, 255, 255, 255);
+    run_periods(4);
+    new_timing(0, 40, 60, 32, 255, 128);
+    run_periods(4);
+    new_timing(0, 40, 60, 255, 32, 40);
+    dither = 800;
+    run_periods(6);
+    new_timing(0, 4, 4, 32, 32, 192);
+    dither = 16;
+
+    begin_phase("period change");
+    offer_table(0, 11'd160, rail_phases(0));
+    run_periods(8);
+    offer_table(0, 11'd1067, rail_phases(0));
+    run_periods(3);
+    offer_table(0, 11'd160, rail_phases(0));
+    offer_table(1, 11'd1067, rail_phases(1));
+    run_periods(6);
+    offer_table(0, 11'd640, rail_phases(0));
+
+    begin_phase("phase count change");
+    offer_table(0, 11'd640, 16'h000f);
+    run_periods(3);
+    offer_table(0, 11'd640, rail_phases(0));
+    run_periods(3);
+
+    begin_phase("off period");
+    set_run(0, 1'b0);
+    steps(300);
+    set_run(0, 1'b1);
+    run_periods(4);
+
+    begin_phase("safe override");
+    safe_pulses(8000);
+    run_periods(3);
+
+    begin_phase("transient");
+    for (int j = 0; j < 6; j++) begin
+      transient(j % 2, j >= 3, rand_range(5, 60));
+      run_periods(2);
+    end
+
+    begin_phase("light load");
+    if (LIGHT_LOAD_EN) begin
+      offer_table(1, 11'd400, rail_phases(1), 1'b1);
+      run_periods(4);
+    end
+    offer_table(1, 11'd400, rail_phases(1));
+    run_periods(2);
+
+    begin_phase("reset in traffic");
+    reset_dut(3);
+    offer_table(0, 11'd640, rail_phases(0));
+    offer_table(1, 11'd400, rail_phases(1));
+    rail_if.ss_done = '1;
+    set_run(0, 1'b1);
+    set_run(1, 1'b1);
+    run_periods(4);
+
+    $display("pulses %0d, skipped %0d, edges passed %0d, mid-on by half %0d, by trail %0d", pulses,
+             skips, passed_edges, mid_by_half, mid_by_trail);
+    $display("applies %0d, reloads checked %0d, DE returns %0d, safe %0d, forced %0d, blanked %0d",
+             applies, reloads_checked, de_returns, safe_events, forced, blanked);
+    $display("edges at max on %0d, at min %0d, turn-ons %0d", max_on_hits, min_edge_hits, turn_ons);
+    if (pulses == 0 || skips == 0 || passed_edges == 0 || mid_by_half == 0 ||
+        mid_by_trail == 0 || reloads_checked == 0 || de_returns == 0 || safe_events == 0 ||
+        max_on_hits == 0 || min_edge_hits == 0)
+      fail("a required case was not reached");
+
+    if (errors != 0) begin
+      $display("%0d errors", errors);
+      $display("TEST FAILED");
+      $fatal(1, "dpwm_unit");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
