@@ -27,8 +27,9 @@ The unit has three parts:
 * one scale multiplier per rail, which keeps P kf current for both banks at
   the present period and at the period of a pending phase table.
 
-Because each rail owns its lane and a frame is shorter than the minimum
-sample spacing of 8 cycles, the schedule holds for any phase relation
+Because each rail owns its lane and its frames start at the port samples,
+at least 8 cycles apart, two frames of a rail share at most the commit slot
+and the schedule holds for any phase relation
 between the rails, including coincident samples, without arbitration.
 
 Number formats
@@ -123,7 +124,9 @@ A sample of rail r is taken from vgv_sample_if in the cycle t in which
 valid[r] is high. Stage A works in cycle a, which is t, or t + 1 for rail 1
 when both rails present a sample in cycle t (rail 0 goes first). Stage B
 works in cycle a + 1, and the on-time register of the rail shows the result
-in cycle a + 2 with vgv_ontime_if.valid[r] high for one cycle.
+in cycle a + 2 with vgv_ontime_if.valid[r] high for one cycle. Every
+decision about a sample (bank, freeze, frame mode and frame start) is taken
+in cycle t, also when stage A is one cycle later.
 
 .. list-table::
    :header-rows: 1
@@ -144,7 +147,7 @@ in cycle a + 2 with vgv_ontime_if.valid[r] high for one cycle.
      - output
      - on-time registered, valid high, flags visible to the update lane
 
-In stage A, bank is cfg bank_sel[r] in cycle a. PKF and PKF_alt are the
+In stage A, bank is cfg bank_sel[r] in cycle t. PKF and PKF_alt are the
 scaled gains of that bank at the present period and at the pending period.
 
 In stage B the rail computes
@@ -173,24 +176,35 @@ PS_alt with the pending limits and is registered in the same cycle. It is
 the value the modulator loads into the edge registers of the rail when it
 applies a new table.
 
-An on-time is sent only when run[r] is high in cycles a and a + 1 and atr
-active[r] is low in cycle a. A sample with run[r] high in cycle a starts a
-frame whether or not it sends an on-time. While run[r] is low, ontime[r] and
+An on-time is sent only when run[r] is high in every cycle from t to a + 1
+and atr active[r] is low in cycle t. A sample with run[r] high in cycle t
+starts a frame whether or not it sends an on-time. While run[r] is low, ontime[r] and
 ontime_next[r] are held at zero.
 
 Update frame
 ------------
 
-Every sample of a rail with run[r] high in cycle a starts a frame of that
-rail in cycle a. Slot k of the frame is cycle a + k. The frame reads the
-committed state (I, R, Q, S) and writes all of it, with PS and PS_alt, in
-one commit at the end of slot 8, so the new state is visible from a + 9. The
-next sample of the rail cannot start before a + 8 and reads the state no
-earlier than a + 9, so the update always finishes before it is needed. The
-coefficients ki, b1, a1 and a2 are taken from the sample's bank in cycle a
-and held for the frame.
+Every sample of a rail with run[r] high in cycle t starts a frame of that
+rail in cycle t, the cycle of the port sample and not of stage A. Slot k of
+the frame is cycle t + k. The frame reads the committed state (I, R, Q, S)
+and writes all of it, with PS and PS_alt, in one commit at the end of slot
+8, so the new state is visible from t + 9. We use these rules:
 
-The frame has one of four modes, chosen in cycle a in this order:
+* the next sample of the rail arrives no earlier than t + 8, so its frame
+  overlaps at most slot 8 of this one, and its stage B (t + 9, or t + 10
+  after a collision) reads the committed PS;
+* the stage B of this sample (t + 1, or t + 2 after a collision) reads PS
+  of the previous frame, which was committed by t + 1;
+* slot 4 (cycle t + 4) reads flag_hi and flag_lo of this sample, which are
+  visible from a + 2, at the latest t + 3.
+
+We anchor the frame at t because rail 1 can sample at t, wait behind rail 0
+until t + 1 in stage A, and sample again at t + 8 without a collision. A
+frame started in stage A would then still be in slot 7 when the next frame
+starts. The coefficients ki, b1, a1 and a2 are taken from the sample's bank
+in cycle t and held for the frame.
+
+The frame has one of four modes, chosen in cycle t in this order:
 
 1. FROZEN when atr active[r] is high;
 2. KEEP or DUTY when a preload is pending (use_duty 0 or 1);
@@ -296,7 +310,7 @@ An add in slot k is visible in slot k + 1.
      -
      - PS_alt', commit
 
-P in slot 6 and P_alt in slot 7 are read in that slot, not held from cycle a.
+P in slot 6 and P_alt in slot 7 are read in that slot, not held from cycle t.
 A lane cycle that is outside every frame of its rail (slots 0 to 8) refreshes
 PS_alt from the committed S and the pending period, and the result is
 written two cycles later.
@@ -353,15 +367,15 @@ writes to the active bank, and to the bank about to become active from the
 swap request on, and it flips bank_sel at least COMMIT_SETUP cycles after
 the request, so PKF of the newly active bank is current at the flip.
 
-A sample uses the bank selected in its cycle a for the whole of its fast
-path and frame. A swap therefore takes effect with the first sample whose
-stage A follows the flip, and S was formed with the previous bank.
+A sample uses the bank selected in its cycle t for the whole of its fast
+path and frame. A swap therefore takes effect with the first sample that
+arrives after the flip, and S was formed with the previous bank.
 
 Transient engine
 ----------------
 
 While atr active[r] is high the compensator of the rail is frozen. A sample
-whose cycle a falls in an event sends no on-time and runs a FROZEN frame,
+whose cycle t falls in an event sends no on-time and runs a FROZEN frame,
 which keeps the integrator and seeds the PD history from its error. After
 the event the first NORMAL frame sees the integrator saved at entry and a
 PD history of e[n-1] equal to the last error seen during the event with w

@@ -39,7 +39,7 @@ written" is planned and belongs to a unit or a check that has not landed.
        reloaded for it in the same cycle.
      - ``comp_unit`` (period change in both directions through the table
        handshake), ``dpwm_unit`` (table apply with edge reload) and
-       ``venv_top_freq_change`` (160, 1067 and 640 cycles under load, with the duty
+       ``top_freq_change`` (160, 1067 and 640 cycles under load, with the duty
        of every pulse after the wrap checked). The same change during a phase add is
        not yet written.
    * - DR-3
@@ -49,7 +49,7 @@ written" is planned and belongs to a unit or a check that has not landed.
        and unload or OVP tripped.
      - An on-time below the minimum pulse is skipped in every mode and build, and
        the compensator treats the skip as a clamp at zero.
-     - ``comp_unit`` and ``dpwm_unit`` (skip cases) and ``venv_top_closed_loop``
+     - ``comp_unit`` and ``dpwm_unit`` (skip cases) and ``top_closed_loop``
        (soft start of both rails in both builds). A rail held near zero duty is not
        yet written.
    * - DR-4
@@ -83,7 +83,7 @@ written" is planned and belongs to a unit or a check that has not landed.
        present edge, or at the trailing edge.
      - ``dpwm_unit`` (one trigger per pulse under random duty dither), the bound
        checker of ``vgv_afe`` (one request or drop per trigger) and
-       ``venv_top_closed_loop`` (one current request per pulse at the pins).
+       ``top_closed_loop`` (one current request per pulse at the pins).
    * - DR-7
      - medium
      - Min on and min off were applied before dead time. With a dead time of 48 and
@@ -103,7 +103,7 @@ written" is planned and belongs to a unit or a check that has not landed.
      - A stale flag during an event ends it at once, and the phases return to their
        held edges.
      - Lost samples during load insertion and unload. Not yet written, because the
-       transient engine is not built. ``venv_top_lost_sample`` covers the loop
+       transient engine is not built. ``top_lost_sample`` covers the loop
        alone.
    * - DR-9
      - medium
@@ -130,7 +130,7 @@ written" is planned and belongs to a unit or a check that has not landed.
        the step rounded up plus the change of the load-line term.
      - The slew assertion on ``vref_q`` in the bound checker of ``vgv_ref``, and the
        slew monitor of every top-level test, with VID steps and reversals in
-       ``venv_top_vid``.
+       ``top_vid``.
    * - DR-12
      - high
      - Over-voltage was judged from the error alone, and a rail that was off kept its
@@ -142,7 +142,7 @@ written" is planned and belongs to a unit or a check that has not landed.
        is. A falling ramp pauses while the error is below -128 mV, and a sample at
        -256 counts as over-voltage.
      - ``ref_smoke`` (pre-bias tracking and the falling-ramp pause) and
-       ``venv_top_reset`` (the DAC follows a charged output after reset).
+       ``top_reset`` (the DAC follows a charged output after reset).
        Over-voltage at full scale is not yet written, because protection is not
        built.
    * - DR-13
@@ -152,7 +152,7 @@ written" is planned and belongs to a unit or a check that has not landed.
      - After any off period each phase stays TRI until its first real pulse. Until
        soft start completes every low-side interval is limited as in diode emulation,
        in every build.
-     - ``dpwm_unit`` (TRI after an off period) and ``venv_top_reset`` (soft start
+     - ``dpwm_unit`` (TRI after an off period) and ``top_reset`` (soft start
        from a charged output must neither pull it down nor sink current).
    * - DR-14
      - medium
@@ -175,7 +175,7 @@ written" is planned and belongs to a unit or a check that has not landed.
        bank about to become active, are refused with an error, and a pending bit can
        be read.
      - ``host_directed`` and ``host_random`` (commit and swap one cycle short of
-       ``COMMIT_SETUP``, writes while pending) and ``venv_top_bank_swap``.
+       ``COMMIT_SETUP``, writes while pending) and ``top_bank_swap``.
    * - DR-16
      - medium
      - In diode emulation the mid-on sample sees the peak of a pulse whose current

@@ -19,7 +19,7 @@ We test at three levels:
   real arithmetic, stepped every clock, with per-phase inductance, DCR and stage
   delay, output capacitance with ESR, and scripted load profiles from
   ``dv/tests/cases/``. One testbench serves every top-level test, selected by a
-  plusarg (``venv_top_closed_loop`` runs ``+test=closed_loop``).
+  plusarg (``top_closed_loop`` runs ``+test=closed_loop``).
 
 Every testbench is module-based SystemVerilog with a cycle watchdog. Tests start
 from random initial state, run on fixed seeds with assertions on, and print
@@ -86,36 +86,36 @@ Tests
      - default
      - The C header regenerated from the register package matches the committed
        copy and compiles.
-   * - ``venv_plant``, ``venv_adc``, ``venv_apb``
+   * - ``plant_model``, ``adc_model``, ``apb_bfm``
      - default
      - The plant, the ADC models and the APB master on their own.
-   * - ``venv_top_closed_loop``
+   * - ``top_closed_loop``
      - both
      - Both rails from soft start to regulation, then under load, with one current
        request per pulse.
-   * - ``venv_top_load_step``
+   * - ``top_load_step``
      - both
      - Load steps from a profile, with the peak deviation printed.
-   * - ``venv_top_vid``
+   * - ``top_vid``
      - both
      - VID steps and a reversal mid-ramp with the load line active.
-   * - ``venv_top_lost_sample``
+   * - ``top_lost_sample``
      - both
      - Error samples of a rail stop, during a ramp and in regulation.
-   * - ``venv_top_coincident``
+   * - ``top_coincident``
      - both
      - Samples of both rails in the same cycle on every period.
-   * - ``venv_top_bank_swap``
+   * - ``top_bank_swap``
      - both
      - Coefficient-bank swap at the wrap, with the pending rules.
-   * - ``venv_top_freq_change``
+   * - ``top_freq_change``
      - both
      - Period change to 160, 1067 and 640 cycles under load.
-   * - ``venv_top_reset``
+   * - ``top_reset``
      - both
      - Reset in mid-traffic, an access in the first cycle after it, pre-bias
        tracking and a restart into the charged output.
-   * - ``venv_top_regs``
+   * - ``top_regs``
      - both
      - The register map at the top level.
 
@@ -201,7 +201,7 @@ Corner cases
      - A target write reverses a ramp in progress under load. The reference must
        reverse from its present value within one slew step, and the DAC code must
        show the droop of the load line.
-     - ``venv_top_vid``.
+     - ``top_vid``.
    * - Bank swap in the same cycle as transient entry.
      - The swap is timed so that its wrap falls in the cycle of the entry. Both must
        happen, and after the handback the compensator must follow the new bank bit
@@ -212,13 +212,13 @@ Corner cases
      - Samples of one rail stop for longer than the stale window. The loop and the
        reference must hold, and the rail must resume on the next sample. The same
        during a transient event must end the event.
-     - ``venv_top_lost_sample`` without a transient event. With one planned.
+     - ``top_lost_sample`` without a transient event. With one planned.
    * - A frequency change while a phase is added.
      - A period change and a phase-count change in one commit. One table must carry
        both, every pulse after the wrap must match the new period, and the phase
        order must hold.
      - Period change alone in ``comp_unit``, ``dpwm_unit`` and
-       ``venv_top_freq_change``. With an add planned.
+       ``top_freq_change``. With an add planned.
 
 Reset
 -----
@@ -226,7 +226,7 @@ Reset
 The block has one clock domain and one reset, so every reset test resets the whole
 block:
 
-- ``venv_top_reset`` asserts reset in the middle of an APB write, a pulse, a ramp
+- ``top_reset`` asserts reset in the middle of an APB write, a pulse, a ramp
   and outstanding ADC conversions. It checks the pins during reset, the register
   values after it, the tag mismatches from late ADC responses, and an APB read in
   the first cycle after reset with its single wait state.

@@ -1,16 +1,21 @@
 current_design vgv_top
 
-# 320 MHz, ASAP7 time unit is the picosecond
+# CLOCK
+# 320 MHz in picoseconds, the ASAP7 time unit
 set clk_period 3125
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 100 [get_clocks clk]
 
-# Port budgets: inputs feed at most one small adder, outputs leave from flops
+# PORTS
+# Inputs may feed one small adder before their first flop, and outputs leave from flops.
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -max [expr $clk_period * 0.30] -clock clk $inputs
+set_input_delay -max [expr {$clk_period * 0.30}] -clock clk $inputs
 set_input_delay -min 0 -clock clk $inputs
-set_output_delay -max [expr $clk_period * 0.30] -clock clk [all_outputs]
+set_output_delay -max [expr {$clk_period * 0.30}] -clock clk [all_outputs]
 set_output_delay -min 0 -clock clk [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 4 [all_outputs]
 
-# The stage-fault, I2C and fast-VID pins enter through two-flop synchronizers
+# EXCEPTIONS
+# The stage-fault, I2C and fast-VID pins are asynchronous and enter through two-flop synchronizers.
 set_false_path -from [get_ports {stage_fault* scl sda_in fvid_clk fvid_data_in}]

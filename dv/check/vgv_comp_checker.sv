@@ -58,7 +58,7 @@ module vgv_comp_checker
         sample_valid[1] && !sample_valid[0] && run[1] && !active[1] ##1 run[1] |=> valid[1]);
     a_rail1_late :
     assert property (@(posedge clk) disable iff (!rst_n)
-        collide ##1 run[1] && !active[1] ##1 run[1] |=> valid[1]);
+        collide && run[1] && !active[1] ##1 run[1] ##1 run[1] |=> valid[1]);
     a_rail1_only :
     assert property (@(posedge clk) disable iff (!rst_n) valid[1] |-> ($past(
         sample_valid[1], 2

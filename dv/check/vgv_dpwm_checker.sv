@@ -39,6 +39,10 @@ module vgv_dpwm_checker
     time_t low_limit;
     time_t high_limit;
     logic  mid_seen_q;
+    logic  written_q;
+    logic  ordered_q;
+    time_t low_limit_q;
+    time_t high_limit_q;
 
     assign rail = phase_cfg[k].rail;
     assign written = apply[rail] || valid[rail];
@@ -46,15 +50,27 @@ module vgv_dpwm_checker
     assign high_limit = apply[rail] ? max_on_next_q[rail] : max_on_q[rail];
 
     // EDGE CLAMPS
+    // The limits are registered here instead of taken with $past, because Verilator 5.052 takes
+    // $past of a rail-indexed net in this loop from the wrong rail.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        written_q    <= 1'b0;
+        ordered_q    <= 1'b0;
+        low_limit_q  <= '0;
+        high_limit_q <= '0;
+      end else begin
+        written_q    <= written;
+        ordered_q    <= high_limit >= low_limit;
+        low_limit_q  <= low_limit;
+        high_limit_q <= high_limit;
+      end
+    end
+
     a_edge_min :
-    assert property (@(posedge clk) disable iff (!rst_n) written ##1 1'b1 |-> edge_q[k] >= $past(
-        low_limit
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n) written_q |-> edge_q[k] >= low_limit_q);
     a_edge_max :
     assert property (@(posedge clk) disable iff (!rst_n)
-        written && (high_limit >= low_limit) ##1 1'b1 |-> edge_q[k] <= $past(
-        high_limit
-    ));
+        written_q && ordered_q |-> edge_q[k] <= high_limit_q);
 
     // MID-ON ONCE PER PULSE
     always_ff @(posedge clk) begin

@@ -40,9 +40,6 @@ module vgv_comp
   // Rail 1 bits of start and send_b go unread when RAIL1_EN is 0.
   /* verilator lint_off UNUSEDSIGNAL */
   logic  [NUM_RAILS-1:0]      start;
-  err_t                       start_err;
-  logic                       start_bank;
-  logic                       start_frozen;
   logic  [NUM_RAILS-1:0]      send_b;
   /* verilator lint_on UNUSEDSIGNAL */
   logic  [NUM_RAILS-1:0]      flag_hi;
@@ -57,6 +54,11 @@ module vgv_comp
       run[r]          = rail_if.run[r];
     end
   end
+
+  // FRAME START
+  // A frame starts in the port cycle even when rail 1 waits behind rail 0 in stage A. A frame
+  // started with the late stage A could still be running at the next sample of the rail.
+  assign start = sample_valid & run;
 
   // SHARED FAST PATH
   vgv_comp_fast u_fast (
@@ -78,10 +80,6 @@ module vgv_comp
       .max_below_min    (max_below_min),
       .max_alt_below_min(max_alt_below_min),
       .min_nonzero      (min_nonzero),
-      .start            (start),
-      .start_err        (start_err),
-      .start_bank       (start_bank),
-      .start_frozen     (start_frozen),
       .send_b           (send_b),
       .valid_q          (ontime_if.valid),
       .ontime_q         (ontime_if.ontime),
@@ -98,9 +96,9 @@ module vgv_comp
           .rst_n              (rst_n),
           .run                (run[r]),
           .start              (start[r]),
-          .start_err          (start_err),
-          .start_bank         (start_bank),
-          .start_frozen       (start_frozen),
+          .start_err          (sample_if.err[r]),
+          .start_bank         (cfg_if.bank_sel[r]),
+          .start_frozen       (atr_if.active[r]),
           .send_b             (send_b[r]),
           .flag_hi            (flag_hi[r]),
           .flag_lo            (flag_lo[r]),

@@ -26,12 +26,6 @@ module vgv_comp_fast
     input logic  [NUM_RAILS-1:0]      max_alt_below_min,
     input logic  [NUM_RAILS-1:0]      min_nonzero,
 
-    // FRAME START
-    output logic [NUM_RAILS-1:0] start,
-    output err_t                 start_err,
-    output logic                 start_bank,
-    output logic                 start_frozen,
-
     // STAGE B
     output logic  [NUM_RAILS-1:0] send_b,
     output logic  [NUM_RAILS-1:0] valid_q,
@@ -51,9 +45,13 @@ module vgv_comp_fast
 
   logic   held_q;  // rail 1 waits one cycle behind rail 0
   err_t   held_err_q;
+  logic   held_bank_q;
+  logic   held_send_q;
 
   logic   a_valid;
   logic   a_rail;
+  err_t   a_err;
+  logic   a_bank;
   logic   a_send;
   pke_t   a_product;
   pke_t   a_product_alt;
@@ -96,28 +94,29 @@ module vgv_comp_fast
   endfunction
 
   // STAGE A
-  assign a_valid      = sample_valid[0] || sample_valid[1] || held_q;
-  assign a_rail       = !sample_valid[0];
-  assign start_err    = sample_valid[0] ? sample_err[0] : held_q ? held_err_q : sample_err[1];
-  assign start_bank   = bank_sel[a_rail];
-  assign start_frozen = frozen[a_rail];
-  assign a_send       = a_valid && run[a_rail] && !frozen[a_rail];
+  // A held rail 1 sample keeps the bank and freeze of its port cycle, where its frame started.
+  assign a_valid       = sample_valid[0] || sample_valid[1] || held_q;
+  assign a_rail        = !sample_valid[0];
+  assign a_err         = sample_valid[0] ? sample_err[0] : held_q ? held_err_q : sample_err[1];
+  assign a_bank        = held_q ? held_bank_q : bank_sel[a_rail];
+  assign a_send        = a_valid && run[a_rail] && (held_q ? held_send_q : !frozen[a_rail]);
 
-  always_comb begin
-    start         = '0;
-    start[a_rail] = a_valid && run[a_rail];
-  end
-
-  assign a_product     = PKE_W'(pkf[a_rail][start_bank]) * PKE_W'(start_err);
-  assign a_product_alt = PKE_W'(pkf_alt[a_rail][start_bank]) * PKE_W'(start_err);
+  assign a_product     = PKE_W'(pkf[a_rail][a_bank]) * PKE_W'(a_err);
+  assign a_product_alt = PKE_W'(pkf_alt[a_rail][a_bank]) * PKE_W'(a_err);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held_q   <= 1'b0;
-      b_send_q <= 1'b0;
-      b_rail_q <= 1'b0;
+      held_q      <= 1'b0;
+      held_bank_q <= 1'b0;
+      held_send_q <= 1'b0;
+      b_send_q    <= 1'b0;
+      b_rail_q    <= 1'b0;
     end else begin
-      held_q   <= sample_valid[0] && sample_valid[1];
+      held_q <= sample_valid[0] && sample_valid[1];
+      if (sample_valid[0] && sample_valid[1]) begin
+        held_bank_q <= bank_sel[1];
+        held_send_q <= run[1] && !frozen[1];
+      end
       b_send_q <= a_send;
       b_rail_q <= a_rail;
     end

@@ -101,6 +101,8 @@ module vgv_comp_rail
   logic                       idle;
   logic                       commit;
 
+  lane_x_t                    slot_x;
+  state_t                     slot_y;
   lane_x_t                    lane_x;
   state_t                     lane_y;
   lane_hi_t                   lane_hi_q;
@@ -171,32 +173,34 @@ module vgv_comp_rail
   assign sent     = mode_q != MODE_FROZEN;
 
   // LANE
+  // Start arrives with the port sample and drives only the last mux level, so the slot operands
+  // are chosen without it. Outside slot 0, idle is the same as no slot bit set.
   always_comb begin
-    lane_x = '0;
-    lane_y = '0;
-    if (start) begin
-      lane_x = bank[start_bank].b0;
-      lane_y = STATE_W'(start_err);
-    end else if (slot_q[1]) begin
-      lane_x = b1_q;
-      lane_y = STATE_W'(err_q);
+    slot_x = '0;
+    slot_y = '0;
+    if (slot_q[1]) begin
+      slot_x = b1_q;
+      slot_y = STATE_W'(err_q);
     end else if (slot_q[2]) begin
-      lane_x = a1_q;
-      lane_y = w_q;
+      slot_x = a1_q;
+      slot_y = w_q;
     end else if (slot_q[3]) begin
-      lane_x = ki_q;
-      lane_y = STATE_W'(err_q);
+      slot_x = ki_q;
+      slot_y = STATE_W'(err_q);
     end else if (slot_q[4]) begin
-      lane_x = a2_q;
-      lane_y = w_q;
+      slot_x = a2_q;
+      slot_y = w_q;
     end else if (slot_q[6]) begin
-      lane_x = LANE_X_W'({1'b0, period_q});
-      lane_y = sum_next_q;
-    end else if (slot_q[7] || idle) begin
-      lane_x = LANE_X_W'({1'b0, alt_period_q});
-      lane_y = slot_q[7] ? sum_next_q : sum_q;
+      slot_x = LANE_X_W'({1'b0, period_q});
+      slot_y = sum_next_q;
+    end else if (slot_q[7] || !(|slot_q)) begin
+      slot_x = LANE_X_W'({1'b0, alt_period_q});
+      slot_y = slot_q[7] ? sum_next_q : sum_q;
     end
   end
+
+  assign lane_x = start ? bank[start_bank].b0 : slot_x;
+  assign lane_y = start ? STATE_W'(start_err) : slot_y;
 
   vgv_comp_lane u_lane (
       .clk (clk),
