@@ -282,10 +282,11 @@ While ``stale`` is high the tracking reference holds. Tracking moves at
 most 50 mV/us, so a rail that is enabled shortly after reset or after a
 pre-bias appears starts from the reference reached by then.
 
-In soft start, regulate and stop, an update that would move the reference
-down is skipped while the sample register of the rail holds an error below
--128 mV (``err`` <= -129). The ramp resumes at the first update after the
-error rises to -128 or above.
+In soft start and regulate, an update that would move the reference down is
+skipped while the sample register of the rail holds an error below -128 mV
+(``err`` <= -129). The ramp resumes at the first update after the error rises
+to -128 or above. A stop is exempt, because an unloaded output cannot follow
+the ramp down and the stop would never reach off.
 
 A ramp in soft start, regulate or stop goes on while the rail is stale,
 because it does not depend on the samples. The pause above then acts on the

@@ -1,4 +1,5 @@
 dv/tb/vgv_tb_pkg.sv
+dv/model/vgv_model_pkg.sv
 dv/tb/vgv_regs_tb_pkg.sv
 dv/tb/vgv_plant.sv
 dv/tb/vgv_err_adc_model.sv
@@ -7,6 +8,7 @@ dv/tb/vgv_stage_model.sv
 dv/tb/vgv_apb_bfm.sv
 dv/tb/vgv_loop_monitor.sv
 dv/tb/vgv_slew_monitor.sv
+dv/tb/vgv_edge_checker.sv
 dv/check/vgv_pin_checker.sv
 +incdir+dv/tb
 dv/tb/tb_top.sv

@@ -251,6 +251,14 @@ module tb_top
       .slew_code
   );
 
+  vgv_edge_checker edges (
+      .clk,
+      .rst_n,
+      .err_valid,
+      .err_data,
+      .edge_q(edge_probe)
+  );
+
   // RAIL SETTINGS USED BY THE TESTS
   typedef struct {
     int period;
@@ -278,6 +286,10 @@ module tb_top
 
   rail_setup_t setup[NUM_RAILS];
   coefficients_t coefficients;
+  coefficients_t bank_values[NUM_RAILS][2];  // as written, for the edge checker
+  bit bank_active[NUM_RAILS];  // bank_sel after the last swap
+  int int_hi[NUM_RAILS];
+  int int_lo[NUM_RAILS];
   bit [NUM_RAILS-1:0] rail_used;
   real gain_error[NUM_PHASES];
   real offset_error[NUM_PHASES];
@@ -318,6 +330,10 @@ module tb_top
 
   // Outputs take their reset values at the first edge that samples rst_n low.
   always @(posedge clk) reset_held <= !rst_n;
+
+  // First cycle after reset, which the reference divider counts as cycle 0
+  longint reset_end_cycle = 0;
+  always @(posedge clk) if (!rst_n) reset_end_cycle = ended_cycle() + 1;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -467,7 +483,63 @@ module tb_top
     wr(bank_reg(rail, bank, 2), 32'(c.b1) & 32'h3ffff);
     wr(bank_reg(rail, bank, 3), 32'(c.a1) & 32'h3ffff);
     wr(bank_reg(rail, bank, 4), 32'(c.a2) & 32'h3ffff);
+    bank_values[rail][bank] = c;
   endtask
+
+  // Register contents a running rail uses, as the edge checker needs them
+  function automatic rail_cfg_t edge_config(int rail);
+    rail_cfg_t cfg;
+    cfg.pwm.period = coarse_t'(setup[rail].period);
+    cfg.pwm.min_on = 8'(setup[rail].min_on);
+    cfg.pwm.min_off = 8'(setup[rail].min_off);
+    cfg.pwm.dead_rise = dead_t'(setup[rail].dead_rise);
+    cfg.pwm.dead_fall = dead_t'(setup[rail].dead_fall);
+    cfg.pwm.max_duty = 8'(setup[rail].max_duty);
+    cfg.limits.int_hi = 16'(int_hi[rail]);
+    cfg.limits.int_lo = 16'(int_lo[rail]);
+    for (int bank = 0; bank < 2; bank++) begin
+      cfg.bank[bank].ki = coef_t'(bank_values[rail][bank].ki);
+      cfg.bank[bank].b0 = coef_t'(bank_values[rail][bank].b0);
+      cfg.bank[bank].b1 = coef_t'(bank_values[rail][bank].b1);
+      cfg.bank[bank].a1 = coef_t'(bank_values[rail][bank].a1);
+      cfg.bank[bank].a2 = coef_t'(bank_values[rail][bank].a2);
+    end
+    cfg.bank_sel   = bank_active[rail];
+    cfg.err_offset = 0;
+    return cfg;
+  endfunction
+
+  // Enables a rail with the edge checker following it from its first sample
+  task automatic enable_rail(int rail);
+    edges.phases[rail] = setup[rail].phases;
+    edges.start(rail, edge_config(rail));
+    wr(rail_reg(rail, R_CTRL), 32'b1);
+  endtask
+
+  task automatic disable_rail(int rail);
+    edges.stop(rail);
+    wr(rail_reg(rail, R_CTRL), 32'h0);
+  endtask
+
+  // Swap or commit whose effect on the loop the edge checker must find
+  task automatic commit_tracked(int rail, bit swap);
+    longint write_cycle;
+    if (swap) bank_active[rail] = !bank_active[rail];
+    wr(rail_reg(rail, R_CMD), (32'b1 << CMD_COMMIT) | (32'(swap) << CMD_SWAP));
+    write_cycle = ended_cycle();
+    edges.expect_change(rail, edge_config(rail), write_cycle);
+    wait_not_pending(rail);
+  endtask
+
+  // Register contents after reset
+  always @(posedge clk)
+    if (!rst_n)
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        bank_active[r] = 1'b0;
+        int_hi[r] = 12288;
+        int_lo[r] = 0;
+        for (int bank = 0; bank < 2; bank++) bank_values[r][bank] = '{0, 0, 0, 0, 0};
+      end
 
   task automatic assign_phases();
     assigned = '0;
@@ -566,6 +638,7 @@ module tb_top
       program_rail(r);
       load_bank(r, 1, coefficients);
       wr(rail_reg(r, R_CMD), (32'b1 << CMD_COMMIT) | (32'b1 << CMD_SWAP));
+      bank_active[r] = 1'b1;
     end
     for (int r = 0; r < NUM_RAILS; r++) begin
       if (!rail_used[r]) continue;
@@ -576,13 +649,14 @@ module tb_top
       if (!rail_used[r]) continue;
       slew_code[r]  = (setup[r].ss_slew > setup[r].slew) ? setup[r].ss_slew : setup[r].slew;
       rail_timed[r] = 1'b1;
-      wr(rail_reg(r, R_CTRL), 32'b1);
+      enable_rail(r);
     end
     fork
       for (int r = 0; r < NUM_RAILS; r++) if (rail_used[r]) wait_regulate(r, timeout_us);
       watch_soft_start(timeout_us);
     join
     for (int r = 0; r < NUM_RAILS; r++) if (rail_used[r]) slew_code[r] = setup[r].slew;
+    for (int r = 0; r < NUM_RAILS; r++) if (rail_used[r]) edges.started(r);
   endtask
 
   // Regulation within a band around the DAC code, over one window shared by the rails
@@ -651,6 +725,7 @@ module tb_top
     pins.report();
     loop.report();
     slew.report();
+    edges.report();
     if (plant.queue_overflows != 0 || plant.illegal_commands != 0)
       tb_error($sformatf(
                "plant saw %0d queue overflows and %0d illegal commands",

@@ -300,7 +300,7 @@ task automatic test_lost_sample();
   order_enable[0] = 1'b0;
   rail_timed[0] = 1'b0;
   slew_code[0] = SLEW_MAX;
-  wr(rail_reg(0, R_CTRL), 32'h0);
+  disable_rail(0);
   do begin
     run_us(5.0);
     rd(rail_reg(0, R_STATUS), status);
@@ -354,7 +354,9 @@ task automatic test_bank_swap();
   wr(REG_EVENT, 32'hffff_ffff);
 
   wr(rail_reg(0, R_CMD), 32'b1 << CMD_SWAP);
-  commit_cycle = ended_cycle();
+  commit_cycle   = ended_cycle();
+  bank_active[0] = 1'b0;
+  edges.expect_change(0, edge_config(0), commit_cycle);
   refused_write(bank_reg(0, 0, 1), 32'd100, CAUSE_PENDING);
   refused_write(bank_reg(0, 1, 1), 32'd100, CAUSE_ACTIVE_BANK);
   refused_write(rail_reg(0, R_CMD), 32'b1 << CMD_SWAP, CAUSE_PENDING);
@@ -378,6 +380,7 @@ task automatic test_bank_swap();
                ));
   end while (pending && sample_cycle < commit_cycle + 2 * setup[0].period);
   if (wrap < 0) tb_error("no wrap of rail 0 seen at the pins");
+  edges.change_done(0);
   $display("swap written in cycle %0d, wrap %0d, pending cleared by %0d", commit_cycle, wrap,
            sample_cycle);
   if (status[STATUS_BANK_SEL] != 1'b0) tb_error("BANK_SEL did not flip to bank 0");
@@ -403,8 +406,9 @@ task automatic test_freq_change();
     restart_window(0);
     setup[0].period = periods[k];
     wr(rail_reg(0, R_PWM_PERIOD), pwm_period_word(0));
-    commit(0);
+    commit_tracked(0, 1'b0);
     run_us(40.0);
+    edges.change_done(0);
     $display("period %0d: vout %.4f to %.4f V, last duty %.4f (before %.4f)", periods[k],
              vout_min[0], vout_max[0], duty_last_value, duty_expected);
     if (vout_max[0] - vout_min[0] > 0.06)
@@ -496,10 +500,11 @@ task automatic test_reset();
   program_rail(0);
   load_bank(0, 1, coefficients);
   commit(0, 1'b1);
+  bank_active[0] = 1'b1;
   load_bank(0, 0, coefficients);
   rail_timed[0] = 1'b1;
   slew_code[0]  = setup[0].ss_slew;
-  wr(rail_reg(0, R_CTRL), 32'b1);
+  enable_rail(0);
   fork
     wait_regulate(0, 200.0);
     begin
@@ -511,6 +516,7 @@ task automatic test_reset();
     end
   join_any
   disable fork;
+  edges.started(0);
   $display("restart from %.4f V: lowest output %.4f V, lowest phase current %.2f A", prebias,
            vout_min[0], lowest_current);
   if (vout_min[0] < prebias - 0.010) tb_error("soft start pulled the pre-biased output down");
@@ -720,8 +726,16 @@ task automatic test_regs();
   wr(rail_reg(0, R_CTRL), 32'h0);
 endtask
 
+`include "tb_top_review_tests.svh"
+
 // DISPATCH
 task automatic run_test(string name);
+  int seed;
+  if (name == "random") begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    test_random(seed);
+    return;
+  end
   case (name)
     "closed_loop": test_closed_loop();
     "load_step": test_load_step();
@@ -732,6 +746,8 @@ task automatic run_test(string name);
     "freq_change": test_freq_change();
     "reset": test_reset();
     "regs": test_regs();
+    "restart_charged": test_restart_charged();
+    "vid_down_light": test_vid_down_light();
     default: tb_error({"unknown test ", name});
   endcase
 endtask

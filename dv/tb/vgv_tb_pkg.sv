@@ -31,6 +31,15 @@ package vgv_tb_pkg;
     end
   endfunction
 
+  // Configuration of one rail as the edge checker models it
+  typedef struct {
+    vgv_pkg::pwm_cfg_t   pwm;
+    vgv_pkg::comp_cfg_t  limits;
+    vgv_pkg::coef_bank_t bank[2];
+    bit                  bank_sel;
+    int                  err_offset;
+  } rail_cfg_t;
+
   function automatic int round_to_int(real value);
     return (value >= 0.0) ? int'($floor(value + 0.5)) : -int'($floor(-value + 0.5));
   endfunction

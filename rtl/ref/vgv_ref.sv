@@ -124,7 +124,10 @@ module vgv_ref
       assign rising = (diff > 0);
       assign falling = (diff < 0);
 
-      assign hold = tracking ? sample.stale[r] : (falling && ($signed(sample.err[r]) < FALL_PAUSE));
+      // A stop never pauses, because an unloaded output cannot follow the
+      // ramp down and the stop would otherwise never finish.
+      assign hold = tracking ? sample.stale[r]
+          : (falling && (state_q[r] != RAIL_STOP) && ($signed(sample.err[r]) < FALL_PAUSE));
 
       always_comb begin
         vref_next = vref_q[r];

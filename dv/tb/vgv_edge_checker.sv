@@ -1,0 +1,325 @@
+module vgv_edge_checker
+  import vgv_pkg::*;
+  import vgv_tb_pkg::*;
+  import vgv_model_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic  [ NUM_RAILS-1:0] err_valid,
+    input err_t  [ NUM_RAILS-1:0] err_data,
+    input time_t [NUM_PHASES-1:0] edge_q
+);
+
+  localparam int MAX_CANDIDATES = 24;
+  localparam int WRITE_DELAY = 4;  // port sample at n, edge register at n+4
+  localparam int START_WINDOW = 40;  // cycles from an enable to the first sample with run
+
+  // One reading of what the design may have done so far. Timing the documents
+  // leave to hidden state (the first sample with run high, the last one, the
+  // wrap that takes a commit) is followed by keeping every reading that the
+  // edge registers have not yet ruled out.
+  typedef struct {
+    bit          running;
+    bit          changed;   // the pending configuration has taken effect
+    bit          fresh;     // run rose at the latest sample
+    comp_state_t state;
+    time_t       prior;     // edge value before the latest sample
+    time_t       expected;  // edge value after the latest sample
+  } candidate_t;
+
+  // SETTINGS FROM THE TESTBENCH
+  phase_mask_t phases         [NUM_RAILS] = '{default: '0};  // assigned phases of the rail
+  rail_cfg_t   config_now     [NUM_RAILS];
+  rail_cfg_t   config_next    [NUM_RAILS];
+  bit          change_open    [NUM_RAILS] = '{default: 1'b0};
+  longint      change_earliest[NUM_RAILS];
+  bit          start_open     [NUM_RAILS] = '{default: 1'b0};
+  bit          stop_open      [NUM_RAILS] = '{default: 1'b0};
+  longint      start_deadline [NUM_RAILS];  // last port cycle at which run may rise
+  longint      change_latest  [NUM_RAILS];  // first port cycle that must see the change
+
+  // STATE
+  typedef candidate_t reading_queue_t[$];
+  reading_queue_t candidates      [NUM_RAILS];
+  longint         cycle = 0;
+
+  // RECORD
+  longint         checked         [NUM_RAILS] = '{default: 0};
+  longint         changes_seen    [NUM_RAILS] = '{default: 0};
+  longint         mismatches = 0;
+  int             largest_set = 0;
+
+  // Samples waiting for their check cycle
+  typedef struct {
+    longint due;
+    int     rail;
+    err_t   err;
+    longint port_cycle;
+  } pending_t;
+  pending_t pending[$];
+
+  // TESTBENCH CALLS
+  function automatic void start(int rail, rail_cfg_t cfg);
+    candidate_t idle;
+    idle.running = 1'b0;
+    idle.changed = 1'b0;
+    idle.fresh = 1'b0;
+    idle.state = '0;
+    idle.prior = '0;
+    idle.expected = '0;
+    config_now[rail] = cfg;
+    change_open[rail] = 1'b0;
+    stop_open[rail] = 1'b0;
+    start_open[rail] = 1'b1;
+    start_deadline[rail] = cycle + START_WINDOW;
+    candidates[rail].delete();
+    candidates[rail].push_back(idle);
+  endfunction
+
+  // The rail runs by now: readings in which it never started are dropped.
+  function automatic void started(int rail);
+    candidate_t kept[$];
+    if (!start_open[rail]) return;
+    foreach (candidates[rail][k])
+    if (candidates[rail][k].running) kept.push_back(candidates[rail][k]);
+    if (kept.size() == 0)
+      tb_error($sformatf("edge check rail %0d: the edges never showed the rail running", rail));
+    candidates[rail] = kept;
+    start_open[rail] = 1'b0;
+  endfunction
+
+  function automatic void stop(int rail);
+    start_open[rail] = 1'b0;
+    stop_open[rail]  = 1'b1;
+  endfunction
+
+  function automatic void expect_change(int rail, rail_cfg_t cfg, longint write_cycle);
+    config_next[rail] = cfg;
+    change_earliest[rail] = write_cycle + COMMIT_SETUP;
+    change_latest[rail] = -1;
+    change_open[rail] = 1'b1;
+  endfunction
+
+  // The change has taken effect by now: every sample from this cycle on must
+  // see it, and readings without it are dropped at the next one.
+  function automatic void change_done(int rail);
+    if (change_open[rail]) change_latest[rail] = cycle;
+  endfunction
+
+  function automatic void close_change(int rail);
+    candidate_t kept[$];
+    foreach (candidates[rail][k]) begin
+      if (!candidates[rail][k].running || candidates[rail][k].changed) begin
+        kept.push_back(candidates[rail][k]);
+        kept[$].changed = 1'b0;
+      end
+    end
+    if (kept.size() == 0 && candidates[rail].size() != 0)
+      tb_error($sformatf("edge check rail %0d: no reading took the configuration change", rail));
+    candidates[rail]  = kept;
+    config_now[rail]  = config_next[rail];
+    change_open[rail] = 1'b0;
+  endfunction
+
+  function automatic void forget(int rail);
+    candidates[rail].delete();
+    start_open[rail]  = 1'b0;
+    stop_open[rail]   = 1'b0;
+    change_open[rail] = 1'b0;
+  endfunction
+
+  // MODEL STEP
+  function automatic rail_cfg_t config_of(int rail, candidate_t c);
+    return c.changed ? config_next[rail] : config_now[rail];
+  endfunction
+
+  function automatic err_t trimmed(err_t raw, int offset);
+    return err_t'(saturate(int'(raw) + offset, -256, 255));
+  endfunction
+
+  // On-time and frame of one sample; returns the new edge value
+  function automatic candidate_t advance(int rail, candidate_t c, err_t raw);
+    rail_cfg_t   cfg = config_of(rail, c);
+    coef_bank_t  bank = cfg.bank[cfg.bank_sel];
+    err_t        err = trimmed(raw, cfg.err_offset);
+    comp_fast_t  fast;
+    comp_frame_t frame;
+    fast = comp_fast(c.state, err, bank, cfg.pwm.period, cfg.pwm);
+    frame =
+        comp_frame(c.state, err, bank, FRAME_NORMAL, fast.flag_hi, fast.flag_lo, '0, cfg.limits);
+    c.prior = c.expected;
+    c.expected = edge_value(fast.ontime, '0, fast.max_on, edge_min(cfg.pwm));
+    c.state = frame.next;
+    return c;
+  endfunction
+
+  function automatic bit same(candidate_t a, candidate_t b);
+    return a.running == b.running && a.changed == b.changed && a.state == b.state &&
+        a.expected == b.expected;
+  endfunction
+
+  // Every reading the sample can lead to, before the edges are compared
+  candidate_t options[$];
+
+  function automatic void branch(int rail, longint port_cycle, err_t raw);
+    candidate_t grown[$];
+    options.delete();
+    foreach (candidates[rail][k]) begin
+      automatic candidate_t c = candidates[rail][k];
+      c.fresh = 1'b0;
+      grown.push_back(c);
+      if (change_open[rail] && !c.changed && port_cycle + 1 >= change_earliest[rail]) begin
+        c.changed = 1'b1;
+        grown.push_back(c);
+      end
+    end
+    foreach (grown[k]) begin
+      automatic candidate_t c = grown[k];
+      if (c.running) begin
+        options.push_back(advance(rail, c, raw));
+        if (stop_open[rail]) begin
+          c.running = 1'b0;
+          c.state   = '0;
+          options.push_back(c);
+        end
+      end else begin
+        options.push_back(c);
+        if (start_open[rail] && port_cycle <= start_deadline[rail]) begin
+          c.running = 1'b1;
+          c.fresh   = 1'b1;
+          c.state   = '0;
+          options.push_back(advance(rail, c, raw));
+        end
+      end
+    end
+  endfunction
+
+  // COMPARE AT THE WRITE CYCLE
+  time_t edge_before[NUM_PHASES];  // edge registers one cycle before the present
+
+  function automatic void check(pending_t sample);
+    int rail = sample.rail;
+    candidate_t kept[$];
+    time_t held = '0;
+    bit moved = 1'b0;
+    time_t seen = '0;
+    bit found = 1'b0;
+    if (candidates[rail].size() == 0 || phases[rail] == '0) return;
+    if (change_open[rail] && change_latest[rail] >= 0 && sample.port_cycle >= change_latest[rail])
+      close_change(rail);
+    branch(rail, sample.port_cycle, sample.err);
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (!phases[rail][p]) continue;
+      if (!found) begin
+        seen = edge_q[p];
+        held = edge_before[p];
+      end
+      found = 1'b1;
+      if (edge_q[p] != seen) begin
+        mismatches++;
+        tb_error($sformatf(
+                 "edge check rail %0d: phases differ at the write (%0d and %0d), sample of cycle %0d",
+                 rail,
+                 seen,
+                 edge_q[p],
+                 sample.port_cycle
+                 ));
+      end
+      if (edge_q[p] != edge_before[p]) moved = 1'b1;
+    end
+    if (moved) changes_seen[rail]++;
+
+    // a running reading shows its value now and not a cycle early, an idle one
+    // leaves the edges alone; a period change may reload them in between
+    foreach (options[k]) begin
+      automatic bit match;
+      if (options[k].running)
+        match = options[k].expected == seen &&
+            (options[k].fresh || change_open[rail] || options[k].prior == held);
+      else match = !moved;
+      if (!match) continue;
+      foreach (kept[j]) if (same(kept[j], options[k])) match = 1'b0;
+      if (match) kept.push_back(options[k]);
+    end
+    checked[rail]++;
+    if (kept.size() == 0) begin
+      mismatches++;
+      foreach (options[k])
+      if (options[k].running) begin
+        tb_error($sformatf(
+                 "edge check rail %0d: sample %0d of cycle %0d, edge_q %0d at n+%0d (%0d before), model %0d (%0d before), reading %0d of %0d, change %0d",
+                 rail,
+                 int'(sample.err),
+                 sample.port_cycle,
+                 seen,
+                 sample.due - sample.port_cycle,
+                 held,
+                 options[k].expected,
+                 options[k].prior,
+                 k,
+                 options.size(),
+                 options[k].changed
+                 ));
+        break;
+      end
+      // carry on from the closest running reading so that one fault is not reported forever
+      begin
+        automatic int best = -1;
+        automatic longint best_distance = 0;
+        foreach (options[k]) begin
+          automatic longint distance = longint'(options[k].expected) - longint'(seen);
+          if (!options[k].running) continue;
+          if (distance < 0) distance = -distance;
+          if (best < 0 || distance < best_distance) begin
+            best = k;
+            best_distance = distance;
+          end
+        end
+        if (best >= 0) begin
+          options[best].expected = seen;
+          kept.push_back(options[best]);
+        end
+      end
+    end
+    if (kept.size() > MAX_CANDIDATES) begin
+      tb_error($sformatf("edge check rail %0d: %0d readings left open", rail, kept.size()));
+      kept = kept[0:MAX_CANDIDATES-1];
+    end
+    if (kept.size() > largest_set) largest_set = kept.size();
+    candidates[rail] = kept;
+  endfunction
+
+  always @(posedge clk) begin
+    automatic pending_t sample;
+    if (!rst_n) begin
+      pending.delete();
+      for (int r = 0; r < NUM_RAILS; r++) forget(r);
+    end else begin
+      cycle++;
+
+      // samples due now
+      for (int k = 0; k < pending.size(); k++) if (pending[k].due == cycle) check(pending[k]);
+      pending = pending.find(item) with (item.due > cycle);
+
+      // new samples: rail 1 is written a cycle later when both rails sample together
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        if (!err_valid[r]) continue;
+        sample.due = cycle + WRITE_DELAY + ((r == 1 && err_valid[0]) ? 1 : 0);
+        sample.rail = r;
+        sample.err = err_data[r];
+        sample.port_cycle = cycle;
+        pending.push_back(sample);
+      end
+    end
+    for (int p = 0; p < NUM_PHASES; p++) edge_before[p] = edge_q[p];
+  end
+
+  // REPORT
+  function automatic void report();
+    $display("MEASURE edge check samples %0d/%0d, mismatches %0d", checked[0], checked[1],
+             mismatches);
+    $display("edge check: writes that moved an edge %0d/%0d, most readings open %0d",
+             changes_seen[0], changes_seen[1], largest_set);
+  endfunction
+
+endmodule
