@@ -91,8 +91,8 @@ package vgv_model_pkg;
 
     next = ramp_toward(vref, goal, ramp_step_size(slew));
 
-    // Falling-ramp pause
-    if (in.state inside {RAIL_SOFTSTART, RAIL_REGULATE, RAIL_STOP} && next < vref &&
+    // Falling-ramp pause, never in a stop
+    if (in.state inside {RAIL_SOFTSTART, RAIL_REGULATE} && next < vref &&
         wide_t'(in.err) <= wide_t'(PAUSE_ERR))
       return vref;
     return next;

@@ -20,6 +20,7 @@ module tb_comp #(
   // One sample between its stage A and its on-time
   typedef struct {
     logic        busy;
+    longint      port;
     longint      stage_a;
     err_t        err;
     coef_bank_t  bank;
@@ -90,7 +91,6 @@ module tb_comp #(
   longint last_stage_a[NUM_RAILS];
   longint last_valid[NUM_RAILS];
   logic last_collided[NUM_RAILS];
-  logic allow_overlap = 1'b0;  // rail 1 may follow a collision after 8 cycles
   int err_style = 0;
 
   comp_state_t model[NUM_RAILS];
@@ -380,9 +380,6 @@ module tb_comp #(
       if (valid[r]) begin
         int gap;
         gap = (spacing == SPACING_COINCIDENT) ? 8 : rand_range(8, 16);
-        // Keep random traffic clear of a frame still running after a collision
-        if (r == 1 && valid[0] && !allow_overlap && spacing != SPACING_COINCIDENT && gap == 8)
-          gap = 9;
         next_sample[r] = cycle + gap;
       end
     end
@@ -445,18 +442,13 @@ module tb_comp #(
       end
 
       // Stage A: rail 1 waits one cycle when both rails present a sample
-      if (r == 0 && valid[0]) start_sample(0, err[0]);
+      if (r == 0 && valid[0]) start_sample(0, err[0], 1'b0);
       if (r == 1) begin
-        if (pending_rail1) begin
-          pending_rail1 = 1'b0;
-          start_sample(1, pending_rail1_err);
-        end
-        if (valid[1] && valid[0]) begin
-          collisions++;
-          pending_rail1 = 1'b1;
-          pending_rail1_err = err[1];
-        end else if (valid[1]) begin
-          start_sample(1, err[1]);
+        // The delayed stage A takes the pwm limits of its own cycle
+        if (flight[1].busy && flight[1].stage_a == cycle) flight[1].pwm = cfg_if.pwm[1];
+        if (valid[1]) begin
+          collisions += valid[0];
+          start_sample(1, err[1], valid[0]);
         end
       end
     end
@@ -480,14 +472,13 @@ module tb_comp #(
     end
   endtask
 
-  logic pending_rail1 = 1'b0;
-  err_t pending_rail1_err;
-
-  task automatic start_sample(int r, err_t err);
+  // Every decision about a sample is taken in its port cycle, even when stage A waits
+  task automatic start_sample(int r, err_t err, logic delayed);
     if (!run_now[r]) return;
     if (flight[r].busy) fail($sformatf("rail %0d sample while one is in flight", r));
     flight[r].busy = 1'b1;
-    flight[r].stage_a = cycle;
+    flight[r].port = cycle;
+    flight[r].stage_a = cycle + delayed;
     flight[r].err = err;
     flight[r].bank = cfg_if.bank[r][cfg_if.bank_sel[r]];
     flight[r].pwm = cfg_if.pwm[r];
@@ -496,14 +487,14 @@ module tb_comp #(
     flight[r].mode = comp_mode(atr_now[r], preload_pending[r], preload_use[r]);
     flight[r].duty = preload_duty[r];
     if (flight[r].mode inside {FRAME_KEEP, FRAME_DUTY}) preload_pending[r] = 1'b0;
-    if (cycle - last_stage_a[r] < 8)
+    if (flight[r].stage_a - last_stage_a[r] < 8)
       $display(
           "NOTE cycle %0d rail %0d stage A %0d cycles after the previous one",
           cycle,
           r,
-          cycle - last_stage_a[r]
+          flight[r].stage_a - last_stage_a[r]
       );
-    last_stage_a[r] = cycle;
+    last_stage_a[r] = flight[r].stage_a;
   endtask
 
   // Fast path and frame of the sample whose stage B is this cycle
@@ -544,7 +535,7 @@ module tb_comp #(
       hits_skip += fast.flag_lo;
     end
     expect_bound[r]  = comp_at_bound(frame.next, f.limits);
-    stat_check_at[r] = f.stage_a + 9;
+    stat_check_at[r] = f.port + 9;
     hits_hold += frame.decision == INT_HOLD;
     hits_bound += frame.decision inside {INT_HIGH, INT_LOW};
     hits_sat += frame.pd_sat || frame.sum_sat;
@@ -560,7 +551,7 @@ module tb_comp #(
   // Configuration changes happen while the rail has no sample near them.
   task automatic quiet_change(int r);
     hold_samples[r] = 1'b1;
-    while (cycle - last_stage_a[r] < QUIET || pending_rail1) step();
+    while (cycle - last_stage_a[r] < QUIET) step();
   endtask
 
   task automatic release_rail(int r);
@@ -647,7 +638,6 @@ module tb_comp #(
       atr_now[r] = 1'b0;
       hold_samples[r] = 1'b0;
     end
-    pending_rail1 = 1'b0;
     rst_n = 1'b1;
   endtask
 
@@ -795,7 +785,6 @@ module tb_comp #(
       next_sample[0] = cycle + 1;
       next_sample[1] = cycle + 1;
       spacing = SPACING_RANDOM;
-      allow_overlap = 1'b1;
       step();
       step();
       next_sample[0] = cycle + 9;
@@ -804,7 +793,6 @@ module tb_comp #(
       spacing = SPACING_OFF;
       steps(30);
     end
-    allow_overlap = 1'b0;
 
     // Coverage of the required cases
     $display("samples %0d, collisions %0d, applies %0d (%0d with a sample in stage B), swaps %0d",

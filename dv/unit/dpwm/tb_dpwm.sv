@@ -85,9 +85,11 @@ module tb_dpwm #(
     phase_mask_t               safe_low;
     phase_mask_t               active;
     logic [NUM_RAILS-1:0]      skip;
+    pwm_cfg_t                  pwm[NUM_RAILS];
   } snapshot_t;
 
   snapshot_t prev;
+  pwm_cfg_t limit_pwm[NUM_RAILS];  // pwm record behind the registered edge limits
 
   // TESTBENCH STATE
   int unsigned errors = 0;
@@ -298,7 +300,9 @@ module tb_dpwm #(
 
   task automatic take_snapshot();
     prev.rst_n = rst_n;
+    limit_pwm  = prev.pwm;
     for (int r = 0; r < NUM_RAILS; r++) begin
+      prev.pwm[r] = cfg_if.pwm[r];
       prev.run[r] = rail_if.run[r];
       prev.de[r]  = !rail_if.ss_done[r] || light_now[r];
     end
@@ -404,11 +408,12 @@ module tb_dpwm #(
       time_t max_on;
       logic  write;
       time_t source;
-      min_edge = edge_min(cfg_if.pwm[r]);
+      // The limits are registered, so a write sees the pwm record of the cycle before its strobe
+      min_edge = edge_min(limit_pwm[r]);
       write = prev.valid[r] || prev.apply[r];
       source = prev.apply[r] ? prev.ontime_next[r] : prev.ontime[r];
       // A reload uses the new period's limit, which is in force from the next cycle anyway
-      max_on = max_on_time(period_now[r], cfg_if.pwm[r].max_duty);
+      max_on = max_on_time(period_now[r], limit_pwm[r].max_duty);
       for (int k = 0; k < NUM_PHASES; k++) begin
         time_t want;
         if (!phase_of(k, r)) continue;
@@ -420,7 +425,7 @@ module tb_dpwm #(
                u_dpwm.edge_q[k],
                want,
                source,
-               prev.trim[k],
+               int'(prev.trim[k]),
                prev.apply[r] ? "reload" : (prev.valid[r] ? "strobe" : "hold")
                ));
         if (write && want == max_on) max_on_hits++;
@@ -637,6 +642,10 @@ module tb_dpwm #(
         gate_hold[k] = 1'b0;
         gate_off_time[k] = start;
       end
+    end else if (prev.lead[k]) begin
+      // A leading edge always counts as a turn-off, even from TRI
+      cmd = PWM_TRI;
+      gate_off_time[k] = start;
     end else if (prev.state[k] != cmd) begin
       if (prev.state[k] == PWM_TRI || cmd != PWM_TRI) begin
         // Turn-off at its requested time
@@ -665,11 +674,11 @@ module tb_dpwm #(
              "%0d since off, lead %0d ago, dead %0d/%0d)"
            },
            k,
-           pwm_cmd[k],
+           int'(pwm_cmd[k]),
            pwm_fine[k],
-           cmd,
+           int'(cmd),
            fine,
-           prev.state[k],
+           int'(prev.state[k]),
            prev.fine[k],
            gate_hold[k],
            start - gate_off_time[k],
