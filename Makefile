@@ -43,7 +43,8 @@ elab:
 # TESTS
 TEST_RUNS := $(foreach t,$(TESTS),$(foreach b,$(or $($(t).builds),$(BUILDS)),$(BUILD)/test/$(b)/$(t).result))
 
-test: $(TEST_RUNS)
+test:
+	@$(MAKE) --no-print-directory -j $(JOBS) $(TEST_RUNS)
 	@scripts/summary.sh $(TEST_RUNS)
 
 $(BUILD)/test/%.result: FORCE
@@ -68,3 +69,11 @@ synth:
 	  VGV_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(SYN_DIR) NUM_CORES=$(JOBS) synth
 	NETLIST=$(SYN_DIR)/results/$(SYN_BASE)/1_2_yosys.v SDC_FILE=syn/constraints.sdc \
 	  REPORT_DIR=$(SYN_DIR)/reports/$(SYN_BASE) sta -no_splash -exit syn/timing.tcl
+
+# MUTANTS: deliberate one-line faults of the units whose own tests pass,
+# each applied to a copy of the tree (dv/mutants/mutants.tsv)
+MUTANT_UNITS := host afe ref phm dpwm gate
+
+.PHONY: mutants
+mutants:
+	python3 scripts/mutants.py run $(MUTANT_UNITS)
