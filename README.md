@@ -188,7 +188,7 @@ Mutants (deliberate test bugs, `make mutants`):
 - The host share ran in full: M01 is killed by `host_directed`, and M02 survives as
   an equivalent mutant (waived in the table with its reason).
 - The first run of the shares of `vgv_afe`, `vgv_ref`, `vgv_phm`, `vgv_dpwm` and
-  `vgv_gate` had not finished when this landed. So far M05, M06 and M09 are killed,
+  `vgv_gate` had not finished when this landed. So far M03, M05, M06 and M09 are killed,
   and three survive: M04 (an out-of-range loop bound, probably equivalent, not yet
   proved), M07 (the sign of the load-line current filter, because
   `top_closed_loop` runs without a load line) and M08 (leaving the wait state on a
