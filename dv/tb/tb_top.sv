@@ -701,10 +701,25 @@ module tb_top
   end
 
   // TESTS
+  // Each test runs from an initial block of its own, so the simulator keeps
+  // every test body in a separate function and the bench compiles in parallel.
+  string test_name = "closed_loop";
+  bit test_go = 1'b0;
+  int tests_started = 0;
+
+`define VGV_TEST(NAME) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == `"NAME`") begin \
+      tests_started++; \
+      test_``NAME(); \
+      finish_test(); \
+    end \
+  end
+
   `include "tb_top_tests.svh"
 
   initial begin
-    string name;
     for (int r = 0; r < NUM_RAILS; r++) begin
       setup[r] = default_setup(r);
       slew_code[r] = SLEW_MAX;
@@ -714,11 +729,15 @@ module tb_top
     rail_used = {RAIL1_EN, 1'b1};
     assigned = '0;
     update_checker_settings();
-    if (!$value$plusargs("test=%s", name)) name = "closed_loop";
-    $display("test %s, RAIL1_EN %0d ATR_EN %0d LIGHT_LOAD_EN %0d I2C_EN %0d", name, RAIL1_EN,
+    void'($value$plusargs("test=%s", test_name));
+    $display("test %s, RAIL1_EN %0d ATR_EN %0d LIGHT_LOAD_EN %0d I2C_EN %0d", test_name, RAIL1_EN,
              ATR_EN, LIGHT_LOAD_EN, I2C_EN);
-    run_test(name);
-    finish_test();
+    test_go = 1'b1;
+    @(posedge clk);
+    if (tests_started == 0) begin
+      tb_error({"unknown test ", test_name});
+      finish_test();
+    end
   end
 
   task automatic finish_test();

@@ -309,7 +309,7 @@ task automatic read_random_status(int rail);
     tb_error($sformatf("rail %0d STATUS 0x%08x without RUN", rail, data));
 endtask
 
-task automatic test_random(int seed);
+task automatic random_traffic(int seed);
   int events;
   int kind;
   int rail;
@@ -376,4 +376,10 @@ task automatic test_random(int seed);
   $display("random: %0d events (load %0d, VID %0d, swap %0d, drop %0d, read %0d)", events,
            counts[0], counts[1], counts[2], counts[3], counts[4] + counts[5]);
   if (counts[1] == 0 || counts[2] == 0 || counts[3] == 0) tb_error("an event kind never ran");
+endtask
+
+task automatic test_random();
+  int seed;
+  if (!$value$plusargs("seed=%d", seed)) seed = 1;
+  random_traffic(seed);
 endtask

@@ -728,26 +728,16 @@ endtask
 
 `include "tb_top_review_tests.svh"
 
-// DISPATCH
-task automatic run_test(string name);
-  int seed;
-  if (name == "random") begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    test_random(seed);
-    return;
-  end
-  case (name)
-    "closed_loop": test_closed_loop();
-    "load_step": test_load_step();
-    "vid": test_vid();
-    "lost_sample": test_lost_sample();
-    "coincident": test_coincident();
-    "bank_swap": test_bank_swap();
-    "freq_change": test_freq_change();
-    "reset": test_reset();
-    "regs": test_regs();
-    "restart_charged": test_restart_charged();
-    "vid_down_light": test_vid_down_light();
-    default: tb_error({"unknown test ", name});
-  endcase
-endtask
+// REGISTRATION
+`VGV_TEST(closed_loop)
+`VGV_TEST(load_step)
+`VGV_TEST(vid)
+`VGV_TEST(lost_sample)
+`VGV_TEST(coincident)
+`VGV_TEST(bank_swap)
+`VGV_TEST(freq_change)
+`VGV_TEST(reset)
+`VGV_TEST(regs)
+`VGV_TEST(restart_charged)
+`VGV_TEST(vid_down_light)
+`VGV_TEST(random)
