@@ -15,8 +15,9 @@ RTL_F      := rtl/vgv.f
 CHECK_F    := dv/check/checkers.f
 
 # Each test fragment appends to TESTS and sets NAME.top, NAME.f, NAME.args
-# and NAME.builds (default min unless given). NAME.top = cmd runs NAME.f as a
-# shell command (the build directory is in $$TEST_DIR) instead of a testbench.
+# and NAME.builds (default min unless given). NAME.post is a shell command run
+# after the simulation ($$TEST_DIR is the test's directory), and NAME.top = cmd
+# runs NAME.f as a shell command instead of a testbench.
 TESTS :=
 include $(sort $(wildcard dv/mk/*.mk))
 
@@ -41,18 +42,39 @@ elab:
 	done
 
 # TESTS
-TEST_RUNS := $(foreach t,$(TESTS),$(foreach b,$(or $($(t).builds),$(BUILDS)),$(BUILD)/test/$(b)/$(t).result))
+# Every testbench is built once per build, and all its tests run from that
+# binary. The bench builds are listed first, the top bench ahead of the rest,
+# so that the longest compile starts at once and the tests fill in behind it.
+test_builds = $(or $($(1).builds),$(BUILDS))
+uniq = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
+bench_of = $(if $(filter cmd,$($(1).top)),,$(BUILD)/test/$(2)/bench_$($(1).top)/sim)
+
+BENCH_TOPS := $(sort $(filter-out cmd,$(foreach t,$(TESTS),$($(t).top))))
+$(foreach t,$(TESTS),$(if $(filter cmd,$($(t).top)),,$(eval BENCH_F.$($(t).top) ?= $($(t).f))))
+
+TEST_ORDER := $(filter top_%,$(TESTS)) $(filter-out top_%,$(TESTS))
+TEST_RUNS  := $(foreach t,$(TEST_ORDER),$(foreach b,$(call test_builds,$(t)),$(BUILD)/test/$(b)/$(t).result))
+BENCH_BINS := $(call uniq,$(foreach t,$(TEST_ORDER),$(foreach b,$(call test_builds,$(t)),$(call bench_of,$(t),$(b)))))
+
+define bench_rule
+$(BUILD)/test/$(1)/bench_$(2)/sim: FORCE
+	+@scripts/build_bench.sh $(2) $$(BENCH_F.$(2)) "$$(PARAMS_$(1))" $(BUILD)/test/$(1)/bench_$(2)
+endef
+$(foreach b,$(BUILDS),$(foreach top,$(BENCH_TOPS),$(eval $(call bench_rule,$(b),$(top)))))
+
+define result_rule
+$(BUILD)/test/$(2)/$(1).result: $(call bench_of,$(1),$(2)) FORCE
+	-@scripts/run_test.sh $(2)/$(1) '$$($(1).top)' '$$($(1).f)' '$$($(1).args)' '$$($(1).post)' $(BUILD)/test
+endef
+$(foreach t,$(TESTS),$(foreach b,$(call test_builds,$(t)),$(eval $(call result_rule,$(t),$(b)))))
 
 test:
-	@$(MAKE) --no-print-directory -j $(JOBS) $(TEST_RUNS)
+	@$(MAKE) --no-print-directory -j $(JOBS) $(BENCH_BINS) $(TEST_RUNS)
 	@scripts/summary.sh $(TEST_RUNS)
 
-$(BUILD)/test/%.result: FORCE
-	-@scripts/run_test.sh $* "$($(notdir $*).top)" "$($(notdir $*).f)" "$($(notdir $*).args)" "$(PARAMS_$(patsubst %/,%,$(dir $*)))" $(BUILD)/test
-
 test-%: FORCE
-	@$(foreach b,$(or $($*.builds),$(BUILDS)),scripts/run_test.sh $(b)/$* "$($*.top)" "$($*.f)" "$($*.args)" "$(PARAMS_$(b))" $(BUILD)/test;) \
-	  scripts/summary.sh $(foreach b,$(or $($*.builds),$(BUILDS)),$(BUILD)/test/$(b)/$*.result)
+	@$(MAKE) --no-print-directory -j $(JOBS) $(foreach b,$(call test_builds,$*),$(BUILD)/test/$(b)/$*.result)
+	@scripts/summary.sh $(foreach b,$(call test_builds,$*),$(BUILD)/test/$(b)/$*.result)
 
 FORCE:
 
@@ -76,4 +98,4 @@ MUTANT_UNITS := host afe ref phm dpwm gate
 
 .PHONY: mutants
 mutants:
-	python3 scripts/mutants.py run $(MUTANT_UNITS)
+	python3 scripts/mutants.py run --work $(BUILD)/mutants $(MUTANT_UNITS)

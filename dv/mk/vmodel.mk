@@ -6,13 +6,11 @@ comp_unit.f := dv/unit/comp/tb_comp.f
 # FIXED POINT AGAINST FLOATING POINT
 # The trace bench runs the bit-exact model alone, so one build is enough.
 TESTS += comp_float
-comp_float.top := cmd
+comp_float.top := tb_comp_trace
+comp_float.f := dv/unit/comp/tb_comp_trace.f
 comp_float.builds := default
-comp_float.f := verilator --binary -Wno-fatal -Wno-lint -Wno-style -O1 \
-  -Irtl -Idv rtl/pkg/vgv_pkg.sv dv/model/vgv_model_pkg.sv dv/unit/comp/tb_comp_trace.sv \
-  --top-module tb_comp_trace -Mdir \$$TEST_DIR/obj -o sim -CFLAGS -O1 && \
-  \$$TEST_DIR/obj/sim +trace=\$$TEST_DIR/comp_trace.txt && \
-  python3 dv/model/comp_float.py \$$TEST_DIR/comp_trace.txt
+comp_float.args := +trace=$$TEST_DIR/comp_trace.txt
+comp_float.post := python3 dv/model/comp_float.py $$TEST_DIR/comp_trace.txt
 
 # MODULATOR AND GATE AGAINST THE EDGE MODEL
 TESTS += dpwm_unit

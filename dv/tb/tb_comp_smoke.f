@@ -1,0 +1,1 @@
+dv/tb/tb_comp_smoke.sv

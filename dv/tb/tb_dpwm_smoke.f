@@ -1,0 +1,1 @@
+dv/tb/tb_dpwm_smoke.sv

@@ -1,0 +1,34 @@
+#!/usr/bin/env bash
+# Build one testbench of one build with Verilator: build_bench.sh TOP FLIST PARAMS DIR
+set -u
+top="$1" flist="$2" params="$3" dir="$4"
+mkdir -p "$dir"
+log="$dir/build.log"
+
+# Up to date when no source is newer than the binary
+if [ -x "$dir/sim" ] && [ -z "$(find rtl dv -newer "$dir/sim" -type f | head -1)" ]; then
+  exit 0
+fi
+rm -f "$dir/sim" "$dir/build.secs"
+start=$(date +%s)
+
+if [ ! -f "$flist" ]; then
+  echo "no file list $flist" > "$log"
+  exit 0
+fi
+
+# Verilate here, then compile the C++ under the calling make, so that every
+# compile job of every bench shares one job pool. Without a calling make the
+# compile takes VERILATOR_JOBS or every core.
+verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-initial unique --x-assign unique -O1 --output-split 20000 --output-split-cfuncs 2000 \
+  -Irtl -Idv -f rtl/vgv.f -f dv/check/checkers.f -f "$flist" \
+  --top-module "$top" $params -Mdir "$dir" -o sim > "$log" 2>&1 || exit 0
+
+jobs="-j${VERILATOR_JOBS:-$(nproc)}"
+case "${MAKEFLAGS:-}" in *jobserver*) jobs="" ;; esac
+make -s -C "$dir" -f "V$top.mk" $jobs VM_PARALLEL_BUILDS=1 OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 >> "$log" 2>&1 \
+  || rm -f "$dir/sim"
+
+[ -x "$dir/sim" ] && echo $(( $(date +%s) - start )) > "$dir/build.secs"
+exit 0
