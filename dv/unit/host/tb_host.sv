@@ -1016,6 +1016,33 @@ module tb_host
   // MAIN
   // ---------------------------------------------------------------------
 
+  // Each directed step runs from an initial block of its own, so that the
+  // simulator keeps it in a separate function and the bench compiles in parallel.
+  int directed_step = 0;
+
+`define HOST_STEP(NUMBER, CALL) \
+  initial begin \
+    wait (directed_step == NUMBER); \
+    CALL; \
+    directed_step++; \
+  end
+
+  `HOST_STEP(1, test_reset_values())
+  `HOST_STEP(2, test_access_types())
+  `HOST_STEP(3, do_reset())
+  `HOST_STEP(4, test_unmapped())
+  `HOST_STEP(5, test_ranges())
+  `HOST_STEP(6, test_phase_assignment())
+  `HOST_STEP(7, do_reset())
+  `HOST_STEP(8, test_commit(0))
+  `HOST_STEP(9, test_commit(1))
+  `HOST_STEP(10, test_swap(0))
+  `HOST_STEP(11, test_swap(1))
+  `HOST_STEP(12, test_commands_events())
+  `HOST_STEP(13, test_status())
+  `HOST_STEP(14, test_reset_mid_transfer())
+`undef HOST_STEP
+
   initial begin
     string test;
     int seed;
@@ -1036,20 +1063,8 @@ module tb_host
     rst_n = 1'b1;
 
     if (test == "directed") begin
-      test_reset_values();
-      test_access_types();
-      do_reset();
-      test_unmapped();
-      test_ranges();
-      test_phase_assignment();
-      do_reset();
-      test_commit(0);
-      test_commit(1);
-      test_swap(0);
-      test_swap(1);
-      test_commands_events();
-      test_status();
-      test_reset_mid_transfer();
+      directed_step = 1;
+      wait (directed_step == 15);
     end else begin
       random_traffic(count);
     end
