@@ -1,1 +1,2 @@
+dv/model/vgv_model_pkg.sv
 dv/unit/ref/tb_ref_smoke.sv

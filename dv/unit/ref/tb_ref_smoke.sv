@@ -1,5 +1,6 @@
 module tb_ref_smoke
   import vgv_pkg::*;
+  import vgv_model_pkg::*;
 #(
     parameter bit RAIL1_EN = 1'b1,
     parameter bit ATR_EN = 1'b1,
@@ -76,37 +77,135 @@ module tb_ref_smoke
   end
 
   // ---------------------------------------------------------------------
-  // LOAD LINE MODEL, rail 0
+  // LOAD CURRENT, rail 0
   // ---------------------------------------------------------------------
   int load_current = 0;  // 0.125 A, driven on rail 0 every 16 cycles
-  longint filt = 0;
-  longint droop = 0;
-  int expected_dac = 0;
-  bit dac_checking = 0;
-  int dac_checks = 0;
 
   always @(negedge clk) begin
-    longint next_droop;
-    int k;
-    bit ll_on;
-    int value;
-    k = int'(cfg.refc[0].ll_filter);
-    ll_on = rail.state[0] inside {RAIL_REGULATE, RAIL_STOP};
-    if (dac_checking) begin
-      if (int'(rail.dac[0]) != expected_dac)
-        fail($sformatf("DAC %0d, expected %0d", rail.dac[0], expected_dac));
-      dac_checks++;
-    end
-    value = int'(rail.vref[0]) - (ll_on ? int'(droop) : 0);
-    expected_dac = (value < 0) ? 0 : (value > 4095) ? 4095 : value;
-    next_droop = (longint'(cfg.refc[0].r_ll) * (filt >>> 16)) >>> 10;
     meas.rail_valid = '0;
     meas.rail_cur[0] = cur_sum_t'(load_current);
-    if (cycle % 16 == 3) begin
-      meas.rail_valid[0] = 1'b1;
-      filt = filt - (filt >>> k) + ((longint'(load_current) <<< 16) >>> k);
+    if (cycle % 16 == 3) meas.rail_valid[0] = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------
+  // REFERENCE MODEL
+  // ---------------------------------------------------------------------
+  // The ramp, the measured output, the load-line filter, the droop and the
+  // DAC code of both rails follow vgv_model_pkg. The rail state is taken from
+  // the port, and its transitions are checked against the model's ramp below.
+  ref_t                 model_vref      [NUM_RAILS];
+  dac_t                 model_target    [NUM_RAILS];
+  logic                 model_fast      [NUM_RAILS];
+  dac_t                 model_measured  [NUM_RAILS];
+  logic signed   [31:0] model_filter    [NUM_RAILS];
+  wide_t                model_droop     [NUM_RAILS];
+  dac_t                 model_dac       [NUM_RAILS];
+  ref_cfg_t             model_cfg       [NUM_RAILS];  // configuration of the previous cycle
+  logic                 model_reached   [NUM_RAILS];  // last update landed on the goal
+  rail_state_e          last_state      [NUM_RAILS];
+  logic                 write_vid       [NUM_RAILS];
+  logic                 write_reg       [NUM_RAILS];
+  dac_t                 write_vid_target[NUM_RAILS];
+  logic                 write_vid_fast  [NUM_RAILS];
+  dac_t                 write_reg_target[NUM_RAILS];
+  dac_t                 write_boot      [NUM_RAILS];
+  int unsigned          model_divider = 0;
+  bit                   model_checking = 0;
+  int                   ref_checks = 0;
+  int                   dac_checks = 0;
+  int                   droop_checks = 0;
+  int                   pause_checks = 0;
+
+  always @(posedge clk) begin
+    logic tick;
+    tick = (model_divider == SAMPLE_DIV - 1);
+
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      ramp_in_t in;
+      ref_t next;
+      ref_t goal;
+
+      if (!rst_n) begin
+        model_vref[r] = '0;
+        model_target[r] = '0;
+        model_fast[r] = 1'b0;
+        model_measured[r] = '0;
+        model_filter[r] = '0;
+        model_droop[r] = 0;
+        model_dac[r] = '0;
+        model_reached[r] = 1'b0;
+        last_state[r] = RAIL_OFF;
+        write_vid[r] = 1'b0;
+        write_reg[r] = 1'b0;
+        model_cfg[r] = cfg.refc[r];
+        continue;
+      end
+
+      // Target register: soft-start entry first, then fast-VID, then registers
+      if (rail.state[r] == RAIL_SOFTSTART && last_state[r] != RAIL_SOFTSTART) begin
+        model_target[r] = write_boot[r];
+        model_fast[r]   = 1'b0;
+      end else if (write_vid[r]) begin
+        model_target[r] = write_vid_target[r];
+        model_fast[r]   = write_vid_fast[r];
+      end else if (write_reg[r]) begin
+        model_target[r] = write_reg_target[r];
+        model_fast[r]   = 1'b0;
+      end
+
+      // Compare the registers of this cycle
+      if (model_checking && (r == 0 || RAIL1_EN)) begin
+        if (u_ref.vref_q[r] != model_vref[r])
+          fail($sformatf("rail %0d reference %0h, model %0h", r, u_ref.vref_q[r], model_vref[r]));
+        if (rail.dac[r] != model_dac[r])
+          fail($sformatf("rail %0d DAC %0d, model %0d", r, rail.dac[r], model_dac[r]));
+        ref_checks++;
+        dac_checks++;
+        if (model_droop[r] != 0 && rail.state[r] == RAIL_REGULATE) droop_checks++;
+        if (rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_SOFTSTART && !model_reached[r])
+          fail($sformatf("rail %0d left soft start before the reference reached the target", r));
+        if (rail.state[r] == RAIL_OFF && last_state[r] == RAIL_STOP && !model_reached[r])
+          fail($sformatf("rail %0d left stop before the reference reached 0", r));
+        if (last_state[r] == RAIL_SOFTSTART && rail.state[r] == RAIL_SOFTSTART && model_reached[r])
+          fail($sformatf("rail %0d stayed in soft start at the target", r));
+      end
+
+      // Next values
+      in.state = rail.state[r];
+      in.target = model_target[r];
+      in.fast = model_fast[r];
+      in.measured = model_measured[r];
+      in.err = sample.err[r];
+      in.stale = sample.stale[r];
+      next = model_vref[r];
+      model_reached[r] = 1'b0;
+      if (tick) begin
+        next = ramp_update(model_vref[r], in, model_cfg[r]);
+        goal = (in.state == RAIL_STOP) ? '0 : {model_target[r], REF_FRAC_W'(0)};
+        model_reached[r] = (next == goal);
+        if (in.state inside {RAIL_SOFTSTART, RAIL_REGULATE} && next == model_vref[r] &&
+            goal < model_vref[r])
+          pause_checks++;
+      end
+      model_dac[r] = dac_from_ref(model_vref[r], model_droop[r], in.state);
+      model_droop[r] = droop_code(cfg.refc[r].r_ll, model_filter[r]);
+      if (meas.rail_valid[r])
+        model_filter[r] = ll_filter_step(model_filter[r], cfg.refc[r].ll_filter, meas.rail_cur[r]);
+      model_measured[r] = vout_code(rail.dac[r], sample.err[r]);
+      model_vref[r] = next;
+      model_cfg[r] = cfg.refc[r];
+
+      // Writes of this cycle take effect at the next edge
+      last_state[r] = rail.state[r];
+      write_vid[r] = vid.valid[r];
+      write_vid_target[r] = vid.target[r];
+      write_vid_fast[r] = vid.fast[r];
+      write_reg[r] = cfg.target_valid[r];
+      write_reg_target[r] = cfg.target[r];
+      write_boot[r] = cfg.refc[r].boot_target;
     end
-    droop = next_droop;
+
+    model_divider = rst_n ? (model_divider + 1) % SAMPLE_DIV : 0;
   end
 
   // ---------------------------------------------------------------------
@@ -209,7 +308,7 @@ module tb_ref_smoke
     step(4);
     if (rail.dac[0] != 0 || rail.run[0]) fail("DAC or run not cleared in reset");
     rst_n = 1'b1;
-    dac_checking = 1;
+    model_checking = 1;
 
     // PRE-BIAS TRACKING
     step(3000);
@@ -361,7 +460,6 @@ module tb_ref_smoke
     cfg.rail_enable[0] = 1'b1;
     step(2000);
     if (rail.state[0] != RAIL_SOFTSTART) fail("rail 0 not in soft start before the reset");
-    dac_checking = 0;
     rst_n = 1'b0;
     step(1);
     repeat (3) begin
@@ -377,8 +475,9 @@ module tb_ref_smoke
     step(7);
     if (u_ref.vref_q[0] == 0) fail("reference did not move at the first update after reset");
 
-    $display("MEASURE ref_dac_checks %0d", dac_checks);
-    if (errors == 0 && dac_checks > 1000) begin
+    $display("model checks: %0d reference, %0d DAC, %0d with droop, %0d paused updates", ref_checks,
+             dac_checks, droop_checks, pause_checks);
+    if (errors == 0 && dac_checks > 100_000 && droop_checks > 1000 && pause_checks >= 20) begin
       $display("TEST PASSED");
       $finish;
     end else begin
