@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
 """Draw and run one-line RTL mutants (deliberate test bugs).
 
-draw UNIT COUNT TEST   add COUNT rows for UNIT, alternating control and data lines
-run [UNIT ...]         apply each row to a copy of the tree and run its test
+draw UNIT [COUNT] [TEST]  add rows for UNIT, alternating control and data lines
+run [UNIT ...]            apply each row to a copy of the tree and run its test
+prune                     move rows whose old text is gone or ambiguous out of the table
 """
+import argparse
 import concurrent.futures
 import csv
 import os
@@ -11,8 +13,12 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 TABLE = "dv/mutants/mutants.tsv"
+REMOVED = "dv/mutants/removed.tsv"
+PROOFS = "dv/mutants/eqy"
+KNOWN = "dv/known_failures.txt"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 
 # Fixed list of operators, tried in this order on a drawn line.
@@ -38,15 +44,23 @@ OPERATORS = [
 SHARES = {"afe": 3, "ref": 3, "comp": 4, "dpwm": 4, "bal": 2, "atr": 3, "phm": 3, "gate": 2,
           "prot": 3, "tlm": 1, "host": 2}
 
+# Test a new row names until a faster one is found to kill it
+DEFAULT_TEST = {"afe": "afe_smoke", "ref": "ref_smoke", "comp": "comp_unit", "dpwm": "dpwm_unit",
+                "phm": "phm_offsets", "gate": "dpwm_smoke", "host": "host_directed"}
+
 CONTROL = re.compile(r"\bif\b|\bcase\b|state|valid|ready|\breq|\back|_en\b|enable|pending|armed|busy")
 SKIP = re.compile(r"^\s*(//|\*|/\*|import|module|interface|endmodule|localparam|parameter|typedef"
                   r"|input|output|logic|assert|assume|cover|`)|:\s*(begin|end)?\s*$")
 
 
-def read_table():
-    if not os.path.exists(TABLE):
+def normal(text):
+    return " ".join(text.split())
+
+
+def read_table(path=TABLE):
+    if not os.path.exists(path):
         return []
-    with open(TABLE, newline="") as handle:
+    with open(path, newline="") as handle:
         lines = [line for line in handle if not line.startswith("#")]
     return list(csv.DictReader(lines, delimiter="\t"))
 
@@ -55,95 +69,228 @@ def write_table(rows):
     with open(TABLE, "w", newline="") as handle:
         handle.write("# Deliberate test bugs: one-line RTL faults applied to a copy of the tree.\n")
         handle.write("# Shares of the 30: " + " ".join(f"{u} {n}" for u, n in SHARES.items()) + "\n")
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
 
 
+def locate(row, lines):
+    """Index of the row's line, found again by its old text if it has moved."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and normal(lines[index]) == normal(row["old"]):
+        return index, ""
+    found = [i for i, text in enumerate(lines) if normal(text) == normal(row["old"])]
+    if len(found) == 1:
+        return found[0], f"moved from line {row['line']} to {found[0] + 1}"
+    if not found:
+        return None, "old text gone"
+    return None, "old text ambiguous at lines " + " ".join(str(i + 1) for i in found)
+
+
+# DRAW
 def candidates(unit, kind):
-    files = sorted(os.path.join(f"rtl/{unit}", name) for name in os.listdir(f"rtl/{unit}")
-                   if name.endswith(".sv"))
+    folder = f"rtl/{unit}"
+    if not os.path.isdir(folder):
+        sys.exit(f"no RTL folder {folder}")
     found = []
-    for path in files:
+    for name in sorted(os.listdir(folder)):
+        if not name.endswith(".sv"):
+            continue
+        path = os.path.join(folder, name)
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
                 if SKIP.search(text) or not any(old in text for old, _ in OPERATORS):
                     continue
                 if (CONTROL.search(text) is not None) == (kind == "control"):
-                    found.append(f"{path}:{number}")
+                    found.append((path, number, text.rstrip("\n")))
     return found
 
 
 def draw(unit, count, test):
+    if unit not in SHARES:
+        sys.exit(f"unknown unit {unit}")
     rows = read_table()
     drawn = sum(1 for row in rows if row["unit"] == unit)
-    if drawn + count > SHARES[unit]:
+    if count is None:
+        count = SHARES[unit] - drawn
+    if count <= 0 or drawn + count > SHARES[unit]:
         sys.exit(f"{unit} has {drawn} of its {SHARES[unit]} rows already")
-    taken = {(row["file"], row["line"]) for row in rows}
-    for index in range(count):
+    test = test or DEFAULT_TEST.get(unit, "top_closed_loop")
+    taken = {(row["file"], normal(row["old"])) for row in rows}
+    for index in range(drawn, drawn + count):
         kind = "control" if index % 2 == 0 else "data"
-        pool = [c for c in candidates(unit, kind) if tuple(c.split(":")) not in taken]
+        pool = [f"{path}:{number}" for path, number, text in candidates(unit, kind)
+                if (path, normal(text)) not in taken]
         pick = subprocess.run(["shuf", "-n", "1"], input="\n".join(pool), text=True,
                               capture_output=True, check=True).stdout.strip()
         if not pick:
             sys.exit(f"no {kind} line left in {unit}")
-        path, number = pick.split(":")
+        path, number = pick.rsplit(":", 1)
         text = open(path).read().splitlines()[int(number) - 1]
         old, new = next((o, n) for o, n in OPERATORS if o in text)
-        rows.append({"id": f"M{len(rows) + 1:02d}", "unit": unit, "kind": kind, "file": path,
-                     "line": number, "old": text.strip(), "new": text.replace(old, new, 1).strip(),
-                     "test": test, "waiver": ""})
-        taken.add((path, number))
+        row = {"id": f"M{len(rows) + 1:02d}", "unit": unit, "kind": kind, "file": path,
+               "line": number, "old": text.strip(), "new": text.replace(old, new, 1).strip(),
+               "test": test, "waiver": ""}
+        rows.append(row)
+        taken.add((path, normal(text)))
+        print("\t".join(row[f] for f in FIELDS))
     write_table(rows)
 
 
-def run_one(row):
-    work = f"build/mutants/{row['id']}"
+# RUN
+def known_mutants():
+    known = set()
+    if os.path.exists(KNOWN):
+        for line in open(KNOWN):
+            if line.startswith("mutants/"):
+                known.add(line.split("\t")[0].split("/", 1)[1].strip())
+    return known
+
+
+def copy_tree(work):
     shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
-    target = os.path.join(work, row["file"])
-    lines = open(target).read().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        moved = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(moved) != 1:
-            return False, f"{row['id']} line gone: {row['file']}:{row['line']}"
-        index = moved[0]
+    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build*", ".git", "__pycache__"))
+
+
+def prove(row, work):
+    """Equivalence of the mutated copy to the tree, by the row's eqy script."""
+    script = open(os.path.join(PROOFS, f"{row['id']}.eqy")).read()
+    script = script.replace("GOLD/", os.path.abspath(".") + "/")
+    script = script.replace("GATE/", os.path.abspath(work) + "/")
+    config = os.path.join(work, "proof.eqy")
+    open(config, "w").write(script)
+    result = subprocess.run(["eqy", "-f", config, "-d", os.path.join(work, "eqy")],
+                            capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    open(os.path.join(work, "eqy.log"), "w").write(log)
+    if result.returncode == 0 and re.search(r"Successfully proved designs equivalent", log):
+        return "proved"
+    return "not proved"
+
+
+def run_one(row, root, jobs, timeout):
+    start = time.time()
+    work = os.path.join(root, row["id"])
+    lines = open(row["file"]).read().splitlines(keepends=True)
+    index, note = locate(row, lines)
+    if index is None:
+        return row, "gone", note, 0
+    copy_tree(work)
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
-    open(target, "w").writelines(lines)
-    command = ["make", "-C", work, f"test-{row['test']}", "BUILD=build", "BUILDS=default"]
-    result = subprocess.run(command, capture_output=True, text=True)
-    log = result.stdout + result.stderr
-    if "build error" in log:
-        return False, f"{row['id']} does not build: {row['file']}:{row['line']}"
-    if result.returncode != 0:
+    open(os.path.join(work, row["file"]), "w").writelines(lines)
+    where = f"{row['file']}:{index + 1}" + (f" ({note})" if note else "")
+
+    if row["test"] == "eqy":
+        outcome = prove(row, work)
+    else:
+        command = ["make", "-C", work, f"test-{row['test']}", "BUILD=build", "BUILDS=default",
+                   f"JOBS={jobs}"]
+        env = dict(os.environ, TEST_TIMEOUT=str(timeout), MAKEFLAGS="")
+        subprocess.run(command, capture_output=True, text=True, env=env)
+        result = os.path.join(work, "build", "test", "default", f"{row['test']}.result")
+        text = open(result).read() if os.path.exists(result) else ""
+        if text.startswith("PASS"):
+            outcome = "survived"
+        elif "build error" in text:
+            outcome = "does not build"
+        elif "time-out" in text:
+            outcome = "timed out"
+        elif text.startswith("FAIL"):
+            outcome = "killed"
+        else:
+            outcome = "no result"
+    if outcome in ("killed", "proved"):
         shutil.rmtree(work, ignore_errors=True)
-        return True, f"{row['id']} killed by {row['test']}"
-    if row.get("waiver"):
-        return True, f"{row['id']} survived {row['test']}, waived: {row['waiver']}"
-    return False, f"{row['id']} SURVIVED {row['test']}: {row['file']}:{row['line']}"
+    return row, outcome, where, int(time.time() - start)
 
 
-def run(units):
+def workers_for(jobs):
+    cores = os.cpu_count() or 2
+    try:
+        with open("/proc/meminfo") as handle:
+            info = dict(line.split(":", 1) for line in handle)
+        memory_gb = int(info["MemAvailable"].split()[0]) // (1024 * 1024)
+    except (OSError, KeyError, ValueError):
+        memory_gb = 4
+    # A top-bench compile job takes up to about 1.5 GB.
+    return max(1, min(cores // jobs, memory_gb // (2 * jobs)))
+
+
+def run(units, root, jobs, timeout):
     rows = [r for r in read_table() if not units or r["unit"] in units]
-    workers = max(1, (os.cpu_count() or 2) // 2)
+    # Top-level tests compile the largest bench, so they start first.
+    rows.sort(key=lambda r: (not r["test"].startswith("top_"), r["id"]))
+    known = known_mutants()
+    workers = workers_for(jobs)
+    print(f"mutants: {len(rows)} rows, {workers} at a time, {jobs} compile jobs each")
+    bad = 0
+    counts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        outcomes = list(pool.map(run_one, rows))
-    for _, message in outcomes:
-        print(message)
-    killed = sum(1 for ok, _ in outcomes if ok)
-    waived = sum(1 for ok, message in outcomes if ok and "waived" in message)
-    print(f"mutants: {killed - waived} killed, {waived} waived, {len(outcomes) - killed} not killed")
-    # A survivor is a known test gap until it gets a test or an equivalence
-    # proof; it is reported here and listed in the README, not fatal.
-    return True
+        futures = [pool.submit(run_one, row, root, jobs, timeout) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, outcome, where, seconds = future.result()
+            label = outcome
+            if outcome == "survived" and row.get("waiver"):
+                label = "survived, waived"
+            counts[label] = counts.get(label, 0) + 1
+            line = f"{row['id']} {label} ({row['test']}, {seconds}s): {where}"
+            if label in ("killed", "proved", "survived, waived"):
+                print(line)
+            elif row["id"] in known:
+                print(line + " [known]")
+            else:
+                print(line + " [FAIL]")
+                bad += 1
+    print("mutants: " + ", ".join(f"{n} {label}" for label, n in sorted(counts.items())))
+    return bad == 0
+
+
+def prune():
+    rows = read_table()
+    keep, gone = [], []
+    for row in rows:
+        index, note = locate(row, open(row["file"]).read().splitlines()
+                             if os.path.exists(row["file"]) else [])
+        if index is None:
+            gone.append(dict(row, waiver=f"removed: {note}"))
+            print(f"{row['id']} leaves the table: {note}")
+        else:
+            keep.append(row)
+    if gone:
+        removed = read_table(REMOVED) + gone
+        with open(REMOVED, "w", newline="") as handle:
+            handle.write("# Rows that left the mutant table, with the reason in the last column.\n")
+            writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t",
+                                    lineterminator="\n")
+            writer.writeheader()
+            writer.writerows(removed)
+        write_table(keep)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    sub = parser.add_subparsers(dest="command", required=True)
+    p_draw = sub.add_parser("draw")
+    p_draw.add_argument("unit")
+    p_draw.add_argument("count", type=int, nargs="?")
+    p_draw.add_argument("test", nargs="?")
+    p_run = sub.add_parser("run")
+    p_run.add_argument("units", nargs="*")
+    p_run.add_argument("--work", default="build/mutants")
+    p_run.add_argument("--jobs", type=int, default=2, help="compile jobs per mutant")
+    p_run.add_argument("--timeout", type=int, default=900, help="seconds per test run")
+    sub.add_parser("prune")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args.unit, args.count, args.test)
+    elif args.command == "run":
+        os.makedirs(args.work, exist_ok=True)
+        sys.exit(0 if run(args.units, args.work, args.jobs, args.timeout) else 1)
+    else:
+        prune()
 
 
 if __name__ == "__main__":
-    if len(sys.argv) >= 5 and sys.argv[1] == "draw":
-        draw(sys.argv[2], int(sys.argv[3]), sys.argv[4])
-    elif len(sys.argv) >= 2 and sys.argv[1] == "run":
-        sys.exit(0 if run(sys.argv[2:]) else 1)
-    else:
-        sys.exit(__doc__)
+    main()
