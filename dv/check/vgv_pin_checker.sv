@@ -254,6 +254,9 @@ module vgv_pin_checker
       last_ready = 1'b0;
     end else begin
       // the pins show what was registered at the edge that started this cycle
+      // The loop stays rolled, because unrolled it copies the inlined
+      // per-phase tasks sixteen times and the bench compiles slowly.
+      /*verilator unroll_disable*/
       for (int p = 0; p < NUM_PHASES; p++) begin
         if (!(pwm_cmd[p] inside {PWM_TRI, PWM_LOW, PWM_HIGH}))
           flag("ENCODING", $sformatf("phase %0d drives code 11", p));

@@ -40,56 +40,82 @@ module vgv_apb_bfm
   // One transfer, setup then access until PREADY. A reset abandons it.
   // Signals are driven at the falling edge and sampled at the rising edge,
   // and a call made at a falling edge starts its setup phase there.
+  // The bus is driven by the one process below, so that the simulator does
+  // not copy the timed body into every caller.
+  bit          request = 1'b0;
+  bit          request_write;
+  logic [11:0] request_address;
+  logic [31:0] request_data;
+  logic [ 3:0] request_strobe;
+  logic [31:0] response_data;
+  bit          response_error;
+
   task automatic transfer(input bit write, input logic [11:0] address, input logic [31:0] data,
                           input logic [3:0] strobe, output logic [31:0] read_data,
                           output bit error);
-    int waited = 0;
     busy = 1'b1;
     aborted = 1'b0;
-    if (!at_falling_edge()) @(negedge clk);
-    if (idle_percent > 0 && $urandom_range(0, 99) < idle_percent) begin
+    request_write = write;
+    request_address = address;
+    request_data = data;
+    request_strobe = strobe;
+    request = 1'b1;
+    wait (!request);
+    read_data = response_data;
+    error = response_error;
+  endtask
+
+  initial begin
+    forever begin
+      int waited;
+      wait (request);
+      waited = 0;
+      if (!at_falling_edge()) @(negedge clk);
+      if (idle_percent > 0 && $urandom_range(0, 99) < idle_percent) begin
+        psel = 1'b0;
+        penable = 1'b0;
+        @(negedge clk);
+      end
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = request_write;
+      paddr = request_address;
+      pwdata = request_write ? request_data : 32'($urandom);
+      pstrb = request_write ? request_strobe : 4'b0000;
+      pprot = 3'b000;
+      @(negedge clk);
+      penable = 1'b1;
+      @(posedge clk);
+      while (!pready && rst_n && waited < timeout_cycles) begin
+        waited++;
+        @(posedge clk);
+      end
+      completion_ps  = longint'($time / 1ps);
+      response_data  = prdata;
+      response_error = pslverr;
+      if (!rst_n) begin
+        aborted = 1'b1;
+        response_error = 1'b0;
+      end else if (!pready) begin
+        tb_error($sformatf(
+                 "APB %s at 0x%03x: no PREADY in %0d cycles",
+                 request_write ? "write" : "read",
+                 request_address,
+                 timeout_cycles
+                 ));
+        response_error = 1'b1;
+      end
+      wait_states += waited;
+      transfers++;
+      if (response_error) error_responses++;
+      @(negedge clk);
       psel = 1'b0;
       penable = 1'b0;
-      @(negedge clk);
+      pwdata = 32'($urandom);
+      busy = 1'b0;
+      request = 1'b0;
     end
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = address;
-    pwdata = write ? data : 32'($urandom);
-    pstrb = write ? strobe : 4'b0000;
-    pprot = 3'b000;
-    @(negedge clk);
-    penable = 1'b1;
-    @(posedge clk);
-    while (!pready && rst_n && waited < timeout_cycles) begin
-      waited++;
-      @(posedge clk);
-    end
-    completion_ps = longint'($time / 1ps);
-    read_data = prdata;
-    error = pslverr;
-    if (!rst_n) begin
-      aborted = 1'b1;
-      error   = 1'b0;
-    end else if (!pready) begin
-      tb_error($sformatf(
-               "APB %s at 0x%03x: no PREADY in %0d cycles",
-               write ? "write" : "read",
-               address,
-               timeout_cycles
-               ));
-      error = 1'b1;
-    end
-    wait_states += waited;
-    transfers++;
-    if (error) error_responses++;
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
-    pwdata = 32'($urandom);
-    busy = 1'b0;
-  endtask
+  end
 
   // The clock falls at every multiple of the period.
   function automatic bit at_falling_edge();
