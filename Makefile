@@ -6,6 +6,7 @@ VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
 export TMPDIR ?= /tmp
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 BUILDS     := default min
 PARAMS_default :=

@@ -27,8 +27,16 @@ verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 
 jobs="-j${VERILATOR_JOBS:-$(nproc)}"
 case "${MAKEFLAGS:-}" in *jobserver*) jobs="" ;; esac
-make -s -C "$dir" -f "V$top.mk" $jobs VM_PARALLEL_BUILDS=1 OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 >> "$log" 2>&1 \
-  || rm -f "$dir/sim"
+
+# Every bench compiles the same runtime, and a mutant copy compiles mostly the
+# same bench again, so compiles go through ccache where it is installed.
+cache=""
+if command -v ccache > /dev/null; then
+  cache="OBJCACHE=ccache"
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
+make -s -C "$dir" -f "V$top.mk" $jobs $cache VM_PARALLEL_BUILDS=1 \
+  OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 >> "$log" 2>&1 || rm -f "$dir/sim"
 
 [ -x "$dir/sim" ] && echo $(( $(date +%s) - start )) > "$dir/build.secs"
 exit 0
