@@ -492,8 +492,9 @@ belongs to the verification tests.
    * - ``ref_smoke``
      - default, min
      - pre-bias tracking, soft start time, ramp update counts, fast-VID, a
-       reversal with the load line, the load-line arithmetic cycle by cycle,
-       falling-ramp pause, shutdown, rail 1 ordering, reset in soft start
+       reversal with the load line, falling-ramp pause, shutdown, rail 1
+       ordering, reset in soft start, and in every cycle the reference and DAC
+       code against the reference model
      - pass
 
 Light-load scaling of current samples and phase add and drop are not built,

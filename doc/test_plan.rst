@@ -47,7 +47,8 @@ Tests
    * - ``ref_smoke``
      - both
      - Ramps, soft start, pre-bias tracking, falling-ramp pause, load line,
-       sequencing.
+       sequencing. In every cycle the reference and the DAC code of both rails
+       are compared with the reference model's ramp, load-line and DAC functions.
    * - ``phm_offsets``
      - both
      - round(kP/N) for every P from 160 to 1067 and N from 1 to 16, against exact
@@ -68,6 +69,12 @@ Tests
    * - ``dpwm_smoke``
      - default
      - Modulator and gate bring-up.
+   * - ``dpwm_corners``
+     - both
+     - Skip flag written at a table apply with the on-time at, below and above
+       min_edge, edges after the apply and one period of leading edges, all
+       against the model. A lone phase scheduler held running and active
+       through three resets, one of them mid-pulse, fires only on a crossing.
    * - ``dpwm_unit``
      - both
      - Modulator and gate against the edge model: edge values and timing, in-cycle
@@ -269,6 +276,28 @@ Not yet tested
 - ``vgv_atr``, ``vgv_bal``, ``vgv_prot`` and ``vgv_tlm``, the phase add and drop and
   light load of ``vgv_phm``, and the I2C and fast-VID ports of ``vgv_host``. These
   are not built.
-- Coverage, formal proofs, mutants, synthesis and layout. These are not set up yet.
+- Coverage and formal proofs. These are not set up yet.
+
+Mutants
+-------
+
+``make mutants`` applies every row of ``dv/mutants/mutants.tsv`` to its own copy
+of the tree and runs the test that the row names, in the default build. Rows run
+in parallel, as many as the cores and the free memory allow with two compile jobs
+each. A row whose line number no longer holds its old text is found again by that
+text in the same file, and the new line is reported. A row counts as killed only
+when its test fails on a check or on the cycle watchdog. A build error, a missing
+result or a wall-clock time-out is reported as a failure of the step.
+
+Each row names the fastest test that kills it, a unit testbench where one does.
+A row whose fault cannot change the unit's behaviour is named ``eqy`` and carries
+an equivalence proof in ``dv/mutants/eqy/``, run on the mutated copy against the
+tree. At most two rows are waived, each with its reason in the table. A survivor
+that is neither proved nor waived fails the step unless it is listed in
+``dv/known_failures.txt`` as ``mutants/<id>``.
+
+``scripts/mutants.py prune`` moves a row whose old text is gone or ambiguous to
+``dv/mutants/removed.tsv`` with the reason. ``scripts/mutants.py draw UNIT``
+draws the rest of a unit's share with ``shuf`` and only adds rows.
 
 The results of the present landing are given in the README.
