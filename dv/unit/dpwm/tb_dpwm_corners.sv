@@ -118,8 +118,8 @@ module tb_dpwm_corners
     int waited;
 
     table_if.period[0] = coarse_t'(period);
-    table_if.count[0] = phase_cnt_t'(count);
-    table_if.mask[0] = '0;
+    table_if.count[0]  = phase_cnt_t'(count);
+    table_if.mask[0]   = '0;
     for (int k = 0; k < Phases; k++) begin
       offset[k] = (k < count) ? phase_offset(k, count, coarse_t'(period)) : '0;
       table_if.offset[k] = offset[k];
@@ -142,9 +142,9 @@ module tb_dpwm_corners
     end
     old_flag = skip_flag;
     new_flag = edge_skip(time_t'(ontime_next), min_edge);
-    max_on = max_on_time(coarse_t'(period), pwm.max_duty);
+    max_on   = max_on_time(coarse_t'(period), pwm.max_duty);
     for (int k = 0; k < Phases; k++) begin
-      leads[k] = 0;
+      leads[k]   = 0;
       skipped[k] = 0;
     end
 
@@ -155,14 +155,19 @@ module tb_dpwm_corners
         table_if.req[0]   = 1'b0;
         table_if.ready[0] = 1'b0;
         if (ontime_if.skip[0] != new_flag)
-          fail($sformatf("on-time %0d, min edge %0d at the apply: skip flag %0b, model %0b",
-                         ontime_next, min_edge, ontime_if.skip[0], new_flag));
+          fail($sformatf(
+               "on-time %0d, min edge %0d at the apply: skip flag %0b, model %0b",
+               ontime_next,
+               min_edge,
+               ontime_if.skip[0],
+               new_flag
+               ));
         for (int k = 0; k < Phases; k++) begin
           time_t expected;
           expected = edge_value(time_t'(ontime_next), '0, max_on, min_edge);
           if (u_dpwm.edge_q[k] != expected)
-            fail($sformatf("phase %0d edge %0d after the apply, model %0d", k, u_dpwm.edge_q[k],
-                           expected));
+            fail($sformatf(
+                 "phase %0d edge %0d after the apply, model %0d", k, u_dpwm.edge_q[k], expected));
         end
       end
       for (int k = 0; k < Phases; k++) begin
@@ -180,8 +185,16 @@ module tb_dpwm_corners
       end
       flag = (offset[k] == 0) ? old_flag : new_flag;
       if (leads[k] != int'(!flag) || skipped[k] != int'(flag))
-        fail($sformatf("P %0d N %0d on-time %0d: phase %0d made %0d pulses and %0d skips, model %0d",
-                       period, count, ontime_next, k, leads[k], skipped[k], int'(!flag)));
+        fail($sformatf(
+             "P %0d N %0d on-time %0d: phase %0d made %0d pulses and %0d skips, model %0d",
+             period,
+             count,
+             ontime_next,
+             k,
+             leads[k],
+             skipped[k],
+             int'(!flag)
+             ));
       decisions++;
     end
     skip_flag = new_flag;
@@ -190,8 +203,8 @@ module tb_dpwm_corners
 
   // SKIP FLAG AT THE APPLY
   task automatic check_apply();
-    cfg_if.pwm   = '0;
-    cfg_if.phm   = '0;
+    cfg_if.pwm = '0;
+    cfg_if.phm = '0;
     cfg_if.phase = '0;
     pwm.period = 11'd160;
     pwm.min_on = 8'd4;
@@ -259,7 +272,8 @@ module tb_dpwm_corners
       phase_rst_n = 1'b1;
       for (int c = 0; c < 40; c++) begin
         step();
-        if (phase_lead || phase_state == PWM_HIGH) fail("phase fired after reset without a crossing");
+        if (phase_lead || phase_state == PWM_HIGH)
+          fail("phase fired after reset without a crossing");
         reset_checks++;
       end
 
@@ -293,8 +307,8 @@ module tb_dpwm_corners
     wait (phase_done);
     wait (apply_done);
 
-    $display("corners: %0d applies, %0d skip decisions, %0d cycles after reset, %0d leads", applies,
-             decisions, reset_checks, reset_leads);
+    $display("corners: %0d applies, %0d skip decisions, %0d cycles after reset, %0d leads",
+             applies, decisions, reset_checks, reset_leads);
     if (reset_leads != 3) fail($sformatf("%0d leading edges from three crossings", reset_leads));
     if (errors == 0 && applies == 8 && decisions >= 24) begin
       $display("TEST PASSED");

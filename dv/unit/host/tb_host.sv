@@ -1020,7 +1020,7 @@ module tb_host
   // simulator keeps it in a separate function and the bench compiles in parallel.
   int directed_step = 0;
 
-`define HOST_STEP(NUMBER, CALL) \
+  `define HOST_STEP(NUMBER, CALL) \
   initial begin \
     wait (directed_step == NUMBER); \
     CALL; \
@@ -1041,7 +1041,7 @@ module tb_host
   `HOST_STEP(12, test_commands_events())
   `HOST_STEP(13, test_status())
   `HOST_STEP(14, test_reset_mid_transfer())
-`undef HOST_STEP
+  `undef HOST_STEP
 
   initial begin
     string test;

@@ -82,7 +82,7 @@ module tb_ref_smoke
   int load_current = 0;  // 0.125 A, driven on rail 0 every 16 cycles
 
   always @(negedge clk) begin
-    meas.rail_valid = '0;
+    meas.rail_valid  = '0;
     meas.rail_cur[0] = cur_sum_t'(load_current);
     if (cycle % 16 == 3) meas.rail_valid[0] = 1'b1;
   end
@@ -93,28 +93,28 @@ module tb_ref_smoke
   // The ramp, the measured output, the load-line filter, the droop and the
   // DAC code of both rails follow vgv_model_pkg. The rail state is taken from
   // the port, and its transitions are checked against the model's ramp below.
-  ref_t                 model_vref      [NUM_RAILS];
-  dac_t                 model_target    [NUM_RAILS];
-  logic                 model_fast      [NUM_RAILS];
-  dac_t                 model_measured  [NUM_RAILS];
-  logic signed   [31:0] model_filter    [NUM_RAILS];
-  wide_t                model_droop     [NUM_RAILS];
-  dac_t                 model_dac       [NUM_RAILS];
-  ref_cfg_t             model_cfg       [NUM_RAILS];  // configuration of the previous cycle
-  logic                 model_reached   [NUM_RAILS];  // last update landed on the goal
-  rail_state_e          last_state      [NUM_RAILS];
-  logic                 write_vid       [NUM_RAILS];
-  logic                 write_reg       [NUM_RAILS];
-  dac_t                 write_vid_target[NUM_RAILS];
-  logic                 write_vid_fast  [NUM_RAILS];
-  dac_t                 write_reg_target[NUM_RAILS];
-  dac_t                 write_boot      [NUM_RAILS];
-  int unsigned          model_divider = 0;
-  bit                   model_checking = 0;
-  int                   ref_checks = 0;
-  int                   dac_checks = 0;
-  int                   droop_checks = 0;
-  int                   pause_checks = 0;
+  ref_t               model_vref         [NUM_RAILS];
+  dac_t               model_target       [NUM_RAILS];
+  logic               model_fast         [NUM_RAILS];
+  dac_t               model_measured     [NUM_RAILS];
+  logic signed [31:0] model_filter       [NUM_RAILS];
+  wide_t              model_droop        [NUM_RAILS];
+  dac_t               model_dac          [NUM_RAILS];
+  ref_cfg_t           model_cfg          [NUM_RAILS];  // configuration of the previous cycle
+  logic               model_reached      [NUM_RAILS];  // last update landed on the goal
+  rail_state_e        last_state         [NUM_RAILS];
+  logic               write_vid          [NUM_RAILS];
+  logic               write_reg          [NUM_RAILS];
+  dac_t               write_vid_target   [NUM_RAILS];
+  logic               write_vid_fast     [NUM_RAILS];
+  dac_t               write_reg_target   [NUM_RAILS];
+  dac_t               write_boot         [NUM_RAILS];
+  int unsigned        model_divider = 0;
+  bit                 model_checking = 0;
+  int                 ref_checks = 0;
+  int                 dac_checks = 0;
+  int                 droop_checks = 0;
+  int                 pause_checks = 0;
 
   always @(posedge clk) begin
     logic tick;
@@ -187,7 +187,7 @@ module tb_ref_smoke
             goal < model_vref[r])
           pause_checks++;
       end
-      model_dac[r] = dac_from_ref(model_vref[r], model_droop[r], in.state);
+      model_dac[r]   = dac_from_ref(model_vref[r], model_droop[r], in.state);
       model_droop[r] = droop_code(cfg.refc[r].r_ll, model_filter[r]);
       if (meas.rail_valid[r])
         model_filter[r] = ll_filter_step(model_filter[r], cfg.refc[r].ll_filter, meas.rail_cur[r]);
@@ -475,8 +475,8 @@ module tb_ref_smoke
     step(7);
     if (u_ref.vref_q[0] == 0) fail("reference did not move at the first update after reset");
 
-    $display("model checks: %0d reference, %0d DAC, %0d with droop, %0d paused updates", ref_checks,
-             dac_checks, droop_checks, pause_checks);
+    $display("model checks: %0d reference, %0d DAC, %0d with droop, %0d paused updates",
+             ref_checks, dac_checks, droop_checks, pause_checks);
     if (errors == 0 && dac_checks > 100_000 && droop_checks > 1000 && pause_checks >= 20) begin
       $display("TEST PASSED");
       $finish;
