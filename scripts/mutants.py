@@ -148,8 +148,14 @@ def known_mutants():
 
 
 def copy_tree(work):
+    def skip(folder, names):
+        if os.path.abspath(folder) != os.path.abspath("."):
+            return [n for n in names if n == "__pycache__"]
+        return [n for n in names if n in (".git", "__pycache__") or
+                (n.startswith("build") and os.path.isdir(n))]
+
     shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build*", ".git", "__pycache__"))
+    shutil.copytree(".", work, ignore=skip)
 
 
 def prove(row, work):
