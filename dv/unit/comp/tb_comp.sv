@@ -294,11 +294,24 @@ module tb_comp #(
   // ONE CYCLE
   // Sequence code runs at the falling edge of cycle X, after the outputs of X are checked.
   // step() then drives the inputs of X, runs the model on them and moves to X + 1.
+  // The cycle runs in its own process, so that callers of step() stay small when the
+  // simulator copies timed tasks into them.
+  logic step_busy = 1'b0;
+
+  initial begin
+    forever begin
+      wait (step_busy);
+      drive_and_model();
+      @(negedge clk);
+      preload_if.req = '0;
+      check_outputs();
+      step_busy = 1'b0;
+    end
+  end
+
   task automatic step();
-    drive_and_model();
-    @(negedge clk);
-    preload_if.req = '0;
-    check_outputs();
+    step_busy = 1'b1;
+    wait (!step_busy);
   endtask
 
   task automatic steps(int n);
@@ -669,6 +682,54 @@ module tb_comp #(
     end
   endtask
 
+  // OPERATION SERVER
+  // The simulator copies a timed task into every caller, so the sequence hands each operation to
+  // this one process instead of calling the tasks itself, and every task is expanded here once.
+  typedef enum int {
+    OP_STEPS,
+    OP_TRAFFIC,
+    OP_PERIOD,
+    OP_SWAP,
+    OP_ATR,
+    OP_PRELOAD,
+    OP_LIMITS,
+    OP_RUN,
+    OP_RESET
+  } op_e;
+
+  op_e  op_kind;
+  int   op_a;
+  int   op_b;
+  int   op_c;
+  logic op_busy = 1'b0;
+
+  initial begin
+    forever begin
+      wait (op_busy);
+      case (op_kind)
+        OP_STEPS:   steps(op_a);
+        OP_TRAFFIC: traffic(op_a, op_b);
+        OP_PERIOD:  change_period(op_a, coarse_t'(op_b));
+        OP_SWAP:    swap_bank(op_a, op_b[0], op_c[0]);
+        OP_ATR:     atr_event(op_a, op_b);
+        OP_PRELOAD: preload(op_a, op_b[0]);
+        OP_LIMITS:  new_limits(op_a);
+        OP_RUN:     set_run(op_a, op_b[0]);
+        default:    reset_dut(op_a);
+      endcase
+      op_busy = 1'b0;
+    end
+  end
+
+  task automatic run(op_e kind, int a = 0, int b = 0, int c = 0);
+    op_kind = kind;
+    op_a    = a;
+    op_b    = b;
+    op_c    = c;
+    op_busy = 1'b1;
+    wait (!op_busy);
+  endtask
+
   // SEQUENCE
   initial begin
     set_defaults();
@@ -691,81 +752,75 @@ module tb_comp #(
       rail_if.run[r] = 1'b1;
       rail_if.state[r] = RAIL_REGULATE;
     end
-    steps(20);
+    run(OP_STEPS, 20);
     for (int r = 0; r < NUM_RAILS; r++) cfg_if.bank_sel[r] = 1'b1;
-    steps(20);
+    run(OP_STEPS, 20);
 
     begin_phase("coincident");
     spacing   = SPACING_COINCIDENT;
     err_style = 0;
-    traffic(40000, 1000000);
+    run(OP_TRAFFIC, 40000, 1000000);
     err_style = 3;
-    traffic(20000, 1000000);
+    run(OP_TRAFFIC, 20000, 1000000);
 
     begin_phase("period change");
-    change_period(0, 11'd160);
-    if (RAIL1_EN) change_period(1, 11'd160);
-    traffic(3000, 1000000);
-    change_period(0, 11'd1067);
-    if (RAIL1_EN) change_period(1, 11'd1067);
-    traffic(5000, 1000000);
-    change_period(0, 11'd160);
-    if (RAIL1_EN) change_period(1, 11'd160);
-    traffic(3000, 1000000);
+    for (int k = 0; k < 3; k++) begin
+      int period;
+      period = (k == 1) ? 1067 : 160;
+      for (int r = 0; r < NUM_RAILS; r++) if (rail_built(r)) run(OP_PERIOD, r, period);
+      run(OP_TRAFFIC, (k == 1) ? 5000 : 3000, 1000000);
+    end
 
     begin_phase("bank swap");
     for (int k = 0; k < 6; k++) begin
-      swap_bank(0, k % 2 == 1, 1'b0);
-      if (RAIL1_EN) swap_bank(1, k % 2 == 1, 1'b0);
-      traffic(600, 1000000);
+      for (int r = 0; r < NUM_RAILS; r++) if (rail_built(r)) run(OP_SWAP, r, k % 2, 0);
+      run(OP_TRAFFIC, 600, 1000000);
     end
 
     begin_phase("swap with transient entry");
     for (int k = 0; k < 4; k++) begin
       for (int r = 0; r < NUM_RAILS; r++) begin
         if (!rail_built(r)) continue;
-        swap_bank(r, 1'b0, 1'b1);
-        traffic(rand_range(10, 80), 1000000);
+        run(OP_SWAP, r, 0, 1);
+        run(OP_TRAFFIC, rand_range(10, 80), 1000000);
         atr_now[r] = 1'b0;
         atr_if.active[r] = 1'b0;
-        traffic(300, 1000000);
+        run(OP_TRAFFIC, 300, 1000000);
       end
     end
 
     begin_phase("preload and handback");
     for (int k = 0; k < 20; k++) begin
-      preload(k % 2, k % 4 < 2);
-      traffic(rand_range(20, 120), 1000000);
-      atr_event(k % 2, rand_range(4, 70));
-      traffic(rand_range(20, 120), 1000000);
+      run(OP_PRELOAD, k % 2, k % 4 < 2);
+      run(OP_TRAFFIC, rand_range(20, 120), 1000000);
+      run(OP_ATR, k % 2, rand_range(4, 70));
+      run(OP_TRAFFIC, rand_range(20, 120), 1000000);
     end
 
     begin_phase("clamps");
     err_style = 1;
     for (int k = 0; k < 8; k++) begin
-      new_limits(0);
-      if (RAIL1_EN) new_limits(1);
-      swap_bank(0, 1'b1, 1'b0);
-      if (RAIL1_EN) swap_bank(1, 1'b1, 1'b0);
-      traffic(800, 1000000);
+      for (int r = 0; r < NUM_RAILS; r++) if (rail_built(r)) run(OP_LIMITS, r);
+      for (int r = 0; r < NUM_RAILS; r++) if (rail_built(r)) run(OP_SWAP, r, 1, 0);
+      run(OP_TRAFFIC, 800, 1000000);
     end
 
     begin_phase("rail off and restart");
     for (int k = 0; k < 6; k++) begin
-      set_run(k % 2, 1'b0);
-      traffic(rand_range(20, 200), 1000000);
-      set_run(k % 2, 1'b1);
-      traffic(300, 1000000);
+      run(OP_RUN, k % 2, 0);
+      run(OP_TRAFFIC, rand_range(20, 200), 1000000);
+      run(OP_RUN, k % 2, 1);
+      run(OP_TRAFFIC, 300, 1000000);
     end
 
     begin_phase("random");
     spacing   = SPACING_RANDOM;
     err_style = 0;
-    traffic(120000, 300);
+    run(OP_TRAFFIC, 120000, 300);
 
     begin_phase("reset in traffic");
     for (int k = 0; k < 4; k++) begin
-      reset_dut(rand_range(1, 6));
+      run(OP_RESET, rand_range(1, 6));
       // A sample in the first cycle after reset, with the rail already running
       for (int r = 0; r < NUM_RAILS; r++) begin
         run_now[r] = 1'b1;
@@ -774,24 +829,23 @@ module tb_comp #(
         next_sample[r] = cycle;
       end
       spacing = SPACING_RANDOM;
-      traffic(2000, 200);
+      run(OP_TRAFFIC, 2000, 200);
     end
 
     // Rail 1 eight cycles after a collision: its frame meets the previous one
     begin_phase("rail 1 after a collision");
     spacing = SPACING_OFF;
-    steps(40);
+    run(OP_STEPS, 40);
     for (int k = 0; k < 20 && RAIL1_EN; k++) begin
       next_sample[0] = cycle + 1;
       next_sample[1] = cycle + 1;
       spacing = SPACING_RANDOM;
-      step();
-      step();
+      run(OP_STEPS, 2);
       next_sample[0] = cycle + 9;
       next_sample[1] = cycle + 7;
-      steps(30);
+      run(OP_STEPS, 30);
       spacing = SPACING_OFF;
-      steps(30);
+      run(OP_STEPS, 30);
     end
 
     // Coverage of the required cases
