@@ -282,16 +282,29 @@ module tb_dpwm #(
   // ONE CYCLE
   // Sequence code runs at the falling edge of cycle X, after the outputs of X are checked,
   // and step() records the inputs of X and moves to X + 1.
-  task automatic step();
-    drive_cycle();
+  // The cycle runs in its own process, so that callers of step() stay small when the
+  // simulator copies timed tasks into them.
+  logic step_busy = 1'b0;
 
-    // Ack and apply are combinational from req and ready of the same cycle, so they are
-    // sampled only once every input of the cycle is driven.
-    #1;
-    check_handshake();
-    take_snapshot();
-    @(negedge clk);
-    check_cycle();
+  initial begin
+    forever begin
+      wait (step_busy);
+      drive_cycle();
+
+      // Ack and apply are combinational from req and ready of the same cycle, so they are
+      // sampled only once every input of the cycle is driven.
+      #1;
+      check_handshake();
+      take_snapshot();
+      @(negedge clk);
+      check_cycle();
+      step_busy = 1'b0;
+    end
+  end
+
+  task automatic step();
+    step_busy = 1'b1;
+    wait (!step_busy);
   endtask
 
   task automatic steps(int n);
@@ -862,6 +875,52 @@ module tb_dpwm #(
     rst_n = 1'b1;
   endtask
 
+  // OPERATION SERVER
+  // The simulator copies a timed task into every caller, so the sequence hands each operation to
+  // this one process instead of calling the tasks itself, and every task is expanded here once.
+  typedef enum int {
+    OP_STEPS,
+    OP_PERIODS,
+    OP_TABLE,
+    OP_TIMING,
+    OP_SAFE,
+    OP_TRANSIENT,
+    OP_RESET
+  } op_e;
+
+  op_e         op_kind;
+  int          op_args [6];
+  phase_mask_t op_mask;
+  logic        op_busy = 1'b0;
+
+  initial begin
+    forever begin
+      wait (op_busy);
+      case (op_kind)
+        OP_STEPS: steps(op_args[0]);
+        OP_PERIODS: run_periods(op_args[0]);
+        OP_TABLE: offer_table(op_args[0], coarse_t'(op_args[1]), op_mask, op_args[2][0]);
+        OP_TIMING: new_timing(op_args[0], op_args[1], op_args[2], op_args[3], op_args[4], op_args[5]);
+        OP_SAFE: safe_pulses(op_args[0]);
+        OP_TRANSIENT: transient(op_args[0], op_args[1][0], op_args[2]);
+        default: reset_dut(op_args[0]);
+      endcase
+      op_busy = 1'b0;
+    end
+  end
+
+  task automatic run(op_e kind, int a = 0, int b = 0, int c = 0, int d = 0, int e = 0, int f = 0);
+    op_kind = kind;
+    op_args = '{a, b, c, d, e, f};
+    op_busy = 1'b1;
+    wait (!op_busy);
+  endtask
+
+  task automatic table_for(int r, int period, phase_mask_t mask, logic light = 1'b0);
+    op_mask = mask;
+    run(OP_TABLE, r, period, int'(light));
+  endtask
+
   // SEQUENCE
   initial begin
     set_defaults();
@@ -878,106 +937,106 @@ module tb_dpwm #(
     end
     base_ontime[0] = 2000;
     base_ontime[1] = 1500;
-    steps(3);
-    offer_table(0, 11'd640, rail_phases(0));
-    offer_table(1, 11'd400, rail_phases(1));
+    run(OP_STEPS, 3);
+    table_for(0, 11'd640, rail_phases(0));
+    table_for(1, 11'd400, rail_phases(1));
     traffic_on = 1'b1;
     set_run(0, 1'b1);
     set_run(1, 1'b1);
 
     // Soft start in diode emulation, then regulation
     begin_phase("diode emulation");
-    run_periods(6);
+    run(OP_PERIODS, 6);
     rail_if.ss_done = '1;
     quiet_until[0]  = cycle + 4;
     quiet_until[1]  = cycle + 4;
 
     begin_phase("steady with dither");
     trim_span = 40;
-    run_periods(10);
+    run(OP_PERIODS, 10);
 
     begin_phase("in-cycle update");
     dither = 1500;
-    run_periods(10);
+    run(OP_PERIODS, 10);
     dither = 16;
 
     begin_phase("skip");
     base_ontime[0] = 100;
     base_ontime[1] = 150;
-    run_periods(4);
+    run(OP_PERIODS, 4);
     base_ontime[0] = 400;
     dither = 300;
-    run_periods(6);
+    run(OP_PERIODS, 6);
 
     begin_phase("max duty");
     base_ontime[0] = 30000;
     base_ontime[1] = 30000;
     dither = 16;
-    run_periods(4);
+    run(OP_PERIODS, 4);
     base_ontime[0] = 2000;
     base_ontime[1] = 1500;
 
     begin_phase("timing extremes");
-    new_timing(0, 1, 1, 32, 32, 255);
-    run_periods(4);
-    new_timing(0, 1, 1, 255, 255, 255);
-    run_periods(4);
-    new_timing(0, 40, 60, 32, 255, 128);
-    run_periods(4);
-    new_timing(0, 40, 60, 255, 32, 40);
+    run(OP_TIMING, 0, 1, 1, 32, 32, 255);
+    run(OP_PERIODS, 4);
+    run(OP_TIMING, 0, 1, 1, 255, 255, 255);
+    run(OP_PERIODS, 4);
+    run(OP_TIMING, 0, 40, 60, 32, 255, 128);
+    run(OP_PERIODS, 4);
+    run(OP_TIMING, 0, 40, 60, 255, 32, 40);
     dither = 800;
-    run_periods(6);
-    new_timing(0, 4, 4, 32, 32, 192);
+    run(OP_PERIODS, 6);
+    run(OP_TIMING, 0, 4, 4, 32, 32, 192);
     dither = 16;
 
     begin_phase("period change");
-    offer_table(0, 11'd160, rail_phases(0));
-    run_periods(8);
-    offer_table(0, 11'd1067, rail_phases(0));
-    run_periods(3);
-    offer_table(0, 11'd160, rail_phases(0));
-    offer_table(1, 11'd1067, rail_phases(1));
-    run_periods(6);
-    offer_table(0, 11'd640, rail_phases(0));
+    table_for(0, 11'd160, rail_phases(0));
+    run(OP_PERIODS, 8);
+    table_for(0, 11'd1067, rail_phases(0));
+    run(OP_PERIODS, 3);
+    table_for(0, 11'd160, rail_phases(0));
+    table_for(1, 11'd1067, rail_phases(1));
+    run(OP_PERIODS, 6);
+    table_for(0, 11'd640, rail_phases(0));
 
     begin_phase("phase count change");
-    offer_table(0, 11'd640, 16'h000f);
-    run_periods(3);
-    offer_table(0, 11'd640, rail_phases(0));
-    run_periods(3);
+    table_for(0, 11'd640, 16'h000f);
+    run(OP_PERIODS, 3);
+    table_for(0, 11'd640, rail_phases(0));
+    run(OP_PERIODS, 3);
 
     begin_phase("off period");
     set_run(0, 1'b0);
-    steps(300);
+    run(OP_STEPS, 300);
     set_run(0, 1'b1);
-    run_periods(4);
+    run(OP_PERIODS, 4);
 
     begin_phase("safe override");
-    safe_pulses(8000);
-    run_periods(3);
+    run(OP_SAFE, 8000);
+    run(OP_PERIODS, 3);
 
     begin_phase("transient");
     for (int j = 0; j < 6; j++) begin
-      transient(j % 2, j >= 3, rand_range(5, 60));
-      run_periods(2);
+      run(OP_TRANSIENT, j % 2, j >= 3, rand_range(5, 60));
+      run(OP_PERIODS, 2);
     end
 
     begin_phase("light load");
     if (LIGHT_LOAD_EN) begin
-      offer_table(1, 11'd400, rail_phases(1), 1'b1);
-      run_periods(4);
+      table_for(1, 11'd400, rail_phases(1), 1'b1);
+      run(OP_PERIODS, 4);
     end
-    offer_table(1, 11'd400, rail_phases(1));
-    run_periods(2);
+    table_for(1, 11'd400, rail_phases(1));
+    run(OP_PERIODS, 2);
 
     begin_phase("reset in traffic");
-    reset_dut(3);
-    offer_table(0, 11'd640, rail_phases(0));
-    offer_table(1, 11'd400, rail_phases(1));
+    run(OP_RESET, 3);
+    table_for(0, 11'd640, rail_phases(0));
+    table_for(1, 11'd400, rail_phases(1));
     rail_if.ss_done = '1;
     set_run(0, 1'b1);
     set_run(1, 1'b1);
-    run_periods(4);
+    run(OP_PERIODS, 4);
 
     $display("pulses %0d, skipped %0d, edges passed %0d, mid-on by half %0d, by trail %0d", pulses,
              skips, passed_edges, mid_by_half, mid_by_trail);
