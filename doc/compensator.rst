@@ -369,7 +369,10 @@ the request, so PKF of the newly active bank is current at the flip.
 
 A sample uses the bank selected in its cycle t for the whole of its fast
 path and frame. A swap therefore takes effect with the first sample that
-arrives after the flip, and S was formed with the previous bank.
+arrives after the flip, and S was formed with the previous bank. The register
+file flips bank_sel at the end of the wrap cycle w, so a sample with t = w
+still uses the old bank and a sample with t = w + 1 uses the new one. This
+holds for rail 1 also when it waits behind rail 0 in stage A.
 
 Transient engine
 ----------------

@@ -108,6 +108,12 @@ Tests
    * - ``top_bank_swap``
      - both
      - Coefficient-bank swap at the wrap, with the pending rules.
+   * - ``top_swap_wrap``
+     - both
+     - Ten bank swaps per rail on wraps that fall one cycle before, on, and one
+       cycle after a sample of the compensator, with coincident samples of both
+       rails and periods of 643 and 645 cycles. The edge checker switches banks
+       at exactly the sample that the wrap decides.
    * - ``top_freq_change``
      - both
      - Period change to 160, 1067 and 640 cycles under load.

@@ -41,11 +41,12 @@ module vgv_edge_checker
   // STATE
   typedef candidate_t reading_queue_t[$];
   reading_queue_t candidates      [NUM_RAILS];
-  longint         cycle = 0;
+  longint         cycle = -2;  // the testbench's cycle index, also during reset
 
   // RECORD
   longint         checked         [NUM_RAILS] = '{default: 0};
   longint         changes_seen    [NUM_RAILS] = '{default: 0};
+  longint         changes_taken   [NUM_RAILS] = '{default: 0};
   longint         mismatches = 0;
   int             largest_set = 0;
 
@@ -106,16 +107,29 @@ module vgv_edge_checker
     if (change_open[rail]) change_latest[rail] = cycle;
   endfunction
 
+  // Exact form for a directed test that knows the wrap: samples from port cycle first_port on
+  // take the change and earlier ones do not, with no reading left open.
+  bit          change_exact   [NUM_RAILS] = '{default: 1'b0};
+  longint      change_from    [NUM_RAILS];
+
+  function automatic void change_at(int rail, rail_cfg_t cfg, longint first_port);
+    config_next[rail]  = cfg;
+    change_from[rail]  = first_port;
+    change_exact[rail] = 1'b1;
+    change_open[rail]  = 1'b0;
+  endfunction
+
+  // Called before the branch of the first sample that must see the change. A reading without
+  // the change takes it at this sample, since the design may have switched exactly here.
   function automatic void close_change(int rail);
     candidate_t kept[$];
     foreach (candidates[rail][k]) begin
-      if (!candidates[rail][k].running || candidates[rail][k].changed) begin
-        kept.push_back(candidates[rail][k]);
-        kept[$].changed = 1'b0;
-      end
+      automatic candidate_t c = candidates[rail][k];
+      automatic bit known = 1'b0;
+      c.changed = 1'b0;
+      foreach (kept[j]) if (same(kept[j], c)) known = 1'b1;
+      if (!known) kept.push_back(c);
     end
-    if (kept.size() == 0 && candidates[rail].size() != 0)
-      tb_error($sformatf("edge check rail %0d: no reading took the configuration change", rail));
     candidates[rail]  = kept;
     config_now[rail]  = config_next[rail];
     change_open[rail] = 1'b0;
@@ -126,6 +140,7 @@ module vgv_edge_checker
     start_open[rail]  = 1'b0;
     stop_open[rail]   = 1'b0;
     change_open[rail] = 1'b0;
+    change_exact[rail] = 1'b0;
   endfunction
 
   // MODEL STEP
@@ -207,6 +222,11 @@ module vgv_edge_checker
     if (candidates[rail].size() == 0 || phases[rail] == '0) return;
     if (change_open[rail] && change_latest[rail] >= 0 && sample.port_cycle >= change_latest[rail])
       close_change(rail);
+    if (change_exact[rail] && sample.port_cycle >= change_from[rail]) begin
+      config_now[rail]   = config_next[rail];
+      change_exact[rail] = 1'b0;
+      changes_taken[rail]++;
+    end
     branch(rail, sample.port_cycle, sample.err);
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (!phases[rail][p]) continue;
@@ -291,11 +311,11 @@ module vgv_edge_checker
 
   always @(posedge clk) begin
     automatic pending_t sample;
+    cycle++;
     if (!rst_n) begin
       pending.delete();
       for (int r = 0; r < NUM_RAILS; r++) forget(r);
     end else begin
-      cycle++;
 
       // samples due now
       for (int k = 0; k < pending.size(); k++) if (pending[k].due == cycle) check(pending[k]);
