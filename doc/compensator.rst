@@ -493,6 +493,12 @@ The bound checkers assert the sample-to-on-time timing (2 cycles, 3 for rail
 sample, the anti-windup hold, the cleared state while a rail is off, and the
 neighbour rules above. A directed smoke test checks hand-derived on-times for
 the proportional and integral paths, a collision, the clamp with anti-windup,
-a restart, a preload of duty, a freeze and a period change. The bit-exact
-comparison against the reference model belongs to the unit testbench, and it
-had not been run against this RTL when this section was written.
+a restart, a preload of duty, a freeze and a period change.
+
+The unit testbench (comp_unit) compares every on-time, pending-period on-time
+and status word with the reference model bit for bit, in both builds, and
+passes. At the top level the edge checker compares every edge register write
+with the model. top_bank_swap and top_swap_wrap pass in both builds, and the
+random seeds match the model on every sample. Three random seeds still fail on
+checks outside the compensator (phase order and the regulation band at the
+final settle), as listed in the known failures.
