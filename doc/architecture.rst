@@ -66,7 +66,7 @@ Units
      - Not yet.
    * - ``vgv_tlm``
      - Averaged Vout, Iout and Pout, peak and valley, energy.
-     - Not yet.
+     - Built.
 
 The top level, ``vgv_top``, has flat ports and one instance of each unit (``u_host``,
 ``u_afe``, ``u_ref``, ``u_comp``, ``u_phm``, ``u_dpwm``, ``u_gate``, ``u_prot``,
@@ -75,8 +75,8 @@ are tied at the top to the values that the build without it uses.
 
 Each unit that is built has its own specification: Compensator (``vgv_comp``),
 Modulator and output stage (``vgv_dpwm`` and ``vgv_gate``), Sense, reference and
-phase table (``vgv_afe``, ``vgv_ref`` and the phase table of ``vgv_phm``) and
-Register map (``vgv_host``). The ports, the reset and the outcome of colliding
+phase table (``vgv_afe``, ``vgv_ref`` and the phase table of ``vgv_phm``),
+Telemetry (``vgv_tlm``) and Register map (``vgv_host``). The ports, the reset and the outcome of colliding
 requests are given in Interface.
 
 Connections

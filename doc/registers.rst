@@ -266,6 +266,8 @@ Offset   Register         Type  Purpose
 0xE0     TLM_IPEAK        RO    Iout peak
 0xE4     TLM_ENERGY_LO    RO    energy, bits 31:0
 0xE8     TLM_ENERGY_HI    RO    energy, bits 47:32
+0xEC     TLM_PPEAK        RO    Pout peak
+0xF0     TLM_PVALLEY      RO    Pout valley
 =======  ===============  ====  =======================================
 
 Fields of the rail block. Both rails have the same reset values.
@@ -357,13 +359,16 @@ PROT_STAT        24:16  FLAGS           RO      0      cleared by FAULT_CLEAR
 AFE_STAT         15:0   STALE_COUNT     RO      0
 AFE_STAT         31:16  DROP_COUNT      RO      0
 TLM_VI           15:0   VOUT            RO      0      0.5 mV
-TLM_VI           31:16  IOUT            RO      0      0.125 A
-TLM_POUT         23:0   POUT            RO      0
+TLM_VI           31:16  IOUT            RO      0      0.125 A, signed
+TLM_POUT         23:0   POUT            RO      0      1 mW, signed
 TLM_VPEAK        15:0   VOUT_PEAK       RO      0
 TLM_VPEAK        31:16  VOUT_VALLEY     RO      0
 TLM_IPEAK        15:0   IOUT_PEAK       RO      0
-TLM_ENERGY_LO    31:0   ENERGY          RO      0      reading it captures ENERGY_HI
+TLM_IPEAK        31:16  IOUT_VALLEY     RO      0
+TLM_ENERGY_LO    31:0   ENERGY          RO      0      102.4 nJ, reading it captures ENERGY_HI
 TLM_ENERGY_HI    15:0   ENERGY          RO      0      value captured by ENERGY_LO
+TLM_PPEAK        23:0   POUT_PEAK       RO      0      1 mW, signed
+TLM_PVALLEY      23:0   POUT_VALLEY     RO      0      1 mW, signed
 ===============  =====  ==============  ======  =====  ===============================
 
 The status registers show the unit outputs of the same cycle and reset to 0

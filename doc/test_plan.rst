@@ -124,6 +124,16 @@ Tests
    * - ``top_regs``
      - both
      - The register map at the top level.
+   * - ``top_tlm_average``
+     - both
+     - Telemetry averages against the plant at three loads and two window
+       settings, with the tolerances of Telemetry (Verification).
+   * - ``top_tlm_peak``
+     - both
+     - Vout valley and Iout peak after a load step, and the valley after a clear.
+   * - ``top_tlm_energy``
+     - both
+     - The energy count over 400 us against the plant's output energy.
 
 Every top-level test runs the pin checker (dead time, command encoding, off states,
 min on and min off at the stage, one current request per pulse, phase order and
@@ -272,7 +282,7 @@ fails when one is missed.
 Not yet tested
 --------------
 
-- ``vgv_atr``, ``vgv_bal``, ``vgv_prot`` and ``vgv_tlm``, the phase add and drop and
+- ``vgv_atr``, ``vgv_bal`` and ``vgv_prot``, the phase add and drop and
   light load of ``vgv_phm``, and the I2C and fast-VID ports of ``vgv_host``. These
   are not built.
 - Coverage, formal proofs, mutants, synthesis and layout. These are not set up yet.

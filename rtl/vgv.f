@@ -38,4 +38,8 @@ rtl/host/vgv_host_rail.sv
 rtl/phm/vgv_phm.sv
 rtl/phm/vgv_phm_table.sv
 rtl/ref/vgv_ref.sv
+rtl/tlm/vgv_tlm_pkg.sv
+rtl/tlm/vgv_tlm_avg.sv
+rtl/tlm/vgv_tlm_energy.sv
+rtl/tlm/vgv_tlm.sv
 rtl/top/vgv_top.sv

@@ -7,3 +7,5 @@ dv/check/vgv_host_checker.sv
 dv/check/vgv_host_rail_checker.sv
 dv/check/vgv_phm_checker.sv
 dv/check/vgv_ref_checker.sv
+dv/check/vgv_tlm_avg_checker.sv
+dv/check/vgv_tlm_energy_checker.sv

@@ -719,6 +719,7 @@ module tb_top
 
   `include "tb_top_tests.svh"
   `include "tb_top_loop_tests.svh"
+  `include "tb_top_tlm_tests.svh"
 
   initial begin
     for (int r = 0; r < NUM_RAILS; r++) begin

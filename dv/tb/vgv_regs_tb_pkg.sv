@@ -65,6 +65,8 @@ package vgv_regs_tb_pkg;
   localparam logic [11:0] R_TLM_IPEAK = 12'hE0;
   localparam logic [11:0] R_TLM_ENERGY_LO = 12'hE4;
   localparam logic [11:0] R_TLM_ENERGY_HI = 12'hE8;
+  localparam logic [11:0] R_TLM_PPEAK = 12'hEC;
+  localparam logic [11:0] R_TLM_PVALLEY = 12'hF0;
 
   // PHASE BLOCK OFFSETS
   localparam logic [11:0] PHASE_BASE = 12'h800;

@@ -267,6 +267,9 @@ module vgv_host_rail
     view[widx(RAIL_TLM_VPEAK)][RAIL_TLM_VPEAK_VOUT_PEAK.lsb+:16] = tlm_stat.vout_peak;
     view[widx(RAIL_TLM_VPEAK)][RAIL_TLM_VPEAK_VOUT_VALLEY.lsb+:16] = tlm_stat.vout_valley;
     view[widx(RAIL_TLM_IPEAK)][RAIL_TLM_IPEAK_IOUT_PEAK.lsb+:16] = tlm_stat.iout_peak;
+    view[widx(RAIL_TLM_IPEAK)][RAIL_TLM_IPEAK_IOUT_VALLEY.lsb+:16] = tlm_stat.iout_valley;
+    view[widx(RAIL_TLM_PPEAK)][RAIL_TLM_PPEAK_POUT_PEAK.lsb+:24] = tlm_stat.pout_peak;
+    view[widx(RAIL_TLM_PVALLEY)][RAIL_TLM_PVALLEY_POUT_VALLEY.lsb+:24] = tlm_stat.pout_valley;
     view[widx(RAIL_TLM_ENERGY_LO)] = tlm_stat.energy[31:0];
     view[widx(RAIL_TLM_ENERGY_HI)][RAIL_TLM_ENERGY_HI_ENERGY.lsb+:16] = energy_hold_q;
 

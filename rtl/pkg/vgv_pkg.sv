@@ -297,11 +297,14 @@ package vgv_pkg;
   typedef struct packed {
     logic [15:0] vout;  // averaged, 0.5 mV
     logic [15:0] iout;  // averaged, 0.125 A
-    logic [23:0] pout;  // averaged, vout times iout with 16 bits dropped
+    logic [23:0] pout;  // averaged, 1 mW
     logic [15:0] vout_peak;
     logic [15:0] vout_valley;
     logic [15:0] iout_peak;
-    logic [47:0] energy;
+    logic [15:0] iout_valley;
+    logic [23:0] pout_peak;
+    logic [23:0] pout_valley;
+    logic [47:0] energy;  // 102.4 nJ
   } tlm_rail_stat_t;
 
   // Register-file commit timing: a commit or swap written fewer than this

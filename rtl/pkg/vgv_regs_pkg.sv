@@ -121,6 +121,8 @@ package vgv_regs_pkg;
   localparam reg_addr_t RAIL_TLM_IPEAK = 12'h0E0;
   localparam reg_addr_t RAIL_TLM_ENERGY_LO = 12'h0E4;
   localparam reg_addr_t RAIL_TLM_ENERGY_HI = 12'h0E8;
+  localparam reg_addr_t RAIL_TLM_PPEAK = 12'h0EC;
+  localparam reg_addr_t RAIL_TLM_PVALLEY = 12'h0F0;
 
   localparam int unsigned BANK_COEFS = 5;  // ki, b0, b1, a1, a2
   localparam int unsigned BANK_STRIDE_WORDS = 8;
@@ -263,8 +265,11 @@ package vgv_regs_pkg;
   localparam field_t RAIL_TLM_VPEAK_VOUT_PEAK = '{lsb: 0, width: 16};
   localparam field_t RAIL_TLM_VPEAK_VOUT_VALLEY = '{lsb: 16, width: 16};
   localparam field_t RAIL_TLM_IPEAK_IOUT_PEAK = '{lsb: 0, width: 16};
+  localparam field_t RAIL_TLM_IPEAK_IOUT_VALLEY = '{lsb: 16, width: 16};
   localparam field_t RAIL_TLM_ENERGY_LO_ENERGY = '{lsb: 0, width: 32};
   localparam field_t RAIL_TLM_ENERGY_HI_ENERGY = '{lsb: 0, width: 16};
+  localparam field_t RAIL_TLM_PPEAK_POUT_PEAK = '{lsb: 0, width: 24};
+  localparam field_t RAIL_TLM_PVALLEY_POUT_VALLEY = '{lsb: 0, width: 24};
 
   // PHASE FIELDS
   localparam field_t PHASE_CTRL_ENABLE = '{lsb: 0, width: 1};
@@ -457,7 +462,7 @@ package vgv_regs_pkg;
         a[bank_widx(b, c)] = ACC_BK;
       end
     end
-    for (int k = int'(widx(RAIL_COMP_STAT)); k <= int'(widx(RAIL_TLM_ENERGY_HI)); k++) begin
+    for (int k = int'(widx(RAIL_COMP_STAT)); k <= int'(widx(RAIL_TLM_PVALLEY)); k++) begin
       a[k] = ACC_RO;
     end
     return a;

@@ -241,7 +241,17 @@ module vgv_top
   assign pgood            = safe_if.pgood;
   assign alert_oe         = 1'b0;
 
-  // TELEMETRY, built later in vgv_tlm
-  assign stat_if.tlm = '0;
+  // TELEMETRY
+  vgv_tlm #(
+      .RAIL1_EN(RAIL1_EN)
+  ) u_tlm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sample(sample_if.sink),
+      .meas(meas_if.sink),
+      .rail(rail_if.sink),
+      .cfg(cfg_if.unit),
+      .stat(stat_if.tlm_out)
+  );
 
 endmodule

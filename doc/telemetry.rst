@@ -1,0 +1,196 @@
+Telemetry
+=========
+
+Design
+------
+
+vgv_tlm measures each rail from the same data the loop uses. Every trimmed
+error sample gives an output-voltage reading, every update of the rail current
+sum gives a current reading, and a power reading is formed every eight cycles
+from the latest of both. The unit averages each reading over a window of 2^n
+readings, keeps the peak and valley of each, and integrates the output power
+into an energy count. The registers show the results as they are updated.
+
+Telemetry reads only the sample, measurement and rail interfaces, so it adds no
+load and no latency to the control loop.
+
+Readings
+--------
+
+We form the readings of rail r as follows:
+
+* Vout = DAC - 2 e, limited to 0 to 4095, in 0.5 mV. DAC is the code at the
+  DAC port (``rail.dac[r]``) and e the trimmed error sample
+  (``sample.err[r]``), both in the cycle t in which ``sample.valid[r]`` is
+  high.
+* Iout = ``meas.rail_cur[r]`` in each cycle in which ``meas.rail_valid[r]`` is
+  high, signed, in 0.125 A.
+* Pout = V I, where V and I are the latest Vout and Iout of the rail. The
+  product is signed, 28 bits wide, in 62.5 uW (0.5 mV times 0.125 A). One
+  pipelined multiplier serves both rails. It takes rail 0 in the cycles where a
+  free-running count of eight is 0 and rail 1 where it is 4, so each rail gets
+  one product every 8 cycles (25 ns).
+
+Until the first Vout or Iout reading after reset the missing value counts as 0.
+Note that the error sample saturates at -256 mV, so Vout reads at most 512 mV
+above the DAC code. While a rail is off its DAC code is 0 and Vout shows no
+more than 256 mV even when the output is higher.
+
+Averages
+--------
+
+Each average is a block average over a window of 2^n readings, with n from
+TLM_CFG (VOUT_SHIFT, IOUT_SHIFT and POUT_SHIFT, 0 to 15). The unit adds the
+readings of a window and, after the last one, shows the sum shifted right by
+n, rounded toward minus infinity. The next window starts with the following
+reading, so no reading is skipped or counted twice.
+
+A change of a shift field takes effect when the running window ends. The
+first window after reset holds one reading, and the configured window applies
+from the second.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Unit
+     - Visible
+   * - VOUT
+     - 16 unsigned
+     - 0.5 mV
+     - 3 cycles after the cycle t of the last sample of the window
+   * - IOUT
+     - 16 signed
+     - 0.125 A
+     - 3 cycles after the last ``rail_valid`` of the window
+   * - POUT
+     - 24 signed
+     - 1 mW (the 28-bit product shifted right by 4)
+     - 4 cycles after the multiplier slot of the last product of the window
+
+The Pout window counts products, so its length is 2^n times 25 ns. The Vout
+window is 2^n samples (nominally 2^n times 25 ns), and the Iout window is 2^n
+current updates, whose rate depends on the number of active phases.
+
+Peak and valley
+---------------
+
+The unit keeps the largest and the smallest reading of Vout, Iout and Pout
+since reset or the last clear. After reset or a clear both registers of a
+quantity read 0 until the next reading, which loads both. Peaks and valleys
+are signed like their readings. Pout peak and valley keep the product shifted
+right by 4, the same as POUT.
+
+A write of 1 to TLM_CLEAR in the global CMD register clears the peaks, valleys
+and energy counts of both rails. A reading in the cycle of the clear strobe
+(``cfg.tlm_clear``) is the first one after it. The averages are not affected.
+
+Energy
+------
+
+Each product P of a rail adds max(P, 0) to a 64-bit count, so one count is
+62.5 uW for 25 ns, or 1.5625 pJ. ENERGY shows bits 63:16 of the count, so its
+LSB is 102.4 nJ and no fraction is lost between updates.
+
+The count does not wrap. When an addition would carry out of bit 63 the count
+is set to all ones and holds there until a clear. At the largest power that the
+readings can express (4095 times 32767 LSB, about 8.4 kW) this takes 57
+minutes. At 1 kW it takes 8 hours.
+
+The count is added in two 32-bit halves on consecutive cycles, so ENERGY is
+visible 4 cycles after the multiplier slot. A read of TLM_ENERGY_LO captures
+bits 47:32 of ENERGY for the following read of TLM_ENERGY_HI.
+
+Registers
+---------
+
+The rail block holds these read-only words. All reset to 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+   * - TLM_VI
+     - 15:0, 31:16
+     - VOUT, IOUT
+   * - TLM_POUT
+     - 23:0
+     - POUT
+   * - TLM_VPEAK
+     - 15:0, 31:16
+     - VOUT_PEAK, VOUT_VALLEY
+   * - TLM_IPEAK
+     - 15:0, 31:16
+     - IOUT_PEAK, IOUT_VALLEY
+   * - TLM_PPEAK
+     - 23:0
+     - POUT_PEAK
+   * - TLM_PVALLEY
+     - 23:0
+     - POUT_VALLEY
+   * - TLM_ENERGY_LO
+     - 31:0
+     - ENERGY bits 31:0
+   * - TLM_ENERGY_HI
+     - 15:0
+     - ENERGY bits 47:32, as captured
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Modport
+     - Use
+   * - clk, rst_n
+     -
+     - clock and synchronous active-low reset
+   * - sample
+     - vgv_sample_if.sink
+     - valid and err per rail
+   * - meas
+     - vgv_meas_if.sink
+     - rail_valid and rail_cur per rail
+   * - rail
+     - vgv_rail_if.sink
+     - dac per rail
+   * - cfg
+     - vgv_cfg_if.unit
+     - tlm (window shifts) and tlm_clear
+   * - stat
+     - vgv_stat_if.tlm_out
+     - telemetry record per rail
+
+With RAIL1_EN at 0 no logic is built for rail 1 and its record reads 0.
+
+Verification
+------------
+
+The bound checker asserts that every peak is at least its valley, that an
+average lies between the valley and the peak whenever no clear fell inside its
+window, and that the energy count never decreases except at a clear.
+
+The top-level tests compare the registers with the plant model, which is
+independent of the design:
+
+* averages of Vout, Iout and Pout against the plant's output voltage and
+  summed inductor current, averaged over the 20 us before the read, for two
+  window settings and three load levels. Vout must be within 3 mV, Iout
+  within 3% plus Is and Pout within 4% plus Vout times Is;
+* the Vout valley and the Iout peak after a load step against the lowest
+  plant output and the highest summed inductor current since the clear.
+  Vout must be within 3 mV and Iout within 5% plus Is;
+* ENERGY over 400 us at 100 A against the integral of the plant's output
+  voltage times its summed inductor current, within 3% plus Is / 100 A.
+
+Is is 0.75 A per active phase. The current ADC converts up to two cycles
+after the middle of the on-time, and on the default plant (12 V in, 100 nH)
+the phase current rises by 0.7 A in that time, so the sensed rail current
+reads high by up to that much per phase. The Vout tolerance covers the 1 mV
+error quantization and the output variation between the register window and
+the 20 us plant window.

@@ -1,0 +1,6 @@
+# TELEMETRY TESTS
+TLM_TESTS := tlm_average tlm_peak tlm_energy
+TESTS += $(addprefix top_,$(TLM_TESTS))
+$(foreach t,$(TLM_TESTS),$(eval top_$(t).top := tb_top))
+$(foreach t,$(TLM_TESTS),$(eval top_$(t).f := dv/tb/tb_top.f))
+$(foreach t,$(TLM_TESTS),$(eval top_$(t).args := +test=$(t)))
