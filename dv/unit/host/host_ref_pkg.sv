@@ -133,9 +133,11 @@ package host_ref_pkg;
       add("TLM_VI", 'hD4, r, 0, RO, ALWAYS, '{0, 32, 0});
       add("TLM_POUT", 'hD8, r, 0, RO, ALWAYS, '{0, 24, 0});
       add("TLM_VPEAK", 'hDC, r, 0, RO, ALWAYS, '{0, 32, 0});
-      add("TLM_IPEAK", 'hE0, r, 0, RO, ALWAYS, '{0, 16, 0});
+      add("TLM_IPEAK", 'hE0, r, 0, RO, ALWAYS, '{0, 32, 0});
       add("TLM_ENERGY_LO", 'hE4, r, 0, RO, ALWAYS, '{0, 32, 0});
       add("TLM_ENERGY_HI", 'hE8, r, 0, RO, ALWAYS, '{0, 16, 0});
+      add("TLM_PPEAK", 'hEC, r, 0, RO, ALWAYS, '{0, 24, 0});
+      add("TLM_PVALLEY", 'hF0, r, 0, RO, ALWAYS, '{0, 24, 0});
     end
 
     for (int p = 0; p < 16; p++) begin

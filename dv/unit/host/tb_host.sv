@@ -123,7 +123,7 @@ module tb_host
     stat.phm = {$urandom(), $urandom()};
     stat.atr = $urandom();
     stat.prot = {$urandom(), $urandom()};
-    stat.tlm = {rand64(), rand64(), rand64(), rand64(), rand64(), rand64()};
+    stat.tlm = {rand64(), rand64(), rand64(), rand64(), rand64(), rand64(), rand64()};
     stat.stage_fault = 16'($urandom());
     rail.run = 2'($urandom());
     rail.ss_done = 2'($urandom());
@@ -333,7 +333,9 @@ module tb_host
       "TLM_VI": return {stat.tlm[k].iout, stat.tlm[k].vout};
       "TLM_POUT": return 32'(stat.tlm[k].pout);
       "TLM_VPEAK": return {stat.tlm[k].vout_valley, stat.tlm[k].vout_peak};
-      "TLM_IPEAK": return 32'(stat.tlm[k].iout_peak);
+      "TLM_IPEAK": return {stat.tlm[k].iout_valley, stat.tlm[k].iout_peak};
+      "TLM_PPEAK": return 32'(stat.tlm[k].pout_peak);
+      "TLM_PVALLEY": return 32'(stat.tlm[k].pout_valley);
       "TLM_ENERGY_LO": begin
         if (capture) m_energy_hi[k] = stat.tlm[k].energy[47:32];
         return stat.tlm[k].energy[31:0];
@@ -700,7 +702,7 @@ module tb_host
         'h070 + 'h400,
         'h094 + 'h400,
         'h0BC + 'h500,
-        'h0EC + 'h500,
+        'h0F4 + 'h500,
         'h600,
         'h7FC,
         'h80C,
