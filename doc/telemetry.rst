@@ -194,3 +194,30 @@ the phase current rises by 0.7 A in that time, so the sensed rail current
 reads high by up to that much per phase. The Vout tolerance covers the 1 mV
 error quantization and the output variation between the register window and
 the 20 us plant window.
+
+Results
+-------
+
+All three tests pass in the default build and in the build without rail 1,
+the transient engine, light load and I2C. The largest errors seen were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Largest error
+     - Bound
+   * - Vout average
+     - 0.85 mV
+     - 3 mV
+   * - Iout average
+     - 5.4 A high at 20 A on eight phases
+     - 6.6 A at that point
+   * - Energy over 400 us at 100 A
+     - 4.2% high
+     - 9%
+
+The Iout and energy errors are the sense bias described above, so the sensed
+rail current reads about 0.6 A per phase high on the default plant. The
+saturation of the energy count is asserted by the checker but never reached in
+simulation, since it needs 57 minutes at full scale.
