@@ -369,7 +369,10 @@ the request, so PKF of the newly active bank is current at the flip.
 
 A sample uses the bank selected in its cycle t for the whole of its fast
 path and frame. A swap therefore takes effect with the first sample that
-arrives after the flip, and S was formed with the previous bank.
+arrives after the flip, and S was formed with the previous bank. The register
+file flips bank_sel at the end of the wrap cycle w, so a sample with t = w
+still uses the old bank and a sample with t = w + 1 uses the new one. This
+holds for rail 1 also when it waits behind rail 0 in stage A.
 
 Transient engine
 ----------------
@@ -490,6 +493,12 @@ The bound checkers assert the sample-to-on-time timing (2 cycles, 3 for rail
 sample, the anti-windup hold, the cleared state while a rail is off, and the
 neighbour rules above. A directed smoke test checks hand-derived on-times for
 the proportional and integral paths, a collision, the clamp with anti-windup,
-a restart, a preload of duty, a freeze and a period change. The bit-exact
-comparison against the reference model belongs to the unit testbench, and it
-had not been run against this RTL when this section was written.
+a restart, a preload of duty, a freeze and a period change.
+
+The unit testbench (comp_unit) compares every on-time, pending-period on-time
+and status word with the reference model bit for bit, in both builds, and
+passes. At the top level the edge checker compares every edge register write
+with the model. top_bank_swap and top_swap_wrap pass in both builds, and the
+random seeds match the model on every sample. Three random seeds still fail on
+checks outside the compensator (phase order and the regulation band at the
+final settle), as listed in the known failures.

@@ -115,6 +115,12 @@ Tests
    * - ``top_bank_swap``
      - both
      - Coefficient-bank swap at the wrap, with the pending rules.
+   * - ``top_swap_wrap``
+     - both
+     - Ten bank swaps per rail on wraps that fall one cycle before, on, and one
+       cycle after a sample of the compensator, with coincident samples of both
+       rails and periods of 643 and 645 cycles. The edge checker switches banks
+       at exactly the sample that the wrap decides.
    * - ``top_freq_change``
      - both
      - Period change to 160, 1067 and 640 cycles under load.
@@ -125,6 +131,16 @@ Tests
    * - ``top_regs``
      - both
      - The register map at the top level.
+   * - ``top_tlm_average``
+     - both
+     - Telemetry averages against the plant at three loads and two window
+       settings, with the tolerances of Telemetry (Verification).
+   * - ``top_tlm_peak``
+     - both
+     - Vout valley and Iout peak after a load step, and the valley after a clear.
+   * - ``top_tlm_energy``
+     - both
+     - The energy count over 400 us against the plant's output energy.
 
 Every top-level test runs the pin checker (dead time, command encoding, off states,
 min on and min off at the stage, one current request per pulse, phase order and
@@ -273,7 +289,7 @@ fails when one is missed.
 Not yet tested
 --------------
 
-- ``vgv_atr``, ``vgv_bal``, ``vgv_prot`` and ``vgv_tlm``, the phase add and drop and
+- ``vgv_atr``, ``vgv_bal`` and ``vgv_prot``, the phase add and drop and
   light load of ``vgv_phm``, and the I2C and fast-VID ports of ``vgv_host``. These
   are not built.
 - Coverage and formal proofs. These are not set up yet.
