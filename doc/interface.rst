@@ -306,40 +306,294 @@ byte strobes and the error responses are specified with the register map below
 I2C target
 ==========
 
-The I2C target shares the register map with APB. It runs at up to 1 MHz, and a
-glitch filter removes pulses shorter than 50 ns on ``scl`` and ``sda_in``. The target
-drives ``sda_oe`` only to acknowledge and to return read data.
+The I2C target shares the register map with APB. It runs at up to 1 MHz (Fast-mode
+Plus timing), never stretches ``scl``, and drives ``sda_oe`` only to acknowledge and
+to return read data. The 7-bit target address is ``I2C_CFG.ADDR``.
 
-- A write carries two register-address bytes, four data bytes and a PEC byte.
-- A read carries the two register-address bytes, a repeated start, and returns four
-  data bytes followed by the target's PEC byte.
-- The PEC is CRC-8 with polynomial x^8+x^2+x+1 (initial value 0, no reflection,
-  as in SMBus) over the whole transaction, including every address byte.
-- A write takes effect only after a correct PEC. With a wrong PEC, the write is
-  dropped, the PEC byte is not acknowledged and an I2C status bit is set.
-- The 7-bit target address is programmable (``I2C_CFG``).
-- The byte order of the data and the reporting of a write that the register file
-  refuses are fixed when the target is built.
+Transactions
+------------
+
+Every access moves one 32-bit register. The register address is sent as two bytes,
+high byte first, and bits 15:12 of it must be 0. The data bytes are sent least
+significant byte first (D0 is bits 7:0, D3 is bits 31:24), and every byte is sent
+most significant bit first. In the tables, S is a start, Sr a repeated start, P a
+stop, A an acknowledge (``sda`` low) and N a not-acknowledge (``sda`` high).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Access
+     - Sequence (target bytes and bits in brackets)
+   * - Write
+     - S, address + W, [A], address high, [A], address low, [A], D0, [A], D1, [A],
+       D2, [A], D3, [A], PEC, [A or N], P
+   * - Read
+     - S, address + W, [A], address high, [A], address low, [A], Sr, address + R,
+       [A or N], [D0], A, [D1], A, [D2], A, [D3], A, [PEC], N, P
+
+The PEC is CRC-8 with polynomial x^8+x^2+x+1, initial value 0 and no reflection, as
+in SMBus. It covers every byte of the transaction in the order sent, from the first
+address byte to the last data byte, including the address + R byte of a read. For a
+write, the CRC over the whole write including the PEC byte is 0.
+
+- The target acknowledges its own address, the two register-address bytes and the
+  four data bytes of a write.
+- The write is made when the PEC byte has been received. The PEC byte is
+  acknowledged only if the PEC is correct and the register file accepts the write.
+- With a wrong PEC, nothing is written, the PEC byte gets N, ``EVENT.PEC_ERR`` is
+  set and ``I2C_STAT.PEC_ERRORS`` counts up. The register file does not see the
+  access, so ``ERR_INFO`` does not change.
+- A write that the register file refuses (the causes of Error responses) gets N on
+  its PEC byte. It changes nothing and is recorded as an APB refusal is, in
+  ``EVENT.ACCESS_ERR`` and ``ERR_INFO``. A register address with any of bits 15:12
+  set is refused as unmapped, and ``ERR_INFO.ADDR`` shows its bits 11:0.
+- A read is made when the address + R byte has been received. That byte is
+  acknowledged only if the address matches, the repeated start came after exactly
+  the two register-address bytes, and the register file accepts the read. A refused
+  read gets N on the address + R byte, returns no data and is recorded in
+  ``EVENT.ACCESS_ERR`` and ``ERR_INFO``.
+- The target sends D0 to D3 and its PEC while the master acknowledges. After an N
+  from the master, or after the PEC byte, it releases ``sda`` and waits for a stop
+  or start.
+- A byte after the PEC byte of a write gets N and is ignored.
+- A stop or a start before the PEC byte of a write drops the write without any
+  status. A start followed by address + R with no register address gets N.
+- Any other target address is not acknowledged, and the target ignores the bus
+  until the next start or stop.
+
+Read side effects (the capture of ``LOG_HI`` by ``LOG_LO`` and of
+``TLM_ENERGY_HI`` by ``TLM_ENERGY_LO``) happen once per read, when the address + R
+byte is accepted. An I2C write uses all four byte strobes.
+
+Sampling and timing
+-------------------
+
+``scl`` and ``sda_in`` each pass a two-flop synchronizer and a glitch filter. The
+filter takes a new level only after the synchronizer output has held it for 16
+consecutive cycles, so a pulse of up to 15 cycles (46.9 ns) is removed and one of
+16 cycles (50 ns) or more passes. The filtered ``sda`` is delayed by 4 more cycles
+than the filtered ``scl``, which gives the target its own hold time, so a data
+change right after the falling edge of ``scl`` is never seen as a start or stop.
+
+Let n be the cycle in which an edge of ``scl`` is at the pin (cycle convention
+above). The target sees that edge in cycle n+18.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 48 52
+
+   * - Event or requirement
+     - Cycles
+   * - ``sda`` setup before a rising edge of ``scl``, at the pins
+     - at least 8 (25 ns)
+   * - ``sda`` hold after a falling edge of ``scl``, at the pins
+     - 0
+   * - ``scl`` high and low time, ``sda`` high time for start and stop
+     - at least 16 (50 ns)
+   * - A data bit is sampled
+     - n+18, n the cycle of the rising edge of ``scl``
+   * - A start or stop is recognized
+     - n+22, n the cycle of the ``sda`` edge
+   * - ``sda_oe`` takes the next bit, an A, or is released
+     - n+19, n the cycle of the falling edge of ``scl``
+   * - Register access for the PEC byte of a write, or the address + R byte
+     - n+19, n the cycle of the rising edge of ``scl`` for the last bit of the
+       byte, or n+20 if the APB access takes the port in n+19
+
+The target therefore drives ``sda_oe`` from 19 cycles (59.4 ns) after a falling
+edge of ``scl`` until 19 cycles after the next one. A write made in cycle m takes
+effect at the end of m, as an APB write in its first access cycle does.
+
+The register file has one access port. An APB transfer owns it in its first access
+cycle. An I2C access that is ready in that cycle waits for the next one, so when an
+APB write and an I2C write to one register are both ready in the same cycle, the
+I2C value remains.
+
+Reset and build
+---------------
+
+While ``rst_n`` is low the target is idle and ``sda_oe`` is 0. The synchronizers and
+filters reset to the idle bus level (both wires high), so a start whose ``sda``
+edge is at the pin in the first cycle after reset is recognized. A transaction cut
+by reset is lost. If the bus is not idle when reset ends, the target may take a
+later falling edge of ``sda`` while ``scl`` is high as a start, but it only
+acknowledges a full address match, and it returns to idle at the next stop.
+
+With ``I2C_EN`` at 0 the target is not built, ``sda_oe`` stays 0 and nothing on
+the bus is acknowledged.
 
 Fast-VID port
 =============
 
 The accelerator drives ``fvid_clk`` at up to 25 MHz and sends frames on the data
-wire. The controller answers on the same wire and raises the alert wire. The block
-oversamples both wires with ``clk``.
+wire. The controller answers on the same wire after a turnaround and pulls the
+alert wire low when it wants attention. Both wires are open drain with a pull-up,
+and ``fvid_clk`` idles low. Every bit is sampled by the receiver at a rising edge
+of ``fvid_clk``, and every bit is sent most significant bit first.
 
-- A frame carries a rail address, a command, a payload and a parity bit.
-- The controller answers ACK for an accepted frame, NACK for a parity error, and
-  REJECT for an unknown command, a disabled rail or a rail that the build does not
-  have.
-- The commands set a target with fast or slow slew, set a power state, read status
-  and telemetry, and clear the alert. A fast target uses the maximum slew rate.
-- The alert is asserted when a ramp settles or a fault is logged, and is released by
-  a status read.
-- A frame with no clock edge for a programmable time is discarded, and the port
-  waits for the next frame.
+Frame
+-----
 
-The bit layout of the frame is fixed when the port is built.
+A frame is 44 rising edges of ``fvid_clk``, numbered from the start bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 14 58
+
+   * - Edges
+     - Driver
+     - Field
+     - Content
+   * - 0
+     - host
+     - start
+     - 0. While the port is idle, a rising edge with the data wire high is
+       ignored, so the clock may run between frames.
+   * - 1 to 2
+     - host
+     - RAIL
+     - Rail address, 0 or 1.
+   * - 3 to 6
+     - host
+     - CMD
+     - Command (table below).
+   * - 7 to 22
+     - host
+     - PAYLOAD
+     - 16 bits.
+   * - 23
+     - host
+     - PARITY
+     - Even parity: RAIL, CMD, PAYLOAD and PARITY hold an even number of ones.
+   * - 24
+     - none
+     - turnaround
+     - Both sides release the wire.
+   * - 25 to 26
+     - controller
+     - CODE
+     - 00 ACK, 01 NACK, 10 REJECT. A wire that reads 11 had no answer.
+   * - 27 to 42
+     - controller
+     - DATA
+     - Read data for an acknowledged read, otherwise 0.
+   * - 43
+     - controller
+     - PARITY
+     - Even parity over CODE, DATA and this bit.
+
+The host releases the data wire after edge 23 and may drive it again after edge
+43, so the start bit of the next frame can be sampled at edge 44.
+
+Commands
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 24 66
+
+   * - CMD
+     - Name
+     - Action
+   * - 0x1
+     - SET_TARGET
+     - PAYLOAD bits 11:0 are the new target of the rail (0.5 mV per LSB), ramped at
+       the slew rate of ``REF_TARGET.SLEW``.
+   * - 0x2
+     - SET_TARGET_FAST
+     - As SET_TARGET, ramped at the maximum slew rate (50 mV/us).
+   * - 0x3
+     - SET_POWER
+     - PAYLOAD bit 0 is written to ``CTRL.ENABLE`` of the rail (1 on, 0 off).
+   * - 0x4
+     - READ_STATUS
+     - DATA bits 10:0 are bits 10:0 of the rail's ``STATUS``, bits 14:11 its
+       ``PROT_STAT.CAUSE``, bit 15 the alert as it was before this frame. An
+       acknowledged READ_STATUS releases the alert.
+   * - 0x5
+     - READ_TELEMETRY
+     - PAYLOAD bits 1:0 select DATA: 0 ``TLM_VI.VOUT``, 1 ``TLM_VI.IOUT``, 2
+       ``DAC.DAC``, 3 ``DAC.VREF`` of the rail.
+   * - 0x6
+     - CLEAR_ALERT
+     - Releases the alert. RAIL must still name a built rail.
+
+Unused PAYLOAD bits are ignored. The controller answers each frame with one code,
+checked in this order:
+
+#. NACK when the request parity is wrong. Nothing happens.
+#. REJECT when CMD is not in the table, when RAIL is 2 or 3 or names a rail that
+   the build does not have (rail 1 with ``RAIL1_EN`` at 0), or for SET_TARGET and
+   SET_TARGET_FAST when ``CTRL.ENABLE`` of the rail is 0. Nothing happens.
+#. ACK otherwise, and the command takes effect.
+
+``FVID_STAT.FRAMES`` counts every answered frame. ``FVID_STAT.ERRORS`` counts every
+NACK, REJECT and timeout.
+
+Sampling and timing
+-------------------
+
+Both wires pass a two-flop synchronizer, with no glitch filter. Let n be the cycle
+in which a rising edge of ``fvid_clk`` is at the pin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 56 44
+
+   * - Event or requirement
+     - Cycles
+   * - ``fvid_clk`` high time and low time
+     - at least 3 (9.4 ns)
+   * - Data setup before and hold after a rising edge of ``fvid_clk``
+     - at least 2 (6.25 ns) each
+   * - The bit of edge n is taken
+     - n+2
+   * - ``fvid_data_oe`` changes to the bit of the next edge, or is released
+     - n+3
+   * - Target of an acknowledged SET_TARGET reaches the reference (edge 23 in n)
+     - n+3
+   * - ``CTRL.ENABLE`` written by SET_POWER, alert released (edge 23 in n)
+     - end of n+2, seen from n+3
+
+The controller drives a response bit from 2 to 3 cycles after the edge before it
+until 2 to 3 cycles after its own edge, which is the hold time the host gets.
+The read data and the alert bit of READ_STATUS are taken in the cycle in which
+edge 23 is taken (n+2).
+
+A frame in progress is discarded when ``FVID_CFG.TIMEOUT`` cycles pass with no
+edge of ``fvid_clk`` at the synchronizer output. The controller releases the data
+wire, counts an error and waits for a start bit. A timeout during the response
+leaves any command of the frame in effect, because the command acted at edge 23.
+
+Alert
+-----
+
+``fvid_alert_oe`` pulls the alert wire low from the cycle after a rail's ramp
+reaches its target (``vgv_rail_if.settled``) or protection writes a fault-log entry.
+It is released by an acknowledged READ_STATUS or CLEAR_ALERT, at the end of the
+cycle in which edge 23 of that frame is taken. A set in the same cycle as the
+release wins.
+
+Targets from two sources
+------------------------
+
+A target from fast-VID and one from the ``TARGET`` register meet at the reference
+unit. The later one wins, and in the same cycle the fast-VID target wins. A
+``TARGET`` write whose APB first access cycle is n+2 arrives in the same cycle as a
+SET_TARGET frame whose edge 23 is at the pin in n. ``TARGET`` reads the last target
+accepted from either source. A SET_POWER and a ``CTRL`` write in the same cycle
+follow the same rule.
+
+Reset
+-----
+
+While ``rst_n`` is low, ``fvid_data_oe`` and ``fvid_alert_oe`` are 0 and the port
+is idle. A frame cut by reset is discarded without an answer. The synchronizers
+reset to the idle levels (clock low, data high), so a frame whose edge 0 is at the
+pin in the first cycle after reset, or later, is received normally. A host whose
+frame was cut by reset must start a new frame instead of finishing the old one,
+because any later rising edge with the data wire low is taken as a start bit.
 
 Power good and alert
 ====================
@@ -531,9 +785,9 @@ Ports in this landing
 =====================
 
 The clock, reset, DAC, error-sample, both ADC ports, the power-stage commands and
-APB work as described. Protection, the I2C target and the fast-VID port are not
-built yet. Until they are, ``stage_fault`` reaches only the stage-fault registers
-of the register map, ``pgood`` and ``alert_oe`` hold their reset values, and the I2C
-and fast-VID outputs stay released.
+APB work as described, and so do the I2C target and the fast-VID port. Protection
+is not built yet. Until it is, ``stage_fault`` reaches only the stage-fault
+registers of the register map, and ``pgood`` and ``alert_oe`` hold their reset
+values.
 
 .. include:: registers.rst

@@ -2,8 +2,8 @@ Register map
 ============
 
 The register file in vgv_host holds every setting of the controller as 32-bit
-registers on a 12-bit byte address. Software reaches it over APB4, and later over
-the I2C target on the same map. We keep one global block, one block per rail at
+registers on a 12-bit byte address. Software reaches it over APB4 and over the
+I2C target, with the same access rules and refusals on both. We keep one global block, one block per rail at
 a fixed stride and one small block per phase:
 
 ======================  ================  ==============================
@@ -123,6 +123,8 @@ Where requests meet
 - APB and I2C in the same cycle: the register file has one access port. The
   APB access goes first and the I2C access one cycle later, so the I2C value
   remains.
+- A fast-VID SET_POWER and a CTRL write for one rail in the same cycle: the
+  fast-VID value remains. CTRL.ENABLE reads the last value from either source.
 - A W1C flag that is set by its event in the cycle in which it is cleared
   stays set.
 - Commit or swap against a wrap, and writes while pending, are given above.
@@ -205,9 +207,9 @@ TLM_CFG       7:4    IOUT_SHIFT      RW      6
 TLM_CFG       11:8   POUT_SHIFT      RW      6
 I2C_CFG       6:0    ADDR            RW      0x60        7-bit target address
 I2C_STAT      15:0   PEC_ERRORS      RO      0           saturating
-FVID_CFG      15:0   TIMEOUT         RW      320         cycles without a clock edge
-FVID_STAT     15:0   FRAMES          RO      0           saturating
-FVID_STAT     31:16  ERRORS          RO      0           saturating
+FVID_CFG      15:0   TIMEOUT         RW      320         16 to 65535 cycles
+FVID_STAT     15:0   FRAMES          RO      0           answered frames, saturating
+FVID_STAT     31:16  ERRORS          RO      0           NACK, REJECT, timeout, saturating
 ============  =====  ==============  ======  ==========  =========================
 
 The ID register holds 0x5647 ("VG") in its upper half and the map revision in

@@ -277,6 +277,7 @@ package vgv_regs_pkg;
   // LEGAL RANGES NOT GIVEN BY THE SHARED PACKAGE
   localparam int unsigned STALE_WINDOW_MIN = 8;
   localparam int unsigned TRIM_LIMIT_MAX = 511;
+  localparam int unsigned FVID_TIMEOUT_MIN = 16;
 
   // ---------------------------------------------------------------------
   // RECORDS HELD BY THE REGISTER FILE
@@ -822,6 +823,11 @@ package vgv_regs_pkg;
           GLB_PROT_UVLO
       ): begin
         legal = w[GLB_PROT_UVLO_UVLO_OFF.lsb+:12] < w[GLB_PROT_UVLO_UVLO_ON.lsb+:12];
+      end
+      widx(
+          GLB_FVID_CFG
+      ): begin
+        legal = w[GLB_FVID_CFG_TIMEOUT.lsb+:16] >= 16'(FVID_TIMEOUT_MIN);
       end
       default: legal = 1'b1;
     endcase

@@ -181,6 +181,7 @@ package host_ref_pkg;
       "BAL_CTRL": return bits(w, 16, 10) <= 511;
       "PROT_OTP": return sbits(w, 16, 12) < sbits(w, 0, 12);
       "PROT_UVLO": return bits(w, 16, 12) < bits(w, 0, 12);
+      "FVID_CFG": return bits(w, 0, 16) >= 16;
       "PHASE_CTRL": return rail1_en || !w[1];
       default: return 1'b1;
     endcase
