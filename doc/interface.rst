@@ -389,8 +389,10 @@ above). The target sees that edge in cycle n+18.
      - at least 8 (25 ns)
    * - ``sda`` hold after a falling edge of ``scl``, at the pins
      - 0
-   * - ``scl`` high and low time, ``sda`` high time for start and stop
+   * - ``scl`` high time, ``sda`` high time for start and stop
      - at least 16 (50 ns)
+   * - ``scl`` low time
+     - at least 32 (100 ns)
    * - A data bit is sampled
      - n+18, n the cycle of the rising edge of ``scl``
    * - A start or stop is recognized
@@ -402,7 +404,9 @@ above). The target sees that edge in cycle n+18.
        byte, or n+20 if the APB access takes the port in n+19
 
 The target therefore drives ``sda_oe`` from 19 cycles (59.4 ns) after a falling
-edge of ``scl`` until 19 cycles after the next one. A write made in cycle m takes
+edge of ``scl`` until 19 cycles after the next one. The low time of ``scl`` must
+cover this delay, the setup time and the filter, so that the target never sees
+its own data change while ``scl`` is high. A write made in cycle m takes
 effect at the end of m, as an APB write in its first access cycle does.
 
 The register file has one access port. An APB transfer owns it in its first access

@@ -1,11 +1,5 @@
 `verilator_config
 
-// I2C and fast-VID pins are read by the host's serial targets, not yet built
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/vgv_top.sv" -match "*'scl'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/vgv_top.sv" -match "*'sda_in'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/vgv_top.sv" -match "*'fvid_clk'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/vgv_top.sv" -match "*'fvid_data_in'*"
-
 // Read by the transient engine, phase add and drop, balance, protection and
 // telemetry, which are not yet built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/vgv_atr_if.sv" -match "*'full_phases'*"

@@ -33,6 +33,8 @@ rtl/gate/vgv_gate.sv
 rtl/gate/vgv_gate_phase.sv
 rtl/host/vgv_host.sv
 rtl/host/vgv_host_apb.sv
+rtl/host/vgv_host_i2c.sv
+rtl/host/vgv_host_fvid.sv
 rtl/host/vgv_host_glb.sv
 rtl/host/vgv_host_rail.sv
 rtl/phm/vgv_phm.sv

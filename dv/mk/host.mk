@@ -17,3 +17,8 @@ TESTS += host_header
 host_header.top := cmd
 host_header.f := python3 scripts/gen_regs_header.py > $$TEST_DIR/vgv_regs.h && cmp $$TEST_DIR/vgv_regs.h sw/vgv_regs.h && gcc -fsyntax-only -Wall -Werror -x c sw/vgv_regs.h && echo TEST PASSED
 host_header.builds := default
+
+TESTS += host_serial
+host_serial.top := tb_host_serial
+host_serial.f := dv/unit/host/host_serial.f
+host_serial.args := +test=serial

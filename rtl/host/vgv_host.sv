@@ -23,6 +23,17 @@ module vgv_host
     output logic [31:0] prdata,
     output logic        pslverr,
 
+    // I2C TARGET
+    input  logic scl,
+    input  logic sda_in,
+    output logic sda_oe,
+
+    // FAST-VID PORT
+    input  logic fvid_clk,
+    input  logic fvid_data_in,
+    output logic fvid_data_oe,
+    output logic fvid_alert_oe,
+
     // UNIT INTERFACES
     vgv_cfg_if.host  cfg,
     vgv_stat_if.host stat,
@@ -31,33 +42,44 @@ module vgv_host
     vgv_vid_if.host  vid
 );
 
-  reg_req_t                   req;
-  logic                       req_valid;
-  word_t                      rsp_rdata;
-  logic                       rsp_err;
-  err_cause_e                 final_cause;
+  reg_req_t                         req;
+  logic                             req_valid;
+  reg_req_t                         apb_req;
+  logic                             apb_req_valid;
+  logic                             apb_owns_port;
+  reg_req_t                         i2c_req;
+  logic                             i2c_req_valid;
+  logic                             i2c_grant;
+  logic                             pec_error;
+  logic       [         15:0]       pec_errors;
+  word_t                            rsp_rdata;
+  logic                             rsp_err;
+  err_cause_e                       final_cause;
 
-  word_t                      glb_rdata;
-  err_cause_e                 glb_cause;
-  glb_cfg_t                   glb_cfg;
-  word_t      [NUM_RAILS-1:0] rail_rdata;
-  err_cause_e [NUM_RAILS-1:0] rail_cause;
-  rail_cfg_t  [NUM_RAILS-1:0] rail_cfg;
-  logic       [NUM_RAILS-1:0] rail_off;
-  logic       [NUM_RAILS-1:0] commit_done;
-  logic       [NUM_RAILS-1:0] swap_done;
+  word_t                            glb_rdata;
+  err_cause_e                       glb_cause;
+  glb_cfg_t                         glb_cfg;
+  word_t      [NUM_RAILS-1:0]       rail_rdata;
+  err_cause_e [NUM_RAILS-1:0]       rail_cause;
+  rail_cfg_t  [NUM_RAILS-1:0]       rail_cfg;
+  logic       [NUM_RAILS-1:0]       rail_off;
+  logic       [NUM_RAILS-1:0]       commit_done;
+  logic       [NUM_RAILS-1:0]       swap_done;
 
-  // Fast-VID and I2C ports are not built yet; their requests stay idle.
-  logic       [NUM_RAILS-1:0] fvid_valid;
-  dac_t       [NUM_RAILS-1:0] fvid_target;
-  logic       [NUM_RAILS-1:0] fvid_fast;
-  logic                       unused;
+  logic       [NUM_RAILS-1:0]       fvid_valid;
+  dac_t       [NUM_RAILS-1:0]       fvid_target;
+  logic       [NUM_RAILS-1:0]       fvid_fast;
+  logic       [NUM_RAILS-1:0]       power_valid;
+  logic                             power_on;
+  logic       [         15:0]       fvid_frames;
+  logic       [         15:0]       fvid_errors;
+  logic       [NUM_RAILS-1:0][10:0] rail_status;
+  logic       [NUM_RAILS-1:0][ 3:0] fault_cause;
+  logic       [NUM_RAILS-1:0][15:0] tlm_vout;
+  logic       [NUM_RAILS-1:0][15:0] tlm_iout;
+  logic                             unused;
 
-  assign fvid_valid = '0;
-  assign fvid_target = '0;
-  assign fvid_fast = '0;
-  assign unused = ^{pprot, safe.safe, safe.safe_low, safe.shutdown, glb_cfg.i2c_addr,
-                    glb_cfg.fvid_timeout};
+  assign unused = ^{pprot, safe.safe, safe.safe_low, safe.shutdown};
 
   // APB TARGET
   vgv_host_apb u_apb (
@@ -72,11 +94,47 @@ module vgv_host
       .pready   (pready),
       .prdata   (prdata),
       .pslverr  (pslverr),
-      .req      (req),
-      .req_valid(req_valid),
+      .req      (apb_req),
+      .req_valid(apb_req_valid),
+      .owns_port(apb_owns_port),
       .rsp_rdata(rsp_rdata),
       .rsp_err  (rsp_err)
   );
+
+  // I2C TARGET
+  if (I2C_EN) begin : g_i2c
+    vgv_host_i2c u_i2c (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .scl        (scl),
+        .sda_in     (sda_in),
+        .sda_oe     (sda_oe),
+        .target_addr(glb_cfg.i2c_addr),
+        .pec_error  (pec_error),
+        .pec_errors (pec_errors),
+        .req        (i2c_req),
+        .req_valid  (i2c_req_valid),
+        .grant      (i2c_grant),
+        .rsp_rdata  (rsp_rdata),
+        .rsp_err    (rsp_err)
+    );
+  end else begin : g_no_i2c
+    logic unused_i2c;
+
+    assign unused_i2c = ^{scl, sda_in, glb_cfg.i2c_addr};
+    assign sda_oe = 1'b0;
+    assign pec_error = 1'b0;
+    assign pec_errors = '0;
+    assign i2c_req = '0;
+    assign i2c_req_valid = 1'b0;
+  end
+
+  // ACCESS PORT
+  // The APB transfer owns the port in its first access cycle, which the
+  // registered setup already announces, so the select never sees the pins.
+  assign i2c_grant = i2c_req_valid && !apb_owns_port;
+  assign req = apb_owns_port ? apb_req : i2c_req;
+  assign req_valid = apb_req_valid || i2c_grant;
 
   // GLOBAL AND PHASE BLOCKS
   vgv_host_glb #(
@@ -101,10 +159,10 @@ module vgv_host
       .log_valid  (stat.log_valid),
       .log_entry  (stat.log_entry),
       .afe_stat   (stat.afe),
-      .pec_error  (1'b0),
-      .pec_errors (16'd0),
-      .fvid_frames(16'd0),
-      .fvid_errors(16'd0),
+      .pec_error  (pec_error),
+      .pec_errors (pec_errors),
+      .fvid_frames(fvid_frames),
+      .fvid_errors(fvid_errors),
       .cfg        (glb_cfg),
       .phase      (cfg.phase),
       .tlm_clear  (cfg.tlm_clear)
@@ -145,6 +203,9 @@ module vgv_host
         .tlm_stat    (stat.tlm[r]),
         .vid_valid   (fvid_valid[r]),
         .vid_target  (fvid_target[r]),
+        .power_valid (power_valid[r]),
+        .power_on    (power_on),
+        .status      (rail_status[r]),
         .active      (rail_cfg[r]),
         .bank        (cfg.bank[r]),
         .bank_sel    (cfg.bank_sel[r]),
@@ -164,7 +225,40 @@ module vgv_host
     assign cfg.phm[r] = rail_cfg[r].phm;
     assign cfg.atr[r] = rail_cfg[r].atr;
     assign cfg.prot[r] = rail_cfg[r].prot;
+
+    assign fault_cause[r] = stat.prot[r].cause;
+    assign tlm_vout[r] = stat.tlm[r].vout;
+    assign tlm_iout[r] = stat.tlm[r].iout;
   end
+
+  // FAST-VID PORT
+  vgv_host_fvid #(
+      .RAIL1_EN(RAIL1_EN)
+  ) u_fvid (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fvid_clk     (fvid_clk),
+      .fvid_data_in (fvid_data_in),
+      .fvid_data_oe (fvid_data_oe),
+      .fvid_alert_oe(fvid_alert_oe),
+      .timeout      (glb_cfg.fvid_timeout),
+      .rail_enable  (cfg.rail_enable),
+      .status       (rail_status),
+      .fault_cause  (fault_cause),
+      .vout         (tlm_vout),
+      .iout         (tlm_iout),
+      .dac          (rail.dac),
+      .vref         (rail.vref),
+      .settled      (rail.settled),
+      .log_valid    (stat.log_valid),
+      .vid_valid    (fvid_valid),
+      .vid_target   (fvid_target),
+      .vid_fast     (fvid_fast),
+      .power_valid  (power_valid),
+      .power_on     (power_on),
+      .frames       (fvid_frames),
+      .errors       (fvid_errors)
+  );
 
   // RESPONSE
   always_comb begin

@@ -19,6 +19,7 @@ module vgv_host_apb
     // REGISTER FILE PORT
     output reg_req_t req,
     output logic     req_valid,  // first access cycle
+    output logic     owns_port,  // access cycle announced by the setup
     input  word_t    rsp_rdata,
     input  logic     rsp_err
 );
@@ -31,8 +32,6 @@ module vgv_host_apb
   reg_req_t req_q;
 
   // SETUP PHASE DECODE
-  // An I2C requester joins here later: it gets the request register in the
-  // cycle after an APB setup, so APB goes first.
   assign setup = psel && !penable;
 
   always_ff @(posedge clk) begin
@@ -49,6 +48,7 @@ module vgv_host_apb
 
   assign req = req_q;
   assign req_valid = psel && penable && waiting_q;
+  assign owns_port = waiting_q;
 
   // REGISTERED RESPONSE
   always_ff @(posedge clk) begin

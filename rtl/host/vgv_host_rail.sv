@@ -33,21 +33,24 @@ module vgv_host_rail
     input afe_rail_stat_t  afe_stat,
     input tlm_rail_stat_t  tlm_stat,
 
-    // FAST-VID TARGET
+    // FAST-VID REQUESTS
     input logic vid_valid,
     input dac_t vid_target,
+    input logic power_valid,
+    input logic power_on,
 
     // ACTIVE SETTINGS AND COMMANDS
-    output rail_cfg_t        active,
-    output coef_bank_t [1:0] bank,
-    output logic             bank_sel,
-    output logic             enable,
-    output logic             target_valid,
-    output dac_t             target,
-    output logic             fault_clear,
-    output logic             commit_done,
-    output logic             swap_done,
-    output logic             rail_off
+    output rail_cfg_t         active,
+    output coef_bank_t [ 1:0] bank,
+    output logic              bank_sel,
+    output logic              enable,
+    output logic              target_valid,
+    output dac_t              target,
+    output logic              fault_clear,
+    output logic              commit_done,
+    output logic              swap_done,
+    output logic              rail_off,
+    output logic       [10:0] status
 );
 
   localparam logic [BLOCK_WORDS-1:0] BUILT = ENABLE ? rail_words_built(ATR_EN, LIGHT_LOAD_EN) : '0;
@@ -200,7 +203,9 @@ module vgv_host_rail
       fault_clear_q  <= 1'b0;
       energy_hold_q  <= '0;
     end else begin
-      if (write_ok && req.word == widx(RAIL_CTRL)) begin
+      if (power_valid) begin
+        enable_q <= power_on;
+      end else if (write_ok && req.word == widx(RAIL_CTRL)) begin
         enable_q <= sel_merged[RAIL_CTRL_ENABLE.lsb];
       end
 
@@ -297,5 +302,6 @@ module vgv_host_rail
   assign target = reg_target_q;
   assign fault_clear = fault_clear_q;
   assign rail_off = !ENABLE || (!enable_q && state == RAIL_OFF);
+  assign status = view[widx(RAIL_STATUS)][10:0];
 
 endmodule

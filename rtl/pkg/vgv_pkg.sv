@@ -308,4 +308,27 @@ package vgv_pkg;
   // many cycles before a wrap waits for the next one.
   localparam int unsigned COMMIT_SETUP = 8;
 
+  // SERIAL HOST PORTS
+  localparam int unsigned I2C_FILTER_CYCLES = 16;  // 50 ns glitch filter
+  localparam int unsigned I2C_SDA_DELAY = 4;  // target hold time behind scl
+
+  typedef enum logic [3:0] {
+    FVID_SET_TARGET      = 4'h1,
+    FVID_SET_TARGET_FAST = 4'h2,
+    FVID_SET_POWER       = 4'h3,
+    FVID_READ_STATUS     = 4'h4,
+    FVID_READ_TELEMETRY  = 4'h5,
+    FVID_CLEAR_ALERT     = 4'h6
+  } fvid_cmd_e;
+
+  typedef enum logic [1:0] {
+    FVID_ACK    = 2'b00,
+    FVID_NACK   = 2'b01,
+    FVID_REJECT = 2'b10
+  } fvid_code_e;
+
+  localparam int unsigned FVID_PAYLOAD_W = 16;
+  localparam int unsigned FVID_REQUEST_EDGES = 24;  // start, rail, command, payload, parity
+  localparam int unsigned FVID_FRAME_EDGES = 44;
+
 endpackage

@@ -98,19 +98,19 @@ module vgv_top
       .pready(pready),
       .prdata(prdata),
       .pslverr(pslverr),
+      .scl(scl),
+      .sda_in(sda_in),
+      .sda_oe(sda_oe),
+      .fvid_clk(fvid_clk),
+      .fvid_data_in(fvid_data_in),
+      .fvid_data_oe(fvid_data_oe),
+      .fvid_alert_oe(fvid_alert_oe),
       .cfg(cfg_if.host),
       .stat(stat_if.host),
       .rail(rail_if.sink),
       .safe(safe_if.sink),
       .vid(vid_if.host)
   );
-
-  // I2C target, built later in vgv_host
-  assign sda_oe = 1'b0;
-
-  // Fast-VID port, built later in vgv_host
-  assign fvid_data_oe  = 1'b0;
-  assign fvid_alert_oe = 1'b0;
 
   // SENSE FRONT END
   vgv_afe u_afe (

@@ -1,0 +1,1 @@
+dv/unit/host/tb_host_serial.sv
