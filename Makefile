@@ -59,14 +59,17 @@ FORCE:
 clean:
 	rm -rf $(BUILD)
 
-# SYNTHESIS (outside CI): the stock OpenROAD flow on ASAP7, then setup timing at the slow corner
-SYN_DIR    := $(BUILD)/syn
+# SYNTHESIS (outside CI): the stock OpenROAD flow on ASAP7, cells per unit,
+# then setup timing at the slow corner
+SYN_DIR    := $(abspath $(BUILD)/syn)
 SYN_BASE   := asap7/vgv_top/base
 .PHONY: synth
 synth:
 	@mkdir -p $(SYN_DIR)
 	$(MAKE) -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  VGV_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(SYN_DIR) NUM_CORES=$(JOBS) synth
+	  VGV_ROOT=$(CURDIR) WORK_HOME=$(SYN_DIR) NUM_CORES=$(JOBS) synth
+	python3 syn/unit_cells.py $(SYN_DIR)/reports/$(SYN_BASE)/synth_stat.txt \
+	  | tee $(SYN_DIR)/reports/$(SYN_BASE)/unit_cells.txt
 	NETLIST=$(SYN_DIR)/results/$(SYN_BASE)/1_2_yosys.v SDC_FILE=syn/constraints.sdc \
 	  REPORT_DIR=$(SYN_DIR)/reports/$(SYN_BASE) sta -no_splash -exit syn/timing.tcl
 

@@ -40,45 +40,45 @@ module vgv_host_glb
 );
 
   localparam logic [BLOCK_WORDS-1:0] BUILT = glb_words_built(I2C_EN);
-  localparam block_t GLB_MASK = keep_words(glb_cfg_words('1), BUILT);
-  localparam block_t GLB_RESET = keep_words(glb_cfg_words(GLB_CFG_RESET), BUILT);
-  localparam block_t PHASE_MASK = phase_cfg_words('1);
-  localparam phase_cfg_t [NUM_PHASES-1:0] PHASE_RESET_ALL = '{default: PHASE_CFG_RESET};
-  localparam block_t PHASE_RESET = phase_cfg_words(PHASE_RESET_ALL);
+  localparam glb_cfg_t GLB_RESET = glb_cfg_fields(keep_words(glb_cfg_words(GLB_CFG_RESET), BUILT));
+  localparam phase_cfg_t [NUM_PHASES-1:0] PHASE_RESET = '{default: PHASE_CFG_RESET};
   localparam int unsigned EVENT_W = 11;
   localparam logic [EVENT_W-1:0] EVENT_BUILT = {I2C_EN, 2'b11, {4{RAIL1_EN, 1'b1}}};
 
-  block_t                        glb_q;
-  block_t                        phase_q;
-  block_t                        glb_merged;
-  block_t                        phase_merged;
-  logic        [BLOCK_WORDS-1:0] glb_legal;
-  block_t                        glb_view;
-  block_t                        phase_view;
+  glb_cfg_t                     glb_q;
+  phase_cfg_t  [NUM_PHASES-1:0] phase_q;
+  block_t                       glb_words;
+  block_t                       phase_words;
+  block_t                       glb_written;
+  block_t                       phase_written;
+  block_t                       glb_view;
+  word_t                        read_word;
+  word_t                        merged;
+  logic                         glb_legal;
 
-  logic        [    EVENT_W-1:0] event_q;
-  logic        [    EVENT_W-1:0] event_set;
-  phase_mask_t                   seen_q;
-  logic        [  NUM_RAILS-1:0] pgood_q;
-  logic        [           63:0] log_q;
-  logic        [           31:0] log_hi_q;
-  logic        [           15:0] log_count_q;
-  reg_addr_t                     err_addr_q;
-  err_cause_e                    err_cause_q;
-  logic        [            7:0] err_count_q;
-  logic                          tlm_clear_q;
+  logic        [   EVENT_W-1:0] event_q;
+  logic        [   EVENT_W-1:0] event_set;
+  phase_mask_t                  seen_q;
+  logic        [ NUM_RAILS-1:0] pgood_q;
+  logic        [          63:0] log_q;
+  logic        [          31:0] log_hi_q;
+  logic        [          15:0] log_count_q;
+  reg_addr_t                    err_addr_q;
+  err_cause_e                   err_cause_q;
+  logic        [           7:0] err_count_q;
+  logic                         tlm_clear_q;
 
-  word_t                         mask;
-  word_t                         clear;
-  access_e                       glb_access;
-  logic                          glb_write;
-  logic                          phase_write;
-  logic                          glb_write_ok;
-  logic                          phase_write_ok;
-  logic                          error;
-  err_cause_e                    glb_cause;
-  err_cause_e                    phase_cause;
-  logic                          unused;
+  word_t                        mask;
+  word_t                        clear;
+  access_e                      glb_access;
+  logic                         glb_write;
+  logic                         phase_write;
+  logic                         glb_write_ok;
+  logic                         phase_write_ok;
+  logic                         error;
+  err_cause_e                   glb_cause;
+  err_cause_e                   phase_cause;
+  logic                         unused;
 
   // SELECTED WORD
   assign unused = ^{req.addr, req.glb, req.rail, req.phase, req.mapped};
@@ -88,10 +88,18 @@ module vgv_host_glb
   assign glb_write = req_valid && req.glb && req.write && BUILT[req.word];
   assign phase_write = req_valid && req.phase && req.write;
 
-  for (genvar k = 0; k < BLOCK_WORDS; k++) begin : g_word
-    assign glb_merged[k]   = ((glb_q[k] & ~mask) | (req.wdata & mask)) & GLB_MASK[k];
-    assign phase_merged[k] = ((phase_q[k] & ~mask) | (req.wdata & mask)) & PHASE_MASK[k];
-    assign glb_legal[k]    = glb_word_legal(word_idx_t'(k), glb_merged[k]);
+  // Only the defined fields are stored. The word view is wiring, and the
+  // range check sees the one merged word.
+  assign glb_words = keep_words(glb_cfg_words(glb_q), BUILT);
+  assign phase_words = phase_cfg_words(phase_q);
+  assign merged = (read_word & ~mask) | (req.wdata & mask);
+  assign glb_legal = glb_word_legal(req.word, merged);
+
+  always_comb begin
+    glb_written = glb_words;
+    glb_written[req.word] = merged;
+    phase_written = phase_words;
+    phase_written[req.word] = merged;
   end
 
   // ERROR CAUSE
@@ -99,7 +107,7 @@ module vgv_host_glb
     glb_cause = ERR_NONE;
     if (glb_write) begin
       if (glb_access == ACC_RO) glb_cause = ERR_READ_ONLY;
-      else if (glb_access == ACC_RW && !glb_legal[req.word]) glb_cause = ERR_RANGE;
+      else if (glb_access == ACC_RW && !glb_legal) glb_cause = ERR_RANGE;
     end
   end
 
@@ -107,7 +115,7 @@ module vgv_host_glb
     phase_cause = ERR_NONE;
     if (phase_write && req.word[1:0] == 2'(widx(PHASE_CTRL))) begin
       if (!(&rail_off)) phase_cause = ERR_RAIL_ON;
-      else if (!RAIL1_EN && phase_merged[req.word][PHASE_CTRL_RAIL.lsb]) phase_cause = ERR_RANGE;
+      else if (!RAIL1_EN && merged[PHASE_CTRL_RAIL.lsb]) phase_cause = ERR_RANGE;
     end
   end
 
@@ -121,8 +129,8 @@ module vgv_host_glb
       glb_q   <= GLB_RESET;
       phase_q <= PHASE_RESET;
     end else begin
-      if (glb_write_ok && glb_access == ACC_RW) glb_q[req.word] <= glb_merged[req.word];
-      if (phase_write_ok) phase_q[req.word] <= phase_merged[req.word];
+      if (glb_write_ok && glb_access == ACC_RW) glb_q <= glb_cfg_fields(glb_written);
+      if (phase_write_ok) phase_q <= phase_cfg_fields(phase_written);
     end
   end
 
@@ -184,7 +192,7 @@ module vgv_host_glb
 
   // READ VIEW
   always_comb begin
-    glb_view = glb_q;
+    glb_view = glb_words;
     glb_view[widx(GLB_ID)] = ID_VALUE;
     glb_view[widx(GLB_BUILD)][GLB_BUILD_RAIL1_EN.lsb] = RAIL1_EN;
     glb_view[widx(GLB_BUILD)][GLB_BUILD_ATR_EN.lsb] = ATR_EN;
@@ -208,17 +216,12 @@ module vgv_host_glb
     glb_view = keep_words(glb_view, BUILT);
   end
 
-  assign phase_view = phase_q;
-
-  always_comb begin
-    rdata = '0;
-    if (req.glb && !req.write) rdata = glb_view[req.word];
-    else if (req.phase && !req.write) rdata = phase_view[req.word];
-  end
+  assign read_word = req.glb ? glb_view[req.word] : phase_words[req.word];
+  assign rdata = (req.glb || req.phase) && !req.write ? read_word : '0;
 
   // OUTPUTS TO THE UNITS
-  assign cfg = glb_cfg_fields(glb_q);
-  assign phase = phase_cfg_fields(phase_q);
+  assign cfg = glb_q;
+  assign phase = phase_q;
   assign tlm_clear = tlm_clear_q;
 
 endmodule

@@ -54,42 +54,44 @@ module vgv_host_rail
 );
 
   localparam logic [BLOCK_WORDS-1:0] BUILT = ENABLE ? rail_words_built(ATR_EN, LIGHT_LOAD_EN) : '0;
-  localparam block_t SHADOW_MASK = keep_words(rail_cfg_words('1), BUILT);
-  localparam block_t SHADOW_RESET = keep_words(rail_cfg_words(RAIL_CFG_RESET), BUILT);
+  localparam rail_cfg_t SHADOW_RESET = rail_cfg_fields(
+      keep_words(rail_cfg_words(RAIL_CFG_RESET), BUILT)
+  );
   localparam int unsigned SETUP_W = $clog2(COMMIT_SETUP + 1);
 
-  block_t                                    shadow_q;
-  block_t                                    active_q;
-  block_t                                    merged;
-  logic    [BLOCK_WORDS-1:0]                 legal;
-  block_t                                    view;
+  rail_cfg_t                               shadow_q;
+  rail_cfg_t                               active_q;
+  block_t                                  shadow_words;
+  block_t                                  written;
+  logic                                    legal;
+  block_t                                  view;
 
-  logic                                      enable_q;
-  dac_t                                      reg_target_q;  // last register target, to vgv_ref
-  dac_t                                      target_q;  // last target from either source
-  logic                                      target_valid_q;
-  logic                                      fault_clear_q;
-  coef_t   [            1:0][BANK_COEFS-1:0] bank_q;
-  logic                                      bank_sel_q;
-  logic                                      commit_pending_q;
-  logic    [    SETUP_W-1:0]                 commit_wait_q;
-  logic                                      swap_pending_q;
-  logic    [    SETUP_W-1:0]                 swap_wait_q;
-  logic    [           15:0]                 energy_hold_q;
+  logic                                    enable_q;
+  dac_t                                    reg_target_q;  // last register target, to vgv_ref
+  dac_t                                    target_q;  // last target from either source
+  logic                                    target_valid_q;
+  logic                                    fault_clear_q;
+  coef_t     [        1:0][BANK_COEFS-1:0] bank_q;
+  logic                                    bank_sel_q;
+  logic                                    commit_pending_q;
+  logic      [SETUP_W-1:0]                 commit_wait_q;
+  logic                                    swap_pending_q;
+  logic      [SETUP_W-1:0]                 swap_wait_q;
+  logic      [       15:0]                 energy_hold_q;
 
-  word_t                                     mask;
-  word_t                                     sel_merged;
-  access_e                                   access;
-  logic                                      write;
-  logic                                      write_ok;
-  logic                                      cmd_commit;
-  logic                                      cmd_swap;
-  logic                                      cmd_fault_clear;
-  logic                                      word_bank;
-  logic    [            2:0]                 word_coef;
-  logic                                      apply_commit;
-  logic                                      apply_swap;
-  logic                                      unused;
+  word_t                                   mask;
+  word_t                                   sel_merged;
+  access_e                                 access;
+  logic                                    write;
+  logic                                    write_ok;
+  logic                                    cmd_commit;
+  logic                                    cmd_swap;
+  logic                                    cmd_fault_clear;
+  logic                                    word_bank;
+  logic      [        2:0]                 word_coef;
+  logic                                    apply_commit;
+  logic                                    apply_swap;
+  logic                                    unused;
 
   // SELECTED WORD
   assign unused = ^{req.addr, req.glb, req.rail, req.phase, req.mapped};
@@ -104,11 +106,13 @@ module vgv_host_rail
   assign word_coef = req.word[2:0];
 
   // SHADOW MERGE AND RANGE CHECK
-  // Each shadow word is merged and checked on its own, so the range check
-  // never waits for the read mux.
-  for (genvar k = 0; k < BLOCK_WORDS; k++) begin : g_word
-    assign merged[k] = ((shadow_q[k] & ~mask) | (req.wdata & mask)) & SHADOW_MASK[k];
-    assign legal[k]  = rail_word_legal(word_idx_t'(k), merged[k]);
+  // Only the defined fields are stored, and the word view of them is wiring.
+  assign shadow_words = keep_words(rail_cfg_words(shadow_q), BUILT);
+  assign legal = rail_word_legal(req.word, sel_merged);
+
+  always_comb begin
+    written = shadow_words;
+    written[req.word] = sel_merged;
   end
 
   // ERROR CAUSE
@@ -119,7 +123,7 @@ module vgv_host_rail
         ACC_RO:  cause = ERR_READ_ONLY;
         ACC_SH: begin
           if (commit_pending_q) cause = ERR_PENDING;
-          else if (!legal[req.word]) cause = ERR_RANGE;
+          else if (!legal) cause = ERR_RANGE;
         end
         ACC_BK: begin
           if (word_bank == bank_sel_q) cause = ERR_ACTIVE_BANK;
@@ -146,7 +150,7 @@ module vgv_host_rail
       shadow_q <= SHADOW_RESET;
       active_q <= SHADOW_RESET;
     end else begin
-      if (write_ok && access == ACC_SH) shadow_q[req.word] <= merged[req.word];
+      if (write_ok && access == ACC_SH) shadow_q <= rail_cfg_fields(written);
       if (apply_commit) active_q <= shadow_q;
     end
   end
@@ -228,7 +232,7 @@ module vgv_host_rail
 
   // READ VIEW
   always_comb begin
-    view = shadow_q;
+    view = shadow_words;
     view[widx(RAIL_CTRL)][RAIL_CTRL_ENABLE.lsb] = enable_q;
     view[widx(RAIL_TARGET)][RAIL_TARGET_TARGET.lsb+:DAC_W] = target_q;
 
@@ -281,7 +285,7 @@ module vgv_host_rail
   assign rdata = hit && !req.write ? view[req.word] : '0;
 
   // OUTPUTS TO THE UNITS
-  assign active = rail_cfg_fields(active_q);
+  assign active = active_q;
   assign bank[0] = '{
           ki: bank_q[0][0],
           b0: bank_q[0][1],
