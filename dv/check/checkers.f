@@ -7,3 +7,6 @@ dv/check/vgv_host_checker.sv
 dv/check/vgv_host_rail_checker.sv
 dv/check/vgv_phm_checker.sv
 dv/check/vgv_ref_checker.sv
+dv/check/vgv_host_serial_checker.sv
+dv/check/vgv_host_i2c_checker.sv
+dv/check/vgv_host_fvid_checker.sv

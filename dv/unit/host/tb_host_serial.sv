@@ -159,6 +159,8 @@ module tb_host_serial
   // ---------------------------------------------------------------------
 
   logic [7:0] pec;
+  int         rise_count;  // rising edges of scl from i2c_bit, for timed collisions
+  bit         glitch;  // add a 15-cycle pulse to every bit
 
   function automatic logic [7:0] crc_bit(logic [7:0] crc, logic data);
     logic feedback = crc[7] ^ data;
@@ -197,8 +199,21 @@ module tb_host_serial
     sda_drive = value;
     tick(SCL_LOW - SDA_LAG);
     scl_drive = 1'b1;
-    tick(SCL_HIGH / 2);
-    seen = sda_wire;
+    rise_count++;
+    if (glitch) begin
+      // Pulses of 15 cycles on scl and on sda while scl is high
+      tick(20);
+      scl_drive = 1'b0;
+      tick(15);
+      scl_drive = 1'b1;
+      tick(10);
+      sda_drive = !sda_drive;
+      tick(15);
+      sda_drive = !sda_drive;
+    end else begin
+      tick(SCL_HIGH / 2);
+    end
+    seen = sda_drive && !sda_oe;
     tick(SCL_HIGH - SCL_HIGH / 2);
     scl_drive = 1'b0;
   endtask
@@ -277,7 +292,7 @@ module tb_host_serial
     fvid_drive = value;
     tick(FVID_HALF);
     fvid_clk = 1'b1;
-    seen = fvid_wire;
+    seen = fvid_drive && !fvid_data_oe;
     tick(FVID_HALF);
     fvid_clk = 1'b0;
   endtask
@@ -347,6 +362,30 @@ module tb_host_serial
     // Other target address: nothing
     i2c_write(REG_AFE_VT, 32'h0000_0555, acked, 0, 'h33);
     apb_expect(REG_AFE_VT, 32'h0000_1234, "AFE_VT after a write to another target");
+
+    // Glitches of 15 cycles are filtered out
+    glitch = 1;
+    i2c_write(REG_AFE_VT, 32'h0000_2345, acked);
+    expect_eq(acked, 1, "acknowledge of a write with glitches");
+    i2c_read(REG_AFE_VT, read_value, acked);
+    glitch = 0;
+    expect_eq(read_value, 32'h0000_2345, "AFE_VT read back with glitches");
+
+    // APB access cycle against the I2C write, which the specification puts
+    // 19 cycles after the rising edge of scl for the last PEC bit
+    for (int offset = 18; offset <= 20; offset++) begin
+      fork
+        i2c_write(REG_AFE_VT, 32'(offset), acked);
+        begin
+          rise_count = 0;
+          wait (rise_count == 71);
+          tick(offset - 1);
+          apb_write(REG_AFE_VT, 32'h100 + offset);
+        end
+      join
+      apb_expect(REG_AFE_VT, offset <= 19 ? offset : 32'h100 + offset, $sformatf(
+                 "AFE_VT after APB access at n+%0d against the I2C write", offset));
+    end
 
     // Refused write and read
     i2c_write('h000, 32'h1, acked);
