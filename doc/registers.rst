@@ -140,9 +140,9 @@ Offset   Register      Type  Purpose
 0x010    STAGE_SEEN    W1C   sticky stage-fault flags
 0x014    STAGE_FAULT   RO    synchronized stage-fault pins
 0x018    ERR_INFO      RO    last refused access
-0x020    LOG_COUNT     RO    fault-log entries written
-0x024    LOG_LO        RO    last fault-log entry, bits 31:0
-0x028    LOG_HI        RO    last fault-log entry, bits 63:32
+0x020    LOG_COUNT     RO    fault-log entries held and dropped
+0x024    LOG_LO        RO    oldest fault-log entry, bits 31:0
+0x028    LOG_HI        RO    oldest fault-log entry, bits 63:32
 0x02C    AFE_STAT      RO    current-ADC health counters
 0x040    AFE_VT        RW    Vin and temperature polling
 0x044    AFE_VIN       RW    Vin trim
@@ -170,6 +170,7 @@ BUILD         2      LIGHT_LOAD_EN   RO      build
 BUILD         3      I2C_EN          RO      build
 BUILD         12:8   PHASES          RO      16
 CMD           0      TLM_CLEAR       W1      0           one-cycle tlm_clear
+CMD           1      LOG_POP         W1      0           remove the oldest log entry
 EVENT         1:0    COMMIT_DONE     W1C     0           per rail, commit applied
 EVENT         3:2    SWAP_DONE       W1C     0           per rail, swap applied
 EVENT         5:4    SETTLED         W1C     0           per rail, ramp reached target
@@ -182,7 +183,8 @@ STAGE_FAULT   15:0   PINS            RO      0
 ERR_INFO      11:0   ADDR            RO      0           byte address of the access
 ERR_INFO      18:16  CAUSE           RO      0           cause code
 ERR_INFO      31:24  COUNT           RO      0           refused accesses, saturating
-LOG_COUNT     15:0   COUNT           RO      0           saturating
+LOG_COUNT     4:0    COUNT           RO      0           entries held, 0 to 16
+LOG_COUNT     31:16  DROPPED         RO      0           entries lost to a full log, saturating
 LOG_LO        31:0   ENTRY           RO      0           reading it captures LOG_HI
 LOG_HI        31:0   ENTRY           RO      0           value captured by LOG_LO
 AFE_STAT      15:0   TAG_MISMATCH    RO      0
@@ -212,6 +214,10 @@ FVID_STAT     31:16  ERRORS          RO      0           saturating
 
 The ID register holds 0x5647 ("VG") in its upper half and the map revision in
 its lower half.
+
+The fault log is read one entry at a time. LOG_LO shows the oldest entry and
+LOG_POP removes it. The entry format, the depth and the overflow rule are
+given in Protection (Fault log).
 
 Rail block
 ----------

@@ -1,0 +1,390 @@
+Protection
+==========
+
+vgv_prot watches the stage-fault pins, the trimmed error samples, the phase and
+rail currents, Vin and temperature. It overrides the gate stage of every affected
+phase, holds rails off through latch-off or hiccup, keeps a time-stamped fault log
+and drives power good and the host alert. The gate stage does the override itself
+(Modulator and output stage, Enables and protection), and the rail state machine
+in vgv_ref does the restart (Sense, reference and phase table, Sequencing).
+
+In this note cycle n is the cycle in which an event is present at an input of the
+unit, and a result "at n+k" is visible at the output of a register in cycle n+k.
+For a stage-fault pin, cycle n is the cycle that ends at the first rising edge that
+samples the new level. Cycle 0 is the first cycle after reset. A rail "runs" while
+``rail.run`` is high (soft start, regulate and stop).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 62
+
+   * - Port
+     - Dir
+     - Use
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and synchronous reset
+   * - ``stage_fault[15:0]``
+     - in
+     - stage-fault pins, asynchronous, 1 is a fault
+   * - ``sample`` (vgv_sample_if.sink)
+     - in
+     - ``valid``, ``err``, ``stale`` and ``sense_fault`` per rail
+   * - ``meas`` (vgv_meas_if.sink)
+     - in
+     - phase currents, rail sums, Vin and temperature with their strobes
+   * - ``rail`` (vgv_rail_if.sink)
+     - in
+     - ``run``, ``ss_done`` and ``dac`` per rail
+   * - ``pwm`` (vgv_pwm_if.sink)
+     - in
+     - ``lead`` strobe per phase
+   * - ``cfg`` (vgv_cfg_if.unit)
+     - in
+     - ``prot``, ``prot_glb``, ``phase`` and ``fault_clear``
+   * - ``safe`` (vgv_safe_if.prot)
+     - out
+     - ``safe`` and ``safe_low`` per phase, ``shutdown`` and ``pgood`` per rail
+   * - ``stat`` (vgv_stat_if.prot_out)
+     - out, in
+     - rail status, synchronized pins, fault-log head, count and write strobe out,
+       ``log_pop`` in
+   * - ``alert_oe``
+     - out
+     - host alert pull-down enable, a register output
+
+The stage-fault synchronizer (``vgv_sync``) sits inside vgv_prot. Its second flop
+is the only copy of the pins, and it feeds the gate, the cycle-by-cycle counters
+and the STAGE_FAULT register.
+
+Fault decisions
+---------------
+
+Every decision is registered. The decision cycle d is the cycle in which the
+register shows the fault, and the safe request reaches the gate command register
+at d+1. A phase is "on rail r" when ``cfg.phase[p].enable`` is 1 and
+``cfg.phase[p].rail`` is r.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 26 40 12 12
+
+   * - Fault
+     - Input (cycle v)
+     - Comparison
+     - Decision
+     - Affects
+   * - CBC
+     - ``pwm.lead[p]`` of a phase on a running rail
+     - the period that ends has seen the synchronized flag, and the count of such
+       consecutive periods reaches ``cbc_count``
+     - v+1
+     - rail
+   * - OCP
+     - ``meas.phase_valid[p]`` of a phase on a running rail
+     - ``phase_cur[p]`` > ``ocp_level``, signed 13-bit compare
+     - v+1
+     - rail
+   * - TOCP
+     - ``meas.rail_valid[r]`` of a running rail
+     - ``rail_cur[r]`` > ``tocp_level``, signed 17-bit compare
+     - v+1
+     - rail
+   * - OVP
+     - ``sample.valid[r]`` of a running rail (v = n+1)
+     - ``err`` = -256, or ``dac`` - 2 ``err`` > ``ovp_level``
+     - v+1 = n+2
+     - rail
+   * - UVP
+     - ``sample.valid[r]`` with ``rail.ss_done[r]`` high (v = n+1)
+     - ``dac`` - 2 ``err`` < ``uvp_level``
+     - v+1 = n+2
+     - rail
+   * - SENSE
+     - ``sample.sense_fault[r]`` high while the rail runs
+     - level
+     - v+1
+     - rail
+   * - OTP
+     - ``meas.temp_valid``
+     - set at ``temp`` >= ``otp_level``, cleared at ``temp`` <= ``otp_clear``,
+       both signed 12-bit
+     - v+1
+     - both rails
+   * - UVLO
+     - ``meas.vin_valid``
+     - set at ``vin`` < ``uvlo_off``, cleared at ``vin`` >= ``uvlo_on``, both
+       unsigned 12-bit
+     - v+1
+     - both rails
+
+Voltages are compared in DAC units (0.5 mV), so the output is rebuilt as
+Vout = ``dac`` - 2 ``err``. The ``dac`` is the DAC code of the rail in cycle n, the
+cycle in which the sample is at the error port, and ``ovp_level`` and
+``uvp_level`` are the active values of that cycle. We precompute the two margins
+(``ovp_level`` - ``dac`` and ``uvp_level`` - ``dac``) into registers every
+cycle, so the sample path holds a single compare. A sample at -256 mV counts as an
+over-voltage whatever the DAC code, because the output is then at least 256 mV
+above the DAC voltage and the true error is unknown.
+
+Between the two UVLO levels and the two OTP levels the state holds. Both states
+are clear after reset. Vin is first measured one poll interval after reset, so
+rails that are enabled before then start without a Vin check.
+
+Cycle-by-cycle limit
+~~~~~~~~~~~~~~~~~~~~
+
+The synchronized flag of phase p requests the safe state of that phase in the same
+cycle, so a pin that is high in cycle n puts the command in its safe state at n+3.
+This happens in every rail state and whether or not the phase is enabled. The gate
+holds the phase off until its next leading edge, so a pulse cut by the flag is not
+restarted in its period, and the next pulse passes through TRI for the dead time.
+
+For the count each phase keeps a seen bit, set in every cycle in which the
+synchronized flag is high. In a cycle with ``pwm.lead[p]`` high the period ends:
+if the seen bit or the flag of that cycle is set, the count goes up by one
+(saturating at 255), otherwise it returns to 0, and the seen bit is cleared. When
+the count after the increment is at least ``cbc_count`` the CBC decision is taken
+for the rail of the phase. ``cbc_count`` 0 disables the rail shutdown but not the
+per-pulse limit. The counts of a rail are cleared while it does not run and by its
+``fault_clear``.
+
+UVP masking
+~~~~~~~~~~~
+
+UVP is decided only while ``rail.ss_done`` is high, which is regulate. It is
+masked in soft start, because the output starts below any useful level, and in
+stop, because the output is ramped down on purpose. It is not masked during a VID
+ramp in regulate, because the levels are absolute. OVP, OCP, TOCP and SENSE are
+decided in soft start, regulate and stop. None of the rail faults is decided
+while the rail does not run, so an output that is charged before the rail starts,
+or a rail that is not in use, raises no fault.
+
+Safe state
+----------
+
+A rail is down in a cycle in which its shutdown is held or a new rail or global
+decision for it is shown. Then:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - Value
+   * - ``safe.safe[p]``
+     - 1 for every phase on a rail that is down, and for every phase whose
+       synchronized flag is high
+   * - ``safe.safe_low[p]``
+     - 1 when the rail of p is down with cause OVP, its ``ovp_low`` is set, and the
+       flag of p is low. The low side of the phase then turns on after
+       ``dead_fall``
+   * - ``safe.shutdown[r]``
+     - 1 while the rail is down
+
+``safe`` and ``safe_low`` are formed from registers by one level of logic, and the
+gate takes them combinationally, so the safe state is at the pins in the cycle
+after the decision. The bound of the specification for every fault input and
+over-voltage sample is 3 cycles from cycle n, and the design reaches it at n+3 for
+a stage flag and an over-voltage sample. For the other faults the pins are safe at
+d+1.
+
+Counted from the ports, the safe state is at the pins at these cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Event at the port in cycle n
+     - Decision d
+     - Pins safe
+   * - ``stage_fault`` pin (cycle-by-cycle limit)
+     - n+2
+     - n+3
+   * - ``err_valid`` with an over-voltage sample
+     - n+2
+     - n+3
+   * - ``err_valid`` with an under-voltage sample
+     - n+2
+     - n+3
+   * - ``iadc_rsp_valid`` over ``ocp_level``
+     - n+5
+     - n+6
+   * - ``iadc_rsp_valid`` taking the rail sum over ``tocp_level``
+     - n+7
+     - n+8
+   * - ``vt_rsp_valid`` past an OTP or UVLO level
+     - n+5
+     - n+6
+   * - ``pwm.lead`` that completes the CBC count
+     - n+1
+     - n+2
+
+The current, Vin and temperature results pass the trim and the rail sum of the
+sense front end first (4 and 6 cycles), and only then reach a decision, so their
+bound of 3 cycles is counted from the decision. A sense fault is decided in the
+cycle after the stale window that completes the count has ended.
+
+The affected gates are all phases on the rail for a rail fault and all phases of
+both rails for OTP and UVLO. With ``RAIL1_EN`` at 0 every phase is on rail 0.
+
+Responses
+---------
+
+A rail fault decided while the rail is not down starts a shutdown of that rail.
+The cause of the shutdown is the fault with the lowest ``fault_e`` code among
+those decided in that cycle (CBC, OCP, TOCP, OVP, UVP, SENSE), and the phase is
+the lowest phase index among the tripping phases for CBC and OCP, and 0 for the
+others. Further decisions while the rail is down set flags only.
+
+The response follows the settings of the rail:
+
+- Latch-off (``latch_off`` 1). The rail stays down until ``fault_clear`` of the
+  rail.
+- Hiccup (``latch_off`` 0). The rail stays down for an off time of T =
+  ``hiccup_time`` x 256 cycles (``hiccup_time`` 0 is taken as 1). With the decision
+  in cycle d, ``shutdown`` is high in cycles d to d+T and low at d+T+1. In that
+  cycle the retry count of the rail goes up by one.
+- Retry limit. A shutdown that starts while ``retries`` is not 0 and the retry
+  count equals ``retries`` latches instead, so ``retries`` restarts are made and
+  the next fault latches the rail. ``retries`` 0 means endless retries. The retry
+  count is cleared when ``pgood`` of the rail rises and by ``fault_clear``.
+
+When ``shutdown`` falls, vgv_ref takes the rail from fault to off, and if it is
+still enabled from off through the normal start, so a restart always passes
+through soft start from the measured output and, for rail 1 with ``seq_after``,
+through the wait for rail 0. While the rail is in fault, its ``run`` and
+``ss_done`` are low, so the compensator and transient state stay cleared, the
+restart begins with duty 0 and the transient engine is armed only once soft start
+has completed. The gate keeps every phase off until its next leading edge after
+release, and the first turn-on passes through TRI for ``dead_rise``.
+
+``fault_clear`` of a rail clears its latch, its hiccup timer, its retry count, its
+cause, its flags and its cycle-by-cycle counts, so a latched or hiccuping rail is
+released in the next cycle unless a global fault holds it. A decision shown in the
+cycle of ``fault_clear`` starts a new shutdown, and its flag stays set.
+
+OTP and UVLO hold both rails down for as long as either state is set. They take
+no part in the retry count and need no ``fault_clear``. When both states have
+cleared, each rail is released unless its own latch or hiccup timer holds it, and
+the rails start again in their normal order. A global fault that starts while a
+rail is already down sets its flag and leaves the cause of the rail alone.
+
+Power good and alert
+--------------------
+
+``pgood`` of a rail is a register, updated at each ``sample.valid`` of the rail:
+it becomes 1 when ``rail.ss_done`` is high, the rail is not down and the sample is
+within the band (-``pgood_band`` <= ``err`` <= ``pgood_band``, in mV), and 0 when
+the sample is outside the band. Between samples it holds. It is cleared in the
+cycle after ``ss_done`` falls, after the rail goes down (d+1) and after
+``sample.stale`` rises. So ``pgood`` rises at n+2 for the first sample in the band
+after soft start.
+
+``alert_oe`` is 1 while any flag of either rail is set. It rises at d+1 together
+with the flag, and falls in the cycle after ``fault_clear`` has cleared the last
+flag. A flag is set for every decision, including those made while the rail is
+down and those whose log entry is dropped.
+
+Fault log
+---------
+
+The log is a FIFO of 16 entries of 64 bits in ``vgv_mem_1r1w``. One entry is
+written for every start of a rail shutdown, so a global fault writes one entry for
+each built rail that was not already down, rail 0 first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - Bits
+     - Field
+     - Content
+   * - 3:0
+     - CAUSE
+     - ``fault_e`` of the shutdown
+   * - 7:4
+     - PHASE
+     - phase index for CBC and OCP, 0 otherwise
+   * - 8
+     - RAIL
+     - rail index
+   * - 15:9
+     -
+     - 0
+   * - 63:16
+     - TIME
+     - time stamp, the value of the time counter in cycle d
+
+The time counter is 48 bits wide, is 0 in cycle 0 and counts up by one every
+cycle, wrapping after 2^48 cycles.
+
+A shutdown that starts in cycle d is written at the end of cycle d+1. When both
+rails start a shutdown in the same cycle, rail 1 is written one cycle later. An
+entry counts in ``LOG_COUNT`` and can be read from the cycle after it is written,
+when ``stat.log_valid`` pulses for one cycle. When the log already holds 16
+entries, including one written but not yet counted, the new entry is dropped and
+the dropped count goes up by one (saturating at 65535). The log keeps the oldest
+entries, because the first fault is the one that explains a shutdown.
+
+Software reads the head entry through LOG_LO, which also captures bits 63:32 into
+LOG_HI, and removes it by writing 1 to CMD.LOG_POP. The pop reaches vgv_prot in the
+cycle after the write completes, and the next entry is at the head from the cycle
+after that, which is before any following APB access can read it. A pop of an empty
+log does nothing. LOG_LO and LOG_HI read 0 while the log is empty. The storage is
+not reset, but the pointers are, so the log is empty after reset.
+
+Registers
+---------
+
+The settings are in PROT_VOLT, PROT_OCP, PROT_TOCP and PROT_RESP of each rail
+(shadowed) and PROT_OTP and PROT_UVLO of the global block. The log registers are
+in the global block:
+
+============  =====  ==========  ======  =====================================
+Register      Bits   Field       Access  Content
+============  =====  ==========  ======  =====================================
+CMD           1      LOG_POP     W1      remove the head entry
+LOG_COUNT     4:0    COUNT       RO      entries held, 0 to 16
+LOG_COUNT     31:16  DROPPED     RO      entries dropped on a full log
+LOG_LO        31:0   ENTRY       RO      head entry bits 31:0, captures LOG_HI
+LOG_HI        31:0   ENTRY       RO      head entry bits 63:32, as captured
+============  =====  ==========  ======  =====================================
+
+PROT_STAT of each rail shows the status record:
+
+========  ===========  =========================================================
+Bits      Field        Content
+========  ===========  =========================================================
+3:0       CAUSE        cause of the last shutdown, 0 after ``fault_clear``
+4         LATCHED      the rail is latched off
+11:8      RETRY_COUNT  hiccup restarts since the count was last cleared
+24:16     FLAGS        bit k-1 set by a decision of fault code k, bit 8 is 0
+========  ===========  =========================================================
+
+Reset and build options
+-----------------------
+
+While ``rst_n`` is low every state above is cleared: no rail is down, ``safe``,
+``safe_low``, ``shutdown``, ``pgood`` and ``alert_oe`` are 0, the counts and flags
+are 0, the time counter is 0 and the log is empty. The synchronizer flops are reset
+to 0, so a pin that is high during reset requests the safe state from cycle 2.
+
+With ``RAIL1_EN`` at 0 no logic is built for rail 1. Its ``shutdown``, ``pgood``
+and status read 0, and a global fault writes one log entry.
+
+Assertions
+----------
+
+The bound checker (vgv_prot_checker) asserts that:
+
+- a synchronized stage flag, a down rail or an over-voltage decision is seen as
+  ``safe`` at the gate in the same cycle, and the command is in its safe state in
+  the next,
+- ``pgood`` is never high while its rail is down or does not regulate,
+- the log never holds more than 16 entries, and a pop of an empty log or a write
+  to a full log changes no pointer,
+- ``alert_oe`` equals the OR of the flags of the previous cycle's update.
