@@ -263,8 +263,9 @@ has completed. The gate keeps every phase off until its next leading edge after
 release, and the first turn-on passes through TRI for ``dead_rise``.
 
 ``fault_clear`` of a rail clears its latch, its hiccup timer, its retry count, its
-cause, its flags and its cycle-by-cycle counts, so a latched or hiccuping rail is
-released in the next cycle unless a global fault holds it. A decision shown in the
+cause, its flags and its cycle-by-cycle counts. ``shutdown`` of a latched or
+hiccuping rail is low from the cycle after ``fault_clear``, unless a global fault
+holds it. A decision shown in the
 cycle of ``fault_clear`` starts a new shutdown, and its flag stays set.
 
 OTP and UVLO hold both rails down for as long as either state is set. They take
@@ -287,7 +288,9 @@ after soft start.
 ``alert_oe`` is 1 while any flag of either rail is set. It rises at d+1 together
 with the flag, and falls in the cycle after ``fault_clear`` has cleared the last
 flag. A flag is set for every decision, including those made while the rail is
-down and those whose log entry is dropped.
+down and those whose log entry is dropped. The OTP and UVLO flags of every built
+rail are set in every cycle in which the state is set, so they cannot be cleared,
+and the alert cannot be released, while the global fault lasts.
 
 Fault log
 ---------
@@ -322,10 +325,10 @@ each built rail that was not already down, rail 0 first.
 The time counter is 48 bits wide, is 0 in cycle 0 and counts up by one every
 cycle, wrapping after 2^48 cycles.
 
-A shutdown that starts in cycle d is written at the end of cycle d+1. When both
-rails start a shutdown in the same cycle, rail 1 is written one cycle later. An
-entry counts in ``LOG_COUNT`` and can be read from the cycle after it is written,
-when ``stat.log_valid`` pulses for one cycle. When the log already holds 16
+A shutdown that starts in cycle d is written into the storage at the end of cycle
+d+1, and from cycle d+3 it counts in ``LOG_COUNT`` and can be read, when
+``stat.log_valid`` pulses for one cycle. When both rails start a shutdown in the
+same cycle, the entry of rail 1 follows one cycle later. When the log already holds 16
 entries, including one written but not yet counted, the new entry is dropped and
 the dropped count goes up by one (saturating at 65535). The log keeps the oldest
 entries, because the first fault is the one that explains a shutdown.

@@ -37,5 +37,8 @@ rtl/host/vgv_host_glb.sv
 rtl/host/vgv_host_rail.sv
 rtl/phm/vgv_phm.sv
 rtl/phm/vgv_phm_table.sv
+rtl/prot/vgv_prot_log.sv
+rtl/prot/vgv_prot_rail.sv
+rtl/prot/vgv_prot.sv
 rtl/ref/vgv_ref.sv
 rtl/top/vgv_top.sv

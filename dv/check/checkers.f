@@ -7,3 +7,5 @@ dv/check/vgv_host_checker.sv
 dv/check/vgv_host_rail_checker.sv
 dv/check/vgv_phm_checker.sv
 dv/check/vgv_ref_checker.sv
+dv/check/vgv_prot_checker.sv
+dv/check/vgv_prot_log_checker.sv

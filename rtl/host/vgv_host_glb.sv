@@ -26,7 +26,9 @@ module vgv_host_glb
     input logic        [NUM_RAILS-1:0] pgood,
     input phase_mask_t                 stage_fault,
     input logic                        log_valid,
-    input logic        [         63:0] log_entry,
+    input log_entry_t                  log_head,
+    input log_count_t                  log_count,
+    input logic        [         15:0] log_dropped,
     input afe_stat_t                   afe_stat,
     input logic                        pec_error,
     input logic        [         15:0] pec_errors,
@@ -36,7 +38,8 @@ module vgv_host_glb
     // SETTINGS AND COMMANDS
     output glb_cfg_t                    cfg,
     output phase_cfg_t [NUM_PHASES-1:0] phase,
-    output logic                        tlm_clear
+    output logic                        tlm_clear,
+    output logic                        log_pop
 );
 
   localparam logic [BLOCK_WORDS-1:0] BUILT = glb_words_built(I2C_EN);
@@ -60,9 +63,8 @@ module vgv_host_glb
   logic        [    EVENT_W-1:0] event_set;
   phase_mask_t                   seen_q;
   logic        [  NUM_RAILS-1:0] pgood_q;
-  logic        [           63:0] log_q;
   logic        [           31:0] log_hi_q;
-  logic        [           15:0] log_count_q;
+  logic                          log_pop_q;
   reg_addr_t                     err_addr_q;
   err_cause_e                    err_cause_q;
   logic        [            7:0] err_count_q;
@@ -156,21 +158,17 @@ module vgv_host_glb
   // FAULT LOG AND ERROR RECORD
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      log_q       <= '0;
       log_hi_q    <= '0;
-      log_count_q <= '0;
+      log_pop_q   <= 1'b0;
       err_addr_q  <= '0;
       err_cause_q <= ERR_NONE;
       err_count_q <= '0;
       tlm_clear_q <= 1'b0;
     end else begin
-      if (log_valid) begin
-        log_q <= log_entry;
-        if (log_count_q != '1) log_count_q <= log_count_q + 1'b1;
-      end
       if (req_valid && req.glb && !req.write && req.word == widx(GLB_LOG_LO)) begin
-        log_hi_q <= log_q[63:32];
+        log_hi_q <= log_head[63:32];
       end
+      log_pop_q <= glb_write_ok && req.word == widx(GLB_CMD) && clear[GLB_CMD_LOG_POP.lsb];
 
       if (error) begin
         err_addr_q  <= req.addr;
@@ -197,8 +195,9 @@ module vgv_host_glb
     glb_view[widx(GLB_ERR_INFO)][GLB_ERR_INFO_ADDR.lsb+:12] = err_addr_q;
     glb_view[widx(GLB_ERR_INFO)][GLB_ERR_INFO_CAUSE.lsb+:3] = err_cause_q;
     glb_view[widx(GLB_ERR_INFO)][GLB_ERR_INFO_COUNT.lsb+:8] = err_count_q;
-    glb_view[widx(GLB_LOG_COUNT)][GLB_LOG_COUNT_COUNT.lsb+:16] = log_count_q;
-    glb_view[widx(GLB_LOG_LO)] = log_q[31:0];
+    glb_view[widx(GLB_LOG_COUNT)][GLB_LOG_COUNT_COUNT.lsb+:LOG_COUNT_W] = log_count;
+    glb_view[widx(GLB_LOG_COUNT)][GLB_LOG_COUNT_DROPPED.lsb+:16] = log_dropped;
+    glb_view[widx(GLB_LOG_LO)] = log_head[31:0];
     glb_view[widx(GLB_LOG_HI)] = log_hi_q;
     glb_view[widx(GLB_AFE_STAT)][GLB_AFE_STAT_TAG_MISMATCH.lsb+:16] = afe_stat.tag_mismatch;
     glb_view[widx(GLB_AFE_STAT)][GLB_AFE_STAT_REQ_DROP.lsb+:16] = afe_stat.req_drop;
@@ -220,5 +219,6 @@ module vgv_host_glb
   assign cfg = glb_cfg_fields(glb_q);
   assign phase = phase_cfg_fields(phase_q);
   assign tlm_clear = tlm_clear_q;
+  assign log_pop = log_pop_q;
 
 endmodule

@@ -291,7 +291,7 @@ package vgv_pkg;
     fault_e      cause;  // first fault of the present shutdown
     logic        latched;
     logic [3:0]  retry_count;
-    logic [8:0]  flags;  // sticky, one bit per fault_e value 1 to 9
+    logic [8:0]  flags;  // sticky, bit k-1 for fault_e value k, bit 8 spare
   } prot_rail_stat_t;
 
   typedef struct packed {
@@ -303,6 +303,22 @@ package vgv_pkg;
     logic [15:0] iout_peak;
     logic [47:0] energy;
   } tlm_rail_stat_t;
+
+  // FAULT LOG
+  localparam int unsigned LOG_DEPTH = 16;
+  localparam int unsigned LOG_COUNT_W = 5;  // 0 to LOG_DEPTH entries
+  localparam int unsigned LOG_TIME_W = 48;  // time stamp, cycles
+  localparam int unsigned LOG_W = 64;
+
+  typedef logic [LOG_COUNT_W-1:0] log_count_t;
+
+  typedef struct packed {
+    logic [LOG_TIME_W-1:0] time_stamp;
+    logic [6:0]            reserved;
+    logic                  rail;
+    phase_idx_t            phase;
+    fault_e                cause;
+  } log_entry_t;
 
   // Register-file commit timing: a commit or swap written fewer than this
   // many cycles before a wrap waits for the next one.

@@ -221,25 +221,24 @@ module vgv_top
   assign atr_if.full_phases = '0;
   assign stat_if.atr        = '0;
 
-  // PROTECTION, built later in vgv_prot
-  vgv_sync #(
-      .WIDTH(NUM_PHASES)
-  ) u_stage_fault_sync (
-      .clk(clk),
-      .rst_n(rst_n),
-      .async_in(stage_fault),
-      .sync_out(stat_if.stage_fault)
+  // PROTECTION
+  vgv_prot #(
+      .RAIL1_EN(RAIL1_EN)
+  ) u_prot (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .stage_fault(stage_fault),
+      .sample     (sample_if.sink),
+      .meas       (meas_if.sink),
+      .rail       (rail_if.sink),
+      .pwm        (pwm_if.sink),
+      .cfg        (cfg_if.unit),
+      .safe       (safe_if.prot),
+      .stat       (stat_if.prot_out),
+      .alert_oe   (alert_oe)
   );
 
-  assign safe_if.safe     = '0;
-  assign safe_if.safe_low = '0;
-  assign safe_if.shutdown = '0;
-  assign safe_if.pgood    = '0;
-  assign stat_if.prot     = '0;
-  assign stat_if.log_valid = 1'b0;
-  assign stat_if.log_entry = '0;
-  assign pgood            = safe_if.pgood;
-  assign alert_oe         = 1'b0;
+  assign pgood = safe_if.pgood;
 
   // TELEMETRY, built later in vgv_tlm
   assign stat_if.tlm = '0;

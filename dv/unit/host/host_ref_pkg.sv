@@ -72,12 +72,12 @@ package host_ref_pkg;
 
     add("ID", 'h000, GLOBAL, 0, RO, ALWAYS, '{0, 32, 'h56470001});
     add("BUILD", 'h004, GLOBAL, 0, RO, ALWAYS, '{0, 4, 0, 8, 5, 16});
-    add("CMD", 'h008, GLOBAL, 0, W1, ALWAYS, '{0, 1, 0});
+    add("CMD", 'h008, GLOBAL, 0, W1, ALWAYS, '{0, 2, 0});
     add("EVENT", 'h00C, GLOBAL, 0, W1C, ALWAYS, '{0, 11, 0});
     add("STAGE_SEEN", 'h010, GLOBAL, 0, W1C, ALWAYS, '{0, 16, 0});
     add("STAGE_FAULT", 'h014, GLOBAL, 0, RO, ALWAYS, '{0, 16, 0});
     add("ERR_INFO", 'h018, GLOBAL, 0, RO, ALWAYS, '{0, 12, 0, 16, 3, 0, 24, 8, 0});
-    add("LOG_COUNT", 'h020, GLOBAL, 0, RO, ALWAYS, '{0, 16, 0});
+    add("LOG_COUNT", 'h020, GLOBAL, 0, RO, ALWAYS, '{0, 5, 0, 16, 16, 0});
     add("LOG_LO", 'h024, GLOBAL, 0, RO, ALWAYS, '{0, 32, 0});
     add("LOG_HI", 'h028, GLOBAL, 0, RO, ALWAYS, '{0, 32, 0});
     add("AFE_STAT", 'h02C, GLOBAL, 0, RO, ALWAYS, '{0, 16, 0, 16, 16, 0});

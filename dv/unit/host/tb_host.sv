@@ -97,7 +97,9 @@ module tb_host
     stat.wrap = '0;
     stat.stage_fault = '0;
     stat.log_valid = 1'b0;
-    stat.log_entry = '0;
+    stat.log_head = '0;
+    stat.log_count = '0;
+    stat.log_dropped = '0;
     rail.state = '{default: RAIL_OFF};
     rail.run = '0;
     rail.ss_done = '0;
@@ -230,9 +232,8 @@ module tb_host
   logic        [11:0] m_err_addr;
   int                 m_err_cause;
   int                 m_err_count;
-  int                 m_log_count;
-  logic        [63:0] m_log;
   logic        [31:0] m_log_hi;
+  bit                 m_log_pop;
   logic        [15:0] m_energy_hi     [2];
   logic        [ 1:0] m_pgood_prev;
   logic        [ 1:0] m_target_valid;
@@ -274,9 +275,8 @@ module tb_host
     m_err_addr = '0;
     m_err_cause = 0;
     m_err_count = 0;
-    m_log_count = 0;
-    m_log = '0;
     m_log_hi = '0;
+    m_log_pop = 0;
     m_pgood_prev = '0;
     m_target_valid = '0;
     m_fault_clear = '0;
@@ -306,10 +306,10 @@ module tb_host
           32'(RAIL1_EN);
       "STAGE_FAULT": return 32'(stat.stage_fault);
       "ERR_INFO": return 32'(m_err_count) << 24 | 32'(m_err_cause) << 16 | 32'(m_err_addr);
-      "LOG_COUNT": return 32'(m_log_count);
+      "LOG_COUNT": return {stat.log_dropped, 11'd0, stat.log_count};
       "LOG_LO": begin
-        if (capture) m_log_hi = m_log[63:32];
-        return m_log[31:0];
+        if (capture) m_log_hi = stat.log_head[63:32];
+        return stat.log_head[31:0];
       end
       "LOG_HI": return m_log_hi;
       "AFE_STAT": return {stat.afe.req_drop, stat.afe.tag_mismatch};
@@ -398,6 +398,7 @@ module tb_host
             W1: begin
               if (r.name == "CMD") begin
                 m_tlm_clear = merged[0];
+                m_log_pop   = merged[1];
               end else begin
                 if (merged[0]) begin
                   m_commit_pending[k] = 1;
@@ -454,8 +455,6 @@ module tb_host
     m_pgood_prev = safe.pgood;
     if (stat.log_valid) begin
       m_event[8] = 1'b1;
-      m_log = stat.log_entry;
-      if (m_log_count < 65535) m_log_count++;
     end
     m_seen |= stat.stage_fault;
   endfunction
@@ -580,6 +579,7 @@ module tb_host
     expect_eq(cfg.tlm.iout_shift, bits(m_val['h05C], 4, 4), "tlm.iout_shift");
     expect_eq(cfg.tlm.pout_shift, bits(m_val['h05C], 8, 4), "tlm.pout_shift");
     expect_eq(cfg.tlm_clear, m_tlm_clear, "tlm_clear");
+    expect_eq(stat.log_pop, m_log_pop, "log_pop");
     expect_eq(vid.valid, 0, "vid.valid");
   endfunction
 
@@ -595,6 +595,7 @@ module tb_host
       m_target_valid = '0;
       m_fault_clear = '0;
       m_tlm_clear = 0;
+      m_log_pop = 0;
 
       if (pready) begin
         expect_eq(sb_expect, 1, "PREADY without an access");
@@ -877,7 +878,9 @@ module tb_host
     rail.settled = 2'b00;
     safe.pgood = 2'b00;
     stat.log_valid = 1'b1;
-    stat.log_entry = 64'h1122_3344_5566_7788;
+    stat.log_head = 64'h1122_3344_5566_7788;
+    stat.log_count = 5'd1;
+    stat.log_dropped = 16'h0203;
     stat.stage_fault = 16'h8001;
     tick();
     stat.log_valid   = 1'b0;
@@ -887,9 +890,12 @@ module tb_host
     rd_expect('h010, 32'h8001, "stage seen");
     rd_expect('h028, 0, "LOG_HI before LOG_LO");
     rd_expect('h024, 32'h5566_7788, "LOG_LO");
-    stat.log_entry = '0;
+    stat.log_head = '0;
     rd_expect('h028, 32'h1122_3344, "LOG_HI captured");
-    rd_expect('h020, 1, "LOG_COUNT");
+    rd_expect('h020, 32'h0203_0001, "LOG_COUNT");
+    wr('h008, 32'h2);
+    stat.log_count = '0;
+    stat.log_dropped = '0;
     wr('h010, 32'h0000_0001);
     rd_expect('h010, 32'h8000, "stage seen cleared bit 0");
 
@@ -979,7 +985,9 @@ module tb_host
       rail.settled = 2'($urandom_range(0, 7) == 0);
       stat.stage_fault = $urandom_range(0, 7) == 0 ? 16'($urandom()) : '0;
       stat.log_valid = $urandom_range(0, 15) == 0;
-      stat.log_entry = rand64();
+      stat.log_head = rand64();
+      stat.log_count = 5'($urandom_range(0, 16));
+      stat.log_dropped = 16'($urandom());
       if ($urandom_range(0, 63) == 0) begin
         rail.state[0] = rail_state_e'($urandom_range(0, 5));
         rail.state[1] = $urandom_range(0, 1) ? RAIL_OFF : RAIL_REGULATE;

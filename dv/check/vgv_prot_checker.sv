@@ -1,0 +1,69 @@
+// Assertions on the protection outputs and the fault-log FIFO.
+module vgv_prot_checker
+  import vgv_pkg::*;
+(
+    input logic                             clk,
+    input logic                             rst_n,
+    input phase_mask_t                      stage,
+    input logic            [NUM_PHASES-1:0] phase_rail,
+    input phase_mask_t                      safe,
+    input phase_mask_t                      safe_low,
+    input logic            [ NUM_RAILS-1:0] down,
+    input logic            [ NUM_RAILS-1:0] pgood,
+    input logic            [ NUM_RAILS-1:0] run,
+    input logic            [ NUM_RAILS-1:0] ss_done,
+    input logic            [ NUM_RAILS-1:0] sample_valid,
+    input err_t            [ NUM_RAILS-1:0] err,
+    input prot_rail_stat_t [ NUM_RAILS-1:0] stat,
+    input logic                             alert_oe
+);
+
+  // OVERRIDE AT THE GATE
+  for (genvar p = 0; p < NUM_PHASES; p++) begin : g_phase
+    a_stage_safe :
+    assert property (@(posedge clk) disable iff (!rst_n) stage[p] |-> safe[p] && !safe_low[p]);
+    a_rail_safe :
+    assert property (@(posedge clk) disable iff (!rst_n) down[phase_rail[p]] |-> safe[p]);
+    a_safe_cause :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        safe[p] |-> stage[p] || down[phase_rail[p]]);
+    a_low_in_safe :
+    assert property (@(posedge clk) disable iff (!rst_n) safe_low[p] |-> safe[p]);
+  end
+
+  // SHUTDOWN AND POWER GOOD
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
+    a_full_scale_ovp :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sample_valid[r] && run[r] && (err[r] == err_t'(-256)) |=> down[r]);
+    a_pgood_off_when_down :
+    assert property (@(posedge clk) disable iff (!rst_n) down[r] |=> !pgood[r]);
+    a_pgood_after_soft_start :
+    assert property (@(posedge clk) disable iff (!rst_n) pgood[r] |-> $past(ss_done[r]));
+    a_latched_is_down :
+    assert property (@(posedge clk) disable iff (!rst_n) stat[r].latched |-> down[r]);
+  end
+
+  // ALERT
+  a_alert_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alert_oe == ((|stat[0].flags) || (|stat[1].flags)));
+
+endmodule
+
+bind vgv_prot vgv_prot_checker u_prot_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .stage       (stage),
+    .phase_rail  (phase_rail),
+    .safe        (safe.safe),
+    .safe_low    (safe.safe_low),
+    .down        (down),
+    .pgood       (pgood),
+    .run         (rail.run),
+    .ss_done     (rail.ss_done),
+    .sample_valid(sample.valid),
+    .err         (sample.err),
+    .stat        (stat.prot),
+    .alert_oe    (alert_oe)
+);
