@@ -149,8 +149,10 @@ if the seen bit or the flag of that cycle is set, the count goes up by one
 (saturating at 255), otherwise it returns to 0, and the seen bit is cleared. When
 the count after the increment is at least ``cbc_count`` the CBC decision is taken
 for the rail of the phase. ``cbc_count`` 0 disables the rail shutdown but not the
-per-pulse limit. The counts of a rail are cleared while it does not run and by its
-``fault_clear``.
+per-pulse limit. The seen bits and counts of the phases of a rail are cleared while
+it does not run and by its ``fault_clear``. A ``fault_clear`` in a cycle with a
+leading edge clears the count, but the decision from that leading edge is still
+taken.
 
 UVP masking
 ~~~~~~~~~~~
@@ -238,7 +240,9 @@ A rail fault decided while the rail is not down starts a shutdown of that rail.
 The cause of the shutdown is the fault with the lowest ``fault_e`` code among
 those decided in that cycle (CBC, OCP, TOCP, OVP, UVP, SENSE), and the phase is
 the lowest phase index among the tripping phases for CBC and OCP, and 0 for the
-others. Further decisions while the rail is down set flags only.
+others. Further decisions while the rail is down set flags only. A rail decision
+in the cycle in which a global fault starts also starts the rail's own response
+(hiccup timer or latch), and the cause is the lowest code of the two.
 
 The response follows the settings of the rail:
 
