@@ -530,10 +530,9 @@ reset values. Its registers read as 0 and ignore writes without an error.
 Ports in this landing
 =====================
 
-The clock, reset, DAC, error-sample, both ADC ports, the power-stage commands and
-APB work as described. Protection, the I2C target and the fast-VID port are not
-built yet. Until they are, ``stage_fault`` reaches only the stage-fault registers
-of the register map, ``pgood`` and ``alert_oe`` hold their reset values, and the I2C
-and fast-VID outputs stay released.
+The clock, reset, DAC, error-sample, both ADC ports, the power-stage commands,
+APB, ``stage_fault``, ``pgood`` and ``alert_oe`` work as described. The I2C target
+and the fast-VID port are not built yet, and until they are the I2C and fast-VID
+outputs stay released.
 
 .. include:: registers.rst

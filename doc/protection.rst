@@ -95,7 +95,7 @@ at d+1. A phase is "on rail r" when ``cfg.phase[p].enable`` is 1 and
      - rail
    * - OVP
      - ``sample.valid[r]`` of a running rail (v = n+1)
-     - ``err`` = -256, or ``dac`` - 2 ``err`` > ``ovp_level``
+     - ``err`` = -256 outside stop, or ``dac`` - 2 ``err`` > ``ovp_level``
      - v+1 = n+2
      - rail
    * - UVP
@@ -128,7 +128,10 @@ cycle in which the sample is at the error port, and ``ovp_level`` and
 (``ovp_level`` - ``dac`` and ``uvp_level`` - ``dac``) into registers every
 cycle, so the sample path holds a single compare. A sample at -256 mV counts as an
 over-voltage whatever the DAC code, because the output is then at least 256 mV
-above the DAC voltage and the true error is unknown.
+above the DAC voltage and the true error is unknown. The one exception is stop,
+where the DAC ramps down faster than an unloaded output can follow and the error
+saturates in normal operation. In stop a sample at -256 counts only through the
+level compare, which then uses a lower bound of the output.
 
 Between the two UVLO levels and the two OTP levels the state holds. Both states
 are clear after reset. Vin is first measured one poll interval after reset, so

@@ -11,6 +11,7 @@ module vgv_prot_checker
     input logic            [ NUM_RAILS-1:0] down,
     input logic            [ NUM_RAILS-1:0] pgood,
     input logic            [ NUM_RAILS-1:0] run,
+    input rail_state_e     [ NUM_RAILS-1:0] state,
     input logic            [ NUM_RAILS-1:0] ss_done,
     input logic            [ NUM_RAILS-1:0] sample_valid,
     input err_t            [ NUM_RAILS-1:0] err,
@@ -35,7 +36,8 @@ module vgv_prot_checker
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
     a_full_scale_ovp :
     assert property (@(posedge clk) disable iff (!rst_n)
-        sample_valid[r] && run[r] && (err[r] == err_t'(-256)) |=> down[r]);
+        sample_valid[r] && run[r] && (state[r] != RAIL_STOP) && (err[r] == err_t'(-256))
+        |=> down[r]);
     a_pgood_off_when_down :
     assert property (@(posedge clk) disable iff (!rst_n) down[r] |=> !pgood[r]);
     a_pgood_after_soft_start :
@@ -61,6 +63,7 @@ bind vgv_prot vgv_prot_checker u_prot_checker (
     .down        (down),
     .pgood       (pgood),
     .run         (rail.run),
+    .state       (rail.state),
     .ss_done     (rail.ss_done),
     .sample_valid(sample.valid),
     .err         (sample.err),

@@ -1,4 +1,4 @@
-// Protection: fault decisions, gate override, rail shutdown, fault log, power good and alert.
+// Protection unit with the gate override, rail shutdown, fault log, power good and alert.
 module vgv_prot
   import vgv_pkg::*;
 #(
@@ -23,7 +23,7 @@ module vgv_prot
   // STAGE-FAULT PINS
   // ---------------------------------------------------------------------
   // The second synchronizer flop is the decision register of the
-  // cycle-by-cycle limit; it reaches the gate without a further flop.
+  // cycle-by-cycle limit, and it reaches the gate with no further flop.
   phase_mask_t stage;
 
   vgv_sync #(
@@ -57,12 +57,13 @@ module vgv_prot
   phase_mask_t ocp_hit;
 
   for (genvar p = 0; p < NUM_PHASES; p++) begin : g_phase
-    logic             seen_q;
-    logic [CBC_W-1:0] count_q;
-    logic             period_flag;
-    logic             clear;
-    logic [CBC_W-1:0] cbc_count;
-    logic [     11:0] ocp_level;
+    logic                    seen_q;
+    logic        [CBC_W-1:0] count_q;
+    logic                    period_flag;
+    logic                    clear;
+    logic        [CBC_W-1:0] cbc_count;
+    logic        [     11:0] ocp_level;
+    logic signed [  CUR_W:0] current;
 
     assign cbc_count = cfg.prot[phase_rail[p]].cbc_count;
     assign ocp_level = cfg.prot[phase_rail[p]].ocp_level;
@@ -70,11 +71,8 @@ module vgv_prot
     assign period_flag = seen_q || stage[p];
     assign cbc_hit[p] = pwm.lead[p] && period_flag && (cbc_count != '0) &&
         ({1'b0, count_q} + 1'b1 >= {1'b0, cbc_count});
-    assign ocp_hit[p] = meas.phase_valid[p] && ($signed(
-        {meas.phase_cur[p][CUR_W-1], meas.phase_cur[p]}
-    ) > $signed(
-        {1'b0, ocp_level}
-    ));
+    assign current = (CUR_W + 1)'(meas.phase_cur[p]);
+    assign ocp_hit[p] = meas.phase_valid[p] && (current > $signed({1'b0, ocp_level}));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -134,6 +132,7 @@ module vgv_prot
           .cfg         (cfg.prot[r]),
           .fault_clear (cfg.fault_clear[r]),
           .run         (rail.run[r]),
+          .stopping    (rail.state[r] == RAIL_STOP),
           .ss_done     (rail.ss_done[r]),
           .dac         (rail.dac[r]),
           .sample_valid(sample.valid[r]),

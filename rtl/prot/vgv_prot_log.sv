@@ -31,8 +31,8 @@ module vgv_prot_log
   // ---------------------------------------------------------------------
   // ONE PENDING ENTRY PER RAIL
   // ---------------------------------------------------------------------
-  // Starts of one rail are at least one off time apart, so a single slot per
-  // rail never overflows; rail 0 is written first when both are waiting.
+  // Starts of one rail are at least one off time apart, so one slot per rail
+  // is enough. Rail 0 is written first when both are waiting.
   logic       [NUM_RAILS-1:0] pend_q;
   log_entry_t [NUM_RAILS-1:0] pend_entry_q;
   logic                       pick;  // rail written this cycle

@@ -11,6 +11,7 @@ module vgv_prot_rail
 
     // RAIL AND SENSE
     input logic     run,
+    input logic     stopping,
     input logic     ss_done,
     input dac_t     dac,
     input logic     sample_valid,
@@ -64,6 +65,7 @@ module vgv_prot_rail
   margin_t ovp_margin_q;
   margin_t uvp_margin_q;
   margin_t err_twice;
+  logic signed [CUR_SUM_W:0] sum_wide;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -76,6 +78,11 @@ module vgv_prot_rail
   end
 
   assign err_twice = margin_t'(err) <<< 1;
+  assign sum_wide  = (CUR_SUM_W + 1)'(sum_cur);
+
+  // A stop ramps the DAC down faster than an unloaded output can follow, so
+  // the error saturates there without any over-voltage. In stop a full-scale
+  // sample trips only through the margin, which then holds a lower bound.
 
   // ---------------------------------------------------------------------
   // DECISIONS
@@ -102,12 +109,9 @@ module vgv_prot_rail
     end else begin
       cbc_q <= run && (|cbc_hit);
       ocp_q <= run && (|ocp_hit);
-      tocp_q <= run && sum_valid && ($signed(
-          {sum_cur[CUR_SUM_W-1], sum_cur}
-      ) > $signed(
-          {1'b0, cfg.tocp_level}
-      ));
-      ovp_q <= run && sample_valid && ((err == ERR_NEG_FULL) || (err_twice < ovp_margin_q));
+      tocp_q <= run && sum_valid && (sum_wide > $signed({1'b0, cfg.tocp_level}));
+      ovp_q <= run && sample_valid &&
+          (((err == ERR_NEG_FULL) && !stopping) || (err_twice < ovp_margin_q));
       uvp_q <= ss_done && sample_valid && (err_twice > uvp_margin_q);
       sense_q <= run && sense_fault;
       cbc_phase_q <= lowest(cbc_hit);
