@@ -184,8 +184,8 @@ decision for it is shown. Then:
      - 1 for every phase on a rail that is down, and for every phase whose
        synchronized flag is high
    * - ``safe.safe_low[p]``
-     - 1 when the rail of p is down with cause OVP, its ``ovp_low`` is set, and the
-       flag of p is low. The low side of the phase then turns on after
+     - 1 when p is on a rail that is down with cause OVP, its ``ovp_low`` is set,
+       and the flag of p is low. The low side of the phase then turns on after
        ``dead_fall``
    * - ``safe.shutdown[r]``
      - 1 while the rail is down
@@ -239,13 +239,18 @@ both rails for OTP and UVLO. With ``RAIL1_EN`` at 0 every phase is on rail 0.
 Responses
 ---------
 
-A rail fault decided while the rail is not down starts a shutdown of that rail.
+A rail is released in a cycle in which neither its latch nor its hiccup timer
+holds it and no global state was set in the previous cycle, and in every cycle
+with its ``fault_clear``. A rail decision, or a global state that is set, shown in
+a cycle in which the rail is released starts a shutdown of that rail. Decisions
+shown while the rail is not released set flags only.
+
 The cause of the shutdown is the fault with the lowest ``fault_e`` code among
-those decided in that cycle (CBC, OCP, TOCP, OVP, UVP, SENSE), and the phase is
-the lowest phase index among the tripping phases for CBC and OCP, and 0 for the
-others. Further decisions while the rail is down set flags only. A rail decision
-in the cycle in which a global fault starts also starts the rail's own response
-(hiccup timer or latch), and the cause is the lowest code of the two.
+those shown in that cycle, global states included, and the phase is the lowest
+phase index among the tripping phases for CBC and OCP, and 0 for the others. A
+rail decision in the shutdown cycle starts the rail's own response (hiccup timer or
+latch), also when a global state is shown with it. A shutdown started by a global
+state alone has no response of its own.
 
 The response follows the settings of the rail:
 
@@ -272,14 +277,15 @@ release, and the first turn-on passes through TRI for ``dead_rise``.
 ``fault_clear`` of a rail clears its latch, its hiccup timer, its retry count, its
 cause, its flags and its cycle-by-cycle counts. ``shutdown`` of a latched or
 hiccuping rail is low from the cycle after ``fault_clear``, unless a global fault
-holds it. A decision shown in the
-cycle of ``fault_clear`` starts a new shutdown, and its flag stays set.
+holds it. A decision or a set global state shown in the cycle of ``fault_clear``
+starts a new shutdown, and its flag stays set.
 
 OTP and UVLO hold both rails down for as long as either state is set. They take
 no part in the retry count and need no ``fault_clear``. When both states have
 cleared, each rail is released unless its own latch or hiccup timer holds it, and
 the rails start again in their normal order. A global fault that starts while a
-rail is already down sets its flag and leaves the cause of the rail alone.
+rail is held by its latch or hiccup timer sets its flag and leaves the cause of the
+rail alone.
 
 Power good and alert
 --------------------
@@ -389,12 +395,16 @@ and status read 0, and a global fault writes one log entry.
 Assertions
 ----------
 
-The bound checker (vgv_prot_checker) asserts that:
+The bound checkers (vgv_prot_checker and vgv_prot_log_checker) assert that:
 
-- a synchronized stage flag, a down rail or an over-voltage decision is seen as
-  ``safe`` at the gate in the same cycle, and the command is in its safe state in
-  the next,
-- ``pgood`` is never high while its rail is down or does not regulate,
-- the log never holds more than 16 entries, and a pop of an empty log or a write
-  to a full log changes no pointer,
-- ``alert_oe`` equals the OR of the flags of the previous cycle's update.
+- a synchronized stage flag or a rail that is down requests ``safe`` for the
+  affected phases in the same cycle, and ``safe`` is never requested otherwise,
+- ``safe_low`` is requested only with ``safe`` and never for a flagged phase,
+- a full-scale sample of a running rail outside stop takes the rail down in the
+  next cycle,
+- ``pgood`` is low in the cycle after the rail is down and is high only after a
+  cycle with ``ss_done``, and a latched rail is down,
+- ``alert_oe`` equals the OR of the flags of both rails,
+- the log never holds more than 16 entries, its fill level matches its pointers,
+  a pop of an empty log and a write to a full log move no pointer, and a new
+  shutdown always finds the pending slot of its rail free.

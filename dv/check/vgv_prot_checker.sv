@@ -6,6 +6,7 @@ module vgv_prot_checker
     input logic                             rst_n,
     input phase_mask_t                      stage,
     input logic            [NUM_PHASES-1:0] phase_rail,
+    input phase_mask_t                      enable,
     input phase_mask_t                      safe,
     input phase_mask_t                      safe_low,
     input logic            [ NUM_RAILS-1:0] down,
@@ -24,10 +25,11 @@ module vgv_prot_checker
     a_stage_safe :
     assert property (@(posedge clk) disable iff (!rst_n) stage[p] |-> safe[p] && !safe_low[p]);
     a_rail_safe :
-    assert property (@(posedge clk) disable iff (!rst_n) down[phase_rail[p]] |-> safe[p]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        enable[p] && down[phase_rail[p]] |-> safe[p]);
     a_safe_cause :
     assert property (@(posedge clk) disable iff (!rst_n)
-        safe[p] |-> stage[p] || down[phase_rail[p]]);
+        safe[p] |-> stage[p] || (enable[p] && down[phase_rail[p]]));
     a_low_in_safe :
     assert property (@(posedge clk) disable iff (!rst_n) safe_low[p] |-> safe[p]);
   end
@@ -58,6 +60,7 @@ bind vgv_prot vgv_prot_checker u_prot_checker (
     .rst_n       (rst_n),
     .stage       (stage),
     .phase_rail  (phase_rail),
+    .enable      (phase_enable),
     .safe        (safe.safe),
     .safe_low    (safe.safe_low),
     .down        (down),

@@ -41,12 +41,14 @@ module vgv_prot
   // PHASE ASSIGNMENT
   // ---------------------------------------------------------------------
   logic        [NUM_PHASES-1:0] phase_rail;
+  phase_mask_t                  phase_enable;
   phase_mask_t [ NUM_RAILS-1:0] on_rail;
 
   for (genvar p = 0; p < NUM_PHASES; p++) begin : g_assign
-    assign phase_rail[p] = RAIL1_EN && cfg.phase[p].rail;
+    assign phase_rail[p]   = RAIL1_EN && cfg.phase[p].rail;
+    assign phase_enable[p] = cfg.phase[p].enable;
     for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
-      assign on_rail[r][p] = cfg.phase[p].enable && (phase_rail[p] == 1'(r));
+      assign on_rail[r][p] = phase_enable[p] && (phase_rail[p] == 1'(r));
     end
   end
 
@@ -170,8 +172,8 @@ module vgv_prot
   // GATE OVERRIDE
   // ---------------------------------------------------------------------
   for (genvar p = 0; p < NUM_PHASES; p++) begin : g_safe
-    assign safe.safe[p]     = stage[p] || down[phase_rail[p]];
-    assign safe.safe_low[p] = !stage[p] && down_low[phase_rail[p]];
+    assign safe.safe[p]     = stage[p] || (phase_enable[p] && down[phase_rail[p]]);
+    assign safe.safe_low[p] = !stage[p] && phase_enable[p] && down_low[phase_rail[p]];
   end
 
   assign safe.shutdown = down;

@@ -126,13 +126,14 @@ module vgv_prot_rail
   logic   [TIMER_W-1:0] timer_q;
   logic   [        3:0] retry_q;
   fault_e               cause_q;
-  logic                 down_q;
+  logic                 global_q;
   logic   [        8:0] flags_q;
   logic                 global_down;
   logic                 rail_trip;
   logic                 rail_start;
   logic                 global_start;
   logic                 hold;
+  logic                 released;
   logic                 latch_now;
   logic   [TIMER_W-1:0] off_time;
   fault_e               cause_now;
@@ -145,8 +146,9 @@ module vgv_prot_rail
   assign hold = latch_q || (timer_q != '0);
 
   // A clear releases the rail, so a decision in the same cycle starts afresh.
-  assign rail_start = rail_trip && (!down_q || fault_clear);
-  assign global_start = global_down && !down_q;
+  assign released = fault_clear || !(hold || global_q);
+  assign rail_start = rail_trip && released;
+  assign global_start = global_down && released;
   assign start = rail_start || global_start;
 
   always_comb begin
@@ -174,13 +176,13 @@ module vgv_prot_rail
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      latch_q <= 1'b0;
-      timer_q <= '0;
-      retry_q <= '0;
-      cause_q <= FAULT_NONE;
-      down_q  <= 1'b0;
+      latch_q  <= 1'b0;
+      timer_q  <= '0;
+      retry_q  <= '0;
+      cause_q  <= FAULT_NONE;
+      global_q <= 1'b0;
     end else begin
-      down_q <= down;
+      global_q <= global_down;
 
       if (rail_start) begin
         latch_q <= latch_now;
