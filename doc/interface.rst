@@ -788,10 +788,8 @@ reset values. Its registers read as 0 and ignore writes without an error.
 Ports in this landing
 =====================
 
-The clock, reset, DAC, error-sample, both ADC ports, the power-stage commands and
-APB work as described, and so do the I2C target and the fast-VID port. Protection
-is not built yet. Until it is, ``stage_fault`` reaches only the stage-fault
-registers of the register map, and ``pgood`` and ``alert_oe`` hold their reset
-values.
+The clock, reset, DAC, error-sample, both ADC ports, the power-stage commands,
+APB, ``stage_fault``, ``pgood``, ``alert_oe``, the I2C target and the fast-VID port
+work as described.
 
 .. include:: registers.rst

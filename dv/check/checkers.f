@@ -10,3 +10,5 @@ dv/check/vgv_ref_checker.sv
 dv/check/vgv_host_serial_checker.sv
 dv/check/vgv_host_i2c_checker.sv
 dv/check/vgv_host_fvid_checker.sv
+dv/check/vgv_prot_checker.sv
+dv/check/vgv_prot_log_checker.sv

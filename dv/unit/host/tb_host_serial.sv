@@ -463,7 +463,9 @@ module tb_host_serial
     stat.wrap = '0;
     stat.stage_fault = '0;
     stat.log_valid = 1'b0;
-    stat.log_entry = '0;
+    stat.log_head = '0;
+    stat.log_count = '0;
+    stat.log_dropped = '0;
     rail.state = '{default: RAIL_OFF};
     rail.run = '0;
     rail.ss_done = '0;
