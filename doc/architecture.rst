@@ -52,7 +52,7 @@ Units
    * - ``vgv_host``
      - APB4 register file with shadow and commit. I2C target with CRC-8 PEC.
        Fast-VID port.
-     - APB side built. I2C and fast-VID not yet.
+     - Built.
    * - ``vgv_bal``
      - Per-phase current-error integrators with gain correction and thermal
        weighting.

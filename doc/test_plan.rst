@@ -82,6 +82,16 @@ Tests
    * - ``host_random``, ``host_random_b``
      - both
      - 20,000 random APB accesses each, on two seeds, against the register model.
+   * - ``host_serial``
+     - both
+     - Bring-up of the I2C target and the fast-VID port in ``vgv_host``: I2C reads
+       and writes with the PEC formed bit by bit in the bench, wrong PEC, another
+       target address, refused write and read, 15-cycle glitches on both wires, and
+       APB access cycles at n+18, n+19 and n+20 against an I2C write. Fast-VID
+       targets with both slews, NACK, the three REJECT causes, SET_POWER, alert set
+       by a settled ramp and released by READ_STATUS, a telemetry read and a
+       timeout. Top-level tests of both ports are written from the specification
+       by their verifier.
    * - ``host_header``
      - default
      - The C header regenerated from the register package matches the committed
@@ -267,8 +277,7 @@ Not yet tested
 --------------
 
 - ``vgv_atr``, ``vgv_bal``, ``vgv_prot`` and ``vgv_tlm``, the phase add and drop and
-  light load of ``vgv_phm``, and the I2C and fast-VID ports of ``vgv_host``. These
-  are not built.
+  light load of ``vgv_phm``. These are not built.
 - Coverage, formal proofs, mutants, synthesis and layout. These are not set up yet.
 
 The results of the present landing are given in the README.
