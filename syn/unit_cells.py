@@ -1,12 +1,4 @@
 #!/usr/bin/env python3
-"""Cell count per unit from the hierarchy table of the Yosys synthesis report.
-
-Hierarchical synthesis keeps most submodules apart. A kept module is named
-after its instance path (module$vgv_top.u_unit...), and the table lists the
-local count of each, so every entry is charged to the unit of the first
-instance below the top. Modules with interface ports are flattened into the
-top, and their glue is printed as its own row.
-"""
 import re
 import sys
 
@@ -35,6 +27,8 @@ def main():
     if total is None or not units:
         sys.exit("unit_cells.py: hierarchy table not understood")
 
+    # The table lists local counts, each under its instance path. Modules with
+    # interface ports are flattened into the top, so their glue stays there.
     glue = total - sum(units.values())
     width = max(len(u) for u in units) + 2
     print(f"{'unit':<{width}}{'cells':>9}")
