@@ -33,10 +33,15 @@ rtl/gate/vgv_gate.sv
 rtl/gate/vgv_gate_phase.sv
 rtl/host/vgv_host.sv
 rtl/host/vgv_host_apb.sv
+rtl/host/vgv_host_i2c.sv
+rtl/host/vgv_host_fvid.sv
 rtl/host/vgv_host_glb.sv
 rtl/host/vgv_host_rail.sv
 rtl/phm/vgv_phm.sv
 rtl/phm/vgv_phm_table.sv
+rtl/prot/vgv_prot_log.sv
+rtl/prot/vgv_prot_rail.sv
+rtl/prot/vgv_prot.sv
 rtl/ref/vgv_ref.sv
 rtl/tlm/vgv_tlm_pkg.sv
 rtl/tlm/vgv_tlm_avg.sv

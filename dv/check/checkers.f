@@ -9,3 +9,8 @@ dv/check/vgv_phm_checker.sv
 dv/check/vgv_ref_checker.sv
 dv/check/vgv_tlm_avg_checker.sv
 dv/check/vgv_tlm_energy_checker.sv
+dv/check/vgv_host_serial_checker.sv
+dv/check/vgv_host_i2c_checker.sv
+dv/check/vgv_host_fvid_checker.sv
+dv/check/vgv_prot_checker.sv
+dv/check/vgv_prot_log_checker.sv

@@ -291,7 +291,7 @@ package vgv_pkg;
     fault_e      cause;  // first fault of the present shutdown
     logic        latched;
     logic [3:0]  retry_count;
-    logic [8:0]  flags;  // sticky, one bit per fault_e value 1 to 9
+    logic [8:0]  flags;  // sticky, bit k-1 for fault_e value k, bit 8 spare
   } prot_rail_stat_t;
 
   typedef struct packed {
@@ -307,8 +307,47 @@ package vgv_pkg;
     logic [47:0] energy;  // 102.4 nJ
   } tlm_rail_stat_t;
 
+  // FAULT LOG
+  localparam int unsigned LOG_DEPTH = 16;
+  localparam int unsigned LOG_COUNT_W = 5;  // 0 to LOG_DEPTH entries
+  localparam int unsigned LOG_TIME_W = 48;  // time stamp, cycles
+  localparam int unsigned LOG_W = 64;
+
+  typedef logic [LOG_COUNT_W-1:0] log_count_t;
+
+  typedef struct packed {
+    logic [LOG_TIME_W-1:0] time_stamp;
+    logic [6:0]            reserved;
+    logic                  rail;
+    phase_idx_t            phase;
+    fault_e                cause;
+  } log_entry_t;
+
   // Register-file commit timing: a commit or swap written fewer than this
   // many cycles before a wrap waits for the next one.
   localparam int unsigned COMMIT_SETUP = 8;
+
+  // SERIAL HOST PORTS
+  localparam int unsigned I2C_FILTER_CYCLES = 16;  // 50 ns glitch filter
+  localparam int unsigned I2C_SDA_DELAY = 4;  // target hold time behind scl
+
+  typedef enum logic [3:0] {
+    FVID_SET_TARGET      = 4'h1,
+    FVID_SET_TARGET_FAST = 4'h2,
+    FVID_SET_POWER       = 4'h3,
+    FVID_READ_STATUS     = 4'h4,
+    FVID_READ_TELEMETRY  = 4'h5,
+    FVID_CLEAR_ALERT     = 4'h6
+  } fvid_cmd_e;
+
+  typedef enum logic [1:0] {
+    FVID_ACK    = 2'b00,
+    FVID_NACK   = 2'b01,
+    FVID_REJECT = 2'b10
+  } fvid_code_e;
+
+  localparam int unsigned FVID_PAYLOAD_W = 16;
+  localparam int unsigned FVID_REQUEST_EDGES = 24;  // start, rail, command, payload, parity
+  localparam int unsigned FVID_FRAME_EDGES = 44;
 
 endpackage

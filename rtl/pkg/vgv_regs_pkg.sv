@@ -140,6 +140,7 @@ package vgv_regs_pkg;
   localparam field_t GLB_BUILD_I2C_EN = '{lsb: 3, width: 1};
   localparam field_t GLB_BUILD_PHASES = '{lsb: 8, width: 5};
   localparam field_t GLB_CMD_TLM_CLEAR = '{lsb: 0, width: 1};
+  localparam field_t GLB_CMD_LOG_POP = '{lsb: 1, width: 1};
   localparam field_t GLB_EVENT_COMMIT_DONE = '{lsb: 0, width: 2};
   localparam field_t GLB_EVENT_SWAP_DONE = '{lsb: 2, width: 2};
   localparam field_t GLB_EVENT_SETTLED = '{lsb: 4, width: 2};
@@ -152,7 +153,8 @@ package vgv_regs_pkg;
   localparam field_t GLB_ERR_INFO_ADDR = '{lsb: 0, width: 12};
   localparam field_t GLB_ERR_INFO_CAUSE = '{lsb: 16, width: 3};
   localparam field_t GLB_ERR_INFO_COUNT = '{lsb: 24, width: 8};
-  localparam field_t GLB_LOG_COUNT_COUNT = '{lsb: 0, width: 16};
+  localparam field_t GLB_LOG_COUNT_COUNT = '{lsb: 0, width: 5};
+  localparam field_t GLB_LOG_COUNT_DROPPED = '{lsb: 16, width: 16};
   localparam field_t GLB_LOG_LO_ENTRY = '{lsb: 0, width: 32};
   localparam field_t GLB_LOG_HI_ENTRY = '{lsb: 0, width: 32};
   localparam field_t GLB_AFE_STAT_TAG_MISMATCH = '{lsb: 0, width: 16};
@@ -282,6 +284,7 @@ package vgv_regs_pkg;
   // LEGAL RANGES NOT GIVEN BY THE SHARED PACKAGE
   localparam int unsigned STALE_WINDOW_MIN = 8;
   localparam int unsigned TRIM_LIMIT_MAX = 511;
+  localparam int unsigned FVID_TIMEOUT_MIN = 16;
 
   // ---------------------------------------------------------------------
   // RECORDS HELD BY THE REGISTER FILE
@@ -827,6 +830,11 @@ package vgv_regs_pkg;
           GLB_PROT_UVLO
       ): begin
         legal = w[GLB_PROT_UVLO_UVLO_OFF.lsb+:12] < w[GLB_PROT_UVLO_UVLO_ON.lsb+:12];
+      end
+      widx(
+          GLB_FVID_CFG
+      ): begin
+        legal = w[GLB_FVID_CFG_TIMEOUT.lsb+:16] >= 16'(FVID_TIMEOUT_MIN);
       end
       default: legal = 1'b1;
     endcase

@@ -1,0 +1,42 @@
+#!/usr/bin/env python3
+import re
+import sys
+
+
+def main():
+    if len(sys.argv) != 2:
+        sys.exit("usage: unit_cells.py synth_stat.txt")
+    lines = open(sys.argv[1]).read().splitlines()
+    try:
+        start = lines.index("=== design hierarchy ===")
+    except ValueError:
+        sys.exit("unit_cells.py: no design hierarchy section in the report")
+
+    total = None
+    units = {}
+    entry = re.compile(r"^\s+(\d+)\s+\S+\s+\S+\$vgv_top\.(u_\w+)\S*$")
+    for line in lines[start + 1:]:
+        if line.startswith("   Chip area") or line.strip().endswith("- wires"):
+            break
+        match = entry.match(line)
+        if match:
+            count, unit = int(match.group(1)), match.group(2)
+            units[unit] = units.get(unit, 0) + count
+        elif total is None and re.match(r"^\s+(\d+)\s+\S+\svgv_top$", line):
+            total = int(line.split()[0])
+    if total is None or not units:
+        sys.exit("unit_cells.py: hierarchy table not understood")
+
+    # The table lists local counts, each under its instance path. Modules with
+    # interface ports are flattened into the top, so their glue stays there.
+    glue = total - sum(units.values())
+    width = max(len(u) for u in units) + 2
+    print(f"{'unit':<{width}}{'cells':>9}")
+    for unit, count in sorted(units.items(), key=lambda item: -item[1]):
+        print(f"{unit:<{width}}{count:>9}")
+    print(f"{'top glue':<{width}}{glue:>9}")
+    print(f"{'total':<{width}}{total:>9}")
+
+
+if __name__ == "__main__":
+    main()
