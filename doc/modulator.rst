@@ -76,7 +76,7 @@ vgv_gate:
      - clock, synchronous active-low reset
    * - ``pwm_if`` (vgv_pwm_if.sink)
      - in
-     - ``state``, ``fine`` and ``lead`` per phase
+     - ``state``, ``fine``, ``lead`` and ``forced`` per phase
    * - ``safe_if`` (vgv_safe_if.sink)
      - in
      - ``safe`` and ``safe_low`` per phase
@@ -339,13 +339,15 @@ Transient inputs
 ----------------
 
 ``atr_if.force_on[r]`` and ``atr_if.blank[r]`` apply to every enabled phase
-assigned to rail r, active or shed. They are driven 0 until the transient
-engine is built.
+assigned to rail r, active or shed. The engine that drives them is described
+in Transient engine.
 
 - Force. ``force_on[r]`` high at n+2 makes the state HIGH at n+3 for every
   such phase that is not HIGH, waiting for min off where it has not passed.
   The skip flag is ignored, a pending leading edge is used up, and ``lead``
-  and the mid-on trigger behave as for a normal leading edge. While force stays
+  and the mid-on trigger behave as for a normal leading edge. ``forced[k]``
+  is high together with ``lead[k]`` for a leading edge taken while
+  ``force_on`` is high. While force stays
   high the phase stays HIGH. When it falls, the pulse ends by the trailing
   edge rule, counted from its own leading edge, so min on holds from the
   actual turn-on whatever caused it.
@@ -356,7 +358,7 @@ engine is built.
   blank falls, a phase left LOW goes to TRI in the next cycle if the rail is in
   DE mode and stays LOW otherwise.
 
-.. list-table:: Transient timing for a phase that is not HIGH, with min off passed
+.. list-table:: Transient timing for a phase that is TRI, with min off and the dead time passed
    :header-rows: 1
 
    * - cycle
@@ -370,17 +372,15 @@ engine is built.
      - ``force_on`` registered
    * - n+3
      - vgv_dpwm
-     - state HIGH, ``lead``
+     - state HIGH, ``lead`` and ``forced``
    * - n+4
      - vgv_gate
-     - ``pwm_cmd`` TRI
-   * - n+4 + dead_rise / 32
-     - vgv_gate
-     - ``pwm_cmd`` HIGH, with fine code ``dead_rise`` mod 32
+     - ``pwm_cmd`` HIGH with fine code 0
 
-A phase that was TRI also waits ``dead_rise`` after n+4, because every leading
-edge passes through TRI for the dead time. This is the dead-time extension of
-the transient target.
+A phase that was LOW at n+3 is TRI at n+4 and HIGH at
+n+4 + ``dead_rise`` / 32, with fine code ``dead_rise`` mod 32. This is the
+dead-time extension of the transient target. The output stage rule for a
+forced leading edge is given under Normal operation below.
 
 Run and enable
 ~~~~~~~~~~~~~~
@@ -428,8 +428,19 @@ the phase was already TRI. The high side therefore turns on exactly
 ``dead_rise`` after the start of cycle X + 1 at every leading edge, whether the
 phase was LOW or TRI before, so the stage sees every pulse for its edge
 register less ``dead_rise`` and the phase spacing at the pins equals the
-spacing of the offsets. For any other request in cycle X with fine code rf,
-the command of cycle X + 1 is:
+spacing of the offsets.
+
+A forced leading edge (``forced[k]`` high with ``lead[k]``) on a phase whose
+command is TRI is the exception. No turn-off is counted, and the command turns
+HIGH at max((X + 1) * 32, T + ``dead_rise``) in fine steps, where T is the
+time of the last turn-off. A phase that has been TRI for at least
+``dead_rise`` is therefore HIGH in cycle X + 1 with fine code 0, which the
+transient target needs. A forced leading edge on a LOW phase follows the
+uniform rule. Such a forced pulse is seen by the stage for its full edge
+register when it takes the fast path, which is longer than min on.
+
+For any other request in cycle X with fine code rf, the command of cycle
+X + 1 is:
 
 - requested state equal to the command: no change, fine code 0,
 - HIGH or LOW requested while the command is the other one of the two: TRI
@@ -463,8 +474,8 @@ The inputs are taken in this order of priority:
 #. Hold. Both cases above set the hold flag, and so does reset. While the flag
    is set the command is TRI (fine code 0 on the change), whatever the
    request. It clears in a cycle in which ``pwm_if.lead[k]`` is high, and the
-   leading edge is then handled as above, so the first turn-on passes through
-   TRI for ``dead_rise``.
+   leading edge is then handled as above, so the first turn-on follows the
+   last turn-off by at least ``dead_rise``.
 #. The leading edge and the requested state, as above.
 
 After a safe request or a disable is released, the phase therefore stays off
@@ -528,7 +539,7 @@ rules in this note:
 - the safe state in one cycle, TRI until the next leading edge after release
   and the first turn-on one dead time after it, and the low-side safe state
   after ``dead_fall``,
-- force to HIGH in one cycle and blank to TRI in one cycle,
+- force to HIGH and blank to TRI in one cycle at the modulator,
 - the DE low interval during soft start, ending exactly at T + D.
 
 Not run yet: the unit testbench against the reference model, rail 1, light

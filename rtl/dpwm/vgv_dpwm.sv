@@ -182,6 +182,7 @@ module vgv_dpwm
         .state_q  (pwm_if.state[k]),
         .fine_q   (pwm_if.fine[k]),
         .lead_q   (pwm_if.lead[k]),
+        .forced_q (pwm_if.forced[k]),
         .trail_q  (pwm_if.trail[k]),
         .mid_on   (pwm_if.mid_on[k]),
         .skipped_q(pwm_if.skipped[k])

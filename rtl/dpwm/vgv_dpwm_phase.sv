@@ -25,6 +25,7 @@ module vgv_dpwm_phase
     output pwm_cmd_e state_q,
     output fine_t    fine_q,
     output logic     lead_q,
+    output logic     forced_q,
     output logic     trail_q,
     output logic     mid_on,
     output logic     skipped_q
@@ -125,6 +126,7 @@ module vgv_dpwm_phase
       state_q    <= PWM_TRI;
       fine_q     <= '0;
       lead_q     <= 1'b0;
+      forced_q   <= 1'b0;
       trail_q    <= 1'b0;
       skipped_q  <= 1'b0;
       local_q    <= '0;
@@ -141,6 +143,7 @@ module vgv_dpwm_phase
       state_q   <= state_next;
       fine_q    <= (state_next != state_q) ? fine_next : '0;
       lead_q    <= lead_next;
+      forced_q  <= lead_next && force_on;
       trail_q   <= trail_next;
       skipped_q <= skip_event;
       blank_q   <= blank;

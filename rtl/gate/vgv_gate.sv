@@ -22,6 +22,7 @@ module vgv_gate
         .req      (pwm_if.state[k]),
         .req_fine (pwm_if.fine[k]),
         .lead     (pwm_if.lead[k]),
+        .forced   (pwm_if.forced[k]),
         .safe     (safe_if.safe[k]),
         .safe_low (safe_if.safe_low[k]),
         .enable   (cfg_if.phase[k].enable),

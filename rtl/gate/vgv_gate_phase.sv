@@ -7,6 +7,7 @@ module vgv_gate_phase
     input  pwm_cmd_e req,
     input  fine_t    req_fine,
     input  logic     lead,
+    input  logic     forced,
     input  logic     safe,
     input  logic     safe_low,
     input  logic     enable,
@@ -76,6 +77,14 @@ module vgv_gate_phase
       if (cmd_q != PWM_TRI) begin
         cmd_next = PWM_TRI;
         turn_off = 1'b1;
+      end
+    end else if (lead && forced && (cmd_q == PWM_TRI)) begin
+      // A forced edge from tri-state skips the uniform restart and turns on as soon as
+      // the dead time since the real turn-off allows, to meet the transient latency.
+      hold_next = 1'b0;
+      if (rise_ok) begin
+        cmd_next  = PWM_HIGH;
+        fine_next = rise_fine;
       end
     end else if (lead) begin
       // Count a turn-off at the next edge on every leading edge. The high side then

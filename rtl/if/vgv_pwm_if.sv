@@ -6,10 +6,11 @@ interface vgv_pwm_if;
   pwm_cmd_e [NUM_PHASES-1:0] state;  // requested state
   fine_t [NUM_PHASES-1:0]    fine;  // fine position of the requested change
   phase_mask_t               lead;  // strobe at each leading edge
+  phase_mask_t               forced;  // with lead, forced by the transient engine
   phase_mask_t               trail;  // strobe at each trailing edge
   phase_mask_t               mid_on;  // current-sample trigger, once per pulse
   phase_mask_t               skipped;  // strobe when a period's pulse is skipped
 
-  modport dpwm(output state, fine, lead, trail, mid_on, skipped);
-  modport sink(input state, fine, lead, trail, mid_on, skipped);
+  modport dpwm(output state, fine, lead, forced, trail, mid_on, skipped);
+  modport sink(input state, fine, lead, forced, trail, mid_on, skipped);
 endinterface

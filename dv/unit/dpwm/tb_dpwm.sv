@@ -89,6 +89,7 @@ module tb_dpwm #(
   } snapshot_t;
 
   snapshot_t prev;
+  logic [NUM_RAILS-1:0] force_before;  // force_on of the cycle before prev
   pwm_cfg_t limit_pwm[NUM_RAILS];  // pwm record behind the registered edge limits
 
   // TESTBENCH STATE
@@ -306,6 +307,7 @@ module tb_dpwm #(
       prev.run[r] = rail_if.run[r];
       prev.de[r]  = !rail_if.ss_done[r] || light_now[r];
     end
+    force_before = prev.force_on;
     prev.force_on = atr_if.force_on;
     prev.blank = atr_if.blank;
     prev.blank_low = atr_if.blank_low;
@@ -632,6 +634,15 @@ module tb_dpwm #(
       if (cmd != PWM_TRI) begin
         cmd = PWM_TRI;
         gate_off_time[k] = start;
+      end
+    end else if (prev.lead[k] && force_before[r] && cmd == PWM_TRI) begin
+      // A forced leading edge from TRI turns on once dead_rise has passed since the last turn-off
+      longint need;
+      gate_hold[k] = 1'b0;
+      need = longint'(cfg_if.pwm[r].dead_rise) - (start - gate_off_time[k]);
+      if (need <= 31) begin
+        cmd  = PWM_HIGH;
+        fine = fine_t'(need < 0 ? 0 : need);
       end
     end else if (gate_hold[k]) begin
       if (cmd != PWM_TRI) begin
