@@ -35,6 +35,8 @@ rtl/host/vgv_host.sv
 rtl/host/vgv_host_apb.sv
 rtl/host/vgv_host_glb.sv
 rtl/host/vgv_host_rail.sv
+rtl/atr/vgv_atr_rail.sv
+rtl/atr/vgv_atr.sv
 rtl/phm/vgv_phm.sv
 rtl/phm/vgv_phm_table.sv
 rtl/ref/vgv_ref.sv

@@ -7,3 +7,4 @@ dv/check/vgv_host_checker.sv
 dv/check/vgv_host_rail_checker.sv
 dv/check/vgv_phm_checker.sv
 dv/check/vgv_ref_checker.sv
+dv/check/vgv_atr_checker.sv

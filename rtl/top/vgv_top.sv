@@ -213,13 +213,27 @@ module vgv_top
   // CURRENT BALANCE, built later in vgv_bal
   assign trim_if.trim = '0;
 
-  // TRANSIENT ENGINE, built later in vgv_atr
-  assign atr_if.force_on    = '0;
-  assign atr_if.blank       = '0;
-  assign atr_if.blank_low   = '0;
-  assign atr_if.active      = '0;
-  assign atr_if.full_phases = '0;
-  assign stat_if.atr        = '0;
+  // TRANSIENT ENGINE
+  if (ATR_EN) begin : g_atr
+    vgv_atr #(
+        .RAIL1_EN(RAIL1_EN)
+    ) u_atr (
+        .clk(clk),
+        .rst_n(rst_n),
+        .sample_if(sample_if.sink),
+        .rail_if(rail_if.sink),
+        .cfg_if(cfg_if.unit),
+        .atr_if(atr_if.atr),
+        .stat_if(stat_if.atr_out)
+    );
+  end else begin : g_no_atr
+    assign atr_if.force_on    = '0;
+    assign atr_if.blank       = '0;
+    assign atr_if.blank_low   = '0;
+    assign atr_if.active      = '0;
+    assign atr_if.full_phases = '0;
+    assign stat_if.atr        = '0;
+  end
 
   // PROTECTION, built later in vgv_prot
   vgv_sync #(
