@@ -75,9 +75,9 @@ are tied at the top to the values that the build without it uses.
 
 Each unit that is built has its own specification: Compensator (``vgv_comp``),
 Modulator and output stage (``vgv_dpwm`` and ``vgv_gate``), Sense, reference and
-phase table (``vgv_afe``, ``vgv_ref`` and the phase table of ``vgv_phm``), Transient engine (``vgv_atr``) and Register map
-(``vgv_host``). The ports, the reset and the outcome of colliding
-requests are given in Interface.
+phase table (``vgv_afe``, ``vgv_ref`` and the phase table of ``vgv_phm``), Transient
+engine (``vgv_atr``) and Register map (``vgv_host``). The ports, the reset and the
+outcome of colliding requests are given in Interface.
 
 Connections
 -----------

@@ -118,6 +118,15 @@ Tests
    * - ``top_regs``
      - both
      - The register map at the top level.
+   * - ``top_atr_directed``
+     - both
+     - Transient engine bring-up. The engine rules, stepped on the engine's inputs,
+       are compared every cycle with its outputs while both rails are armed on low
+       levels through a restart, then on insertion and release steps, unload with the
+       low side off and on, exit by maximum time and by a stale window, both rails
+       together and a restart of rail 0. Every enabled phase of the rail is checked at
+       n+4 with the dead-time and min-off extensions counted apart, and the event
+       counters are read back. In the reduced build the ATR registers read 0.
 
 Every top-level test runs the pin checker (dead time, command encoding, off states,
 min on and min off at the stage, one current request per pulse, phase order and

@@ -322,3 +322,16 @@ The bound checker vgv_atr_checker asserts for each rail:
 - a new event starts no earlier than LOCKOUT cycles after the last exit,
 - each counter moves by at most one per cycle and only at an entry of its
   kind.
+
+Verification status
+-------------------
+
+We brought the engine up with one directed top-level test (``top_atr_directed``,
+both builds). It steps the rules of this note on the engine's inputs and compares
+the engine outputs with them in every cycle, checks the pins of every enabled
+phase at n+4 on each event, and reads the event counters back. The checker above
+is bound in every top-level test. The results of the run are given in the README.
+
+The handback against the reference model, the bank swap in the cycle of an entry,
+a forced pulse that ends just after its turn-on and the transient latency over the
+full set of steps are left to the transient tests written from this note.

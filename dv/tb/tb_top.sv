@@ -718,6 +718,7 @@ module tb_top
   end
 
   `include "tb_top_tests.svh"
+  `include "tb_top_atr_directed.svh"
 
   initial begin
     for (int r = 0; r < NUM_RAILS; r++) begin

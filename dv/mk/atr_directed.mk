@@ -1,0 +1,5 @@
+# TRANSIENT ENGINE BRING-UP AT THE TOP LEVEL
+TESTS += top_atr_directed
+top_atr_directed.top := tb_top
+top_atr_directed.f := dv/tb/tb_top.f
+top_atr_directed.args := +test=atr_directed
