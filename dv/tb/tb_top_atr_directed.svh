@@ -47,14 +47,17 @@ always @(posedge clk) begin
       automatic bit active = atr_expect[r].force_on || atr_expect[r].blank;
       automatic bit level_ins = e > int'(cfg.ins_level);
       automatic bit level_unl = e < -int'(cfg.unl_level);
-      automatic bit slope_ins = atr_expect[r].previous_ok
-          && (e - atr_expect[r].previous > int'(cfg.ins_slope));
-      automatic bit slope_unl = atr_expect[r].previous_ok
-          && (e - atr_expect[r].previous < -int'(cfg.unl_slope));
+      automatic
+      bit
+      slope_ins = atr_expect[r].previous_ok && (e - atr_expect[r].previous > int'(cfg.ins_slope));
+      automatic
+      bit
+      slope_unl = atr_expect[r].previous_ok && (e - atr_expect[r].previous < -int'(cfg.unl_slope));
       automatic bit insertion = level_ins || (!level_unl && slope_ins);
       automatic bit unload = level_unl || (!level_ins && slope_unl);
-      automatic bit in_band = atr_expect[r].force_on ? (e <= int'(cfg.exit_band))
-          : (e >= -int'(cfg.exit_band));
+      automatic
+      bit
+      in_band = atr_expect[r].force_on ? (e <= int'(cfg.exit_band)) : (e >= -int'(cfg.exit_band));
 
       // outputs of the cycle that just ended
       if (dut.atr_if.force_on[r] != atr_expect[r].force_on
@@ -156,9 +159,9 @@ always @(posedge clk) begin
     for (int r = 0; r < NUM_RAILS; r++)
     for (int p = 0; p < NUM_PHASES; p++)
     if (setup[r].phases[p] && rail_used[r]) begin
-    if (atr_expect[r].blank) exempt[p] = 1'b1;
-    else if (pwm_cmd[p] == PWM_HIGH) exempt[p] = 1'b0;
-  end
+      if (atr_expect[r].blank) exempt[p] = 1'b1;
+      else if (pwm_cmd[p] == PWM_HIGH) exempt[p] = 1'b0;
+    end
 end
 
 // Every enabled phase of the rail HIGH at n+4 on insertion, with only the dead-time
@@ -174,7 +177,7 @@ task automatic check_transient_pins(int rail, longint port_cycle, bit insertion)
       while (ended_cycle() < due - 1) @(posedge clk);
       for (int p = 0; p < NUM_PHASES; p++) begin
         pin_before[p] = pwm_cmd[p];
-        done[p]   = 1'b0;
+        done[p] = 1'b0;
       end
       @(posedge clk);
       for (int p = 0; p < NUM_PHASES; p++) begin
@@ -224,8 +227,8 @@ endtask
 
 task automatic program_atr(int rail, int ins_level, int ins_slope, int unl_level, int unl_slope,
                            int exit_band, int max_time, int lockout, bit blank_low, bit enable);
-  wr(rail_reg(rail, R_ATR_LEVEL), 32'(ins_level) | (32'(ins_slope) << 8) | (32'(unl_level) << 16) |
-     (32'(unl_slope) << 24));
+  wr(rail_reg(rail, R_ATR_LEVEL),
+     32'(ins_level) | (32'(ins_slope) << 8) | (32'(unl_level) << 16) | (32'(unl_slope) << 24));
   wr(rail_reg(rail, R_ATR_TIME), 32'(max_time) | (32'(lockout) << 16));
   wr(rail_reg(rail, R_ATR_CTRL), 32'(enable) | (32'(blank_low) << 1) | (32'(exit_band) << 8));
   commit(rail);
@@ -319,7 +322,7 @@ task automatic test_atr_directed();
   end
 
   for (int r = 0; r < NUM_RAILS; r++)
-  if (rail_used[r]) program_atr(r, 20, 12, 20, 12, 6, 640, 320, 1'b0, 1'b1);
+    if (rail_used[r]) program_atr(r, 20, 12, 20, 12, 6, 640, 320, 1'b0, 1'b1);
   run_us(20.0);
 
   // Insertion and release at two slew rates on rail 0
