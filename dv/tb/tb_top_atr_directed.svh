@@ -124,17 +124,18 @@ always @(posedge clk) begin
 end
 
 // Last cycles of each phase, printed with a late turn-on
-localparam int HISTORY = 16;
-string pin_history[NUM_PHASES][HISTORY];
+localparam int PIN_HISTORY = 16;
+string pin_history[NUM_PHASES][PIN_HISTORY];
 
 function automatic void print_history(int phase);
-  for (int k = HISTORY - 1; k >= 0; k--) $display("  phase %0d: %s", phase, pin_history[phase][k]);
+  for (int k = PIN_HISTORY - 1; k >= 0; k--)
+  $display("  phase %0d: %s", phase, pin_history[phase][k]);
 endfunction
 
 // Pins seen at the edge that ends each cycle
 always @(posedge clk) begin
   for (int p = 0; p < NUM_PHASES; p++) begin
-    for (int k = HISTORY - 1; k > 0; k--) pin_history[p][k] = pin_history[p][k-1];
+    for (int k = PIN_HISTORY - 1; k > 0; k--) pin_history[p][k] = pin_history[p][k-1];
     pin_history[p][0] = $sformatf(
         "cycle %0d pin %s/%0d request %s/%0d lead %0b forced %0b force %02b blank %02b",
         ended_cycle(),
@@ -234,7 +235,7 @@ task automatic program_atr(int rail, int ins_level, int ins_slope, int unl_level
   commit(rail);
 endtask
 
-task automatic check_atr_counters();
+task automatic check_directed_counters();
   logic [31:0] stat;
   for (int r = 0; r < NUM_RAILS; r++) begin
     if (!rail_used[r]) continue;
@@ -258,7 +259,7 @@ task automatic wait_event_end(int rail, real timeout_us);
 endtask
 
 // One load step on a rail; returns whether the engine fired.
-task automatic atr_step(int rail, real amps, real ramp_us, output bit fired);
+task automatic directed_step(int rail, real amps, real ramp_us, output bit fired);
   int entries_at_start = atr_entries[rail];
   plant.set_load(rail, amps, ramp_us);
   run_us(ramp_us + 3.0);
@@ -326,24 +327,24 @@ task automatic test_atr_directed();
   run_us(20.0);
 
   // Insertion and release at two slew rates on rail 0
-  atr_step(0, 200.0, 0.0, fired);
+  directed_step(0, 200.0, 0.0, fired);
   if (!fired) tb_error("200 A step on rail 0 did not fire the engine");
   run_us(30.0);
-  atr_step(0, 0.0, 0.0, fired);
+  directed_step(0, 0.0, 0.0, fired);
   if (!fired) tb_error("200 A release on rail 0 did not fire the engine");
   run_us(30.0);
-  atr_step(0, 250.0, 0.5, fired);
+  directed_step(0, 250.0, 0.5, fired);
   run_us(30.0);
 
   // Unload with the low side on while blanked
   program_atr(0, 20, 12, 20, 12, 6, 640, 320, 1'b1, 1'b1);
-  atr_step(0, 0.0, 0.0, fired);
+  directed_step(0, 0.0, 0.0, fired);
   if (!fired) tb_error("250 A release on rail 0 did not fire the engine");
   run_us(30.0);
 
   // Exit by maximum time
   program_atr(0, 20, 12, 20, 12, 0, 24, 100, 1'b0, 1'b1);
-  atr_step(0, 200.0, 0.0, fired);
+  directed_step(0, 200.0, 0.0, fired);
   if (!fired) tb_error("step for the maximum-time exit did not fire the engine");
   run_us(40.0);
 
@@ -390,11 +391,11 @@ task automatic test_atr_directed();
   $display("rail 0 restart: %0d samples past a level with the engine not armed",
            atr_softstart_crossings[0]);
   run_us(30.0);
-  atr_step(0, 220.0, 0.0, fired);
+  directed_step(0, 220.0, 0.0, fired);
   if (!fired) tb_error("step after the restart did not fire the engine");
   run_us(40.0);
 
-  check_atr_counters();
+  check_directed_counters();
   $display("transient engine: %0d/%0d events, %0d output mismatches", atr_entries[0],
            atr_entries[1], atr_mismatches);
   $display("transient pins: %0d phases at n+4, %0d after the dead time, %0d after min off",
