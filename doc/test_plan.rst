@@ -65,6 +65,12 @@ Tests
      - default
      - Fixed point against floating point over random coefficients and inputs,
        including clamped runs. Prints the largest error.
+   * - ``atr_unit``
+     - default
+     - Transient engine alone against its rules, stepped in the testbench, over 250,000
+       cycles of random samples, stale gaps, arming changes and settings, with a reset
+       in traffic. It fails unless every entry kind, every exit cause, a held lockout,
+       a maximum time of 0, blanking low and a saturated counter are seen.
    * - ``dpwm_smoke``
      - default
      - Modulator and gate bring-up.

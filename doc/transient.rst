@@ -326,11 +326,19 @@ The bound checker vgv_atr_checker asserts for each rail:
 Verification status
 -------------------
 
-We brought the engine up with one directed top-level test (``top_atr_directed``,
-both builds). It steps the rules of this note on the engine's inputs and compares
-the engine outputs with them in every cycle, checks the pins of every enabled
-phase at n+4 on each event, and reads the event counters back. The checker above
-is bound in every top-level test. The results of the run are given in the README.
+We brought the engine up with two tests. Both step the rules of this note on the
+engine's inputs and compare the engine outputs and counters with them in every
+cycle.
+
+- ``atr_unit`` (default build) drives vgv_atr alone with random samples, stale
+  gaps, arming changes and settings, including a maximum time and a lockout of 0
+  and counters past 255.
+- ``top_atr_directed`` (both builds) runs the whole block against the plant. It
+  also checks the pins of every enabled phase at n+4 on each event, with the
+  dead-time and min-off extensions counted apart, and reads the counters back.
+
+The checker above is bound in both. The results of the runs are given in the
+README.
 
 The handback against the reference model, the bank swap in the cycle of an entry,
 a forced pulse that ends just after its turn-on and the transient latency over the
