@@ -200,9 +200,9 @@ Leading edge
 ~~~~~~~~~~~~
 
 A crossing of phase k happens in the cycle in which the rail's count equals
-the phase's offset. A crossing of an active, enabled phase sets a pending
-leading edge. The pending edge fires in the first cycle, the crossing cycle
-or later, in which all of these hold:
+the phase's offset. A crossing of an active, enabled phase, outside a transient
+force or blank of its rail, sets a pending leading edge. The pending edge fires
+in the first cycle, the crossing cycle or later, in which all of these hold:
 
 - the rail runs (``run``) and is not blanked,
 - the phase is not HIGH,
@@ -347,16 +347,23 @@ in Transient engine.
   The skip flag is ignored, a pending leading edge is used up, and ``lead``
   and the mid-on trigger behave as for a normal leading edge. ``forced[k]``
   is high together with ``lead[k]`` for a leading edge taken while
-  ``force_on`` is high. While force stays
-  high the phase stays HIGH. When it falls, the pulse ends by the trailing
-  edge rule, counted from its own leading edge, so min on holds from the
-  actual turn-on whatever caused it.
+  ``force_on`` is high. While force stays high the phase stays HIGH, and a
+  crossing in a cycle with force high is dropped, because the forced pulse
+  stands for that period's pulse. When force falls, the pulse ends by the
+  trailing edge rule, counted from its own leading edge, so min on holds from
+  the actual turn-on whatever caused it.
 - Blank. ``blank[r]`` high at n+2 ends every pulse of such phases at n+3 with
   fine code 0, regardless of min on, and puts every such phase in LOW if
   ``blank_low[r]`` is set and in TRI otherwise, for as long as blank stays
-  high. Blank wins over force. A crossing during blanking stays pending. When
-  blank falls, a phase left LOW goes to TRI in the next cycle if the rail is in
-  DE mode and stays LOW otherwise.
+  high. Blank wins over force. A crossing in a cycle with blank high is
+  dropped, so that period has no pulse. When blank falls, a phase left LOW
+  goes to TRI in the next cycle if the rail is in DE mode and stays LOW
+  otherwise.
+
+A crossing held over an event would otherwise fire in the same cycle on every
+phase whose crossing fell inside it, and the resulting current surge of all
+phases in step would start the next event. Dropping it makes each phase come
+back at its own offset.
 
 .. list-table:: Transient timing for a phase that is TRI, with min off and the dead time passed
    :header-rows: 1

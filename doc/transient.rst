@@ -220,7 +220,8 @@ is not HIGH becomes HIGH in cycle n+3, subject to its min off, as a leading
 edge with ``lead``. The skip flag and the active mask are ignored, and a
 pending leading edge is used up. A phase that is already HIGH stays HIGH.
 While force stays high no phase of the rail ends its pulse by its edge
-register.
+register, and a crossing of a phase offset is dropped, because the forced
+pulse stands for that period's pulse.
 
 The output stage takes a forced leading edge by the command that the phase
 shows in the cycle of the leading edge (n+3 without a min-off wait):
@@ -259,8 +260,8 @@ pulse in cycle n+3 regardless of min on. The requested state is LOW when
 ``blank_low[r]`` is high and TRI otherwise, for as long as blank stays high.
 At the pins a HIGH command is TRI in cycle n+4 with fine code 0. With
 ``blank_low`` the command then turns LOW once ``dead_fall`` has passed. A
-crossing during blanking stays pending and fires after blank falls, subject
-to min off. When blank falls, a phase left LOW goes to TRI in the next cycle
+crossing during blanking is dropped, so each phase fires next at its own
+offset and the phases do not restart in step. When blank falls, a phase left LOW goes to TRI in the next cycle
 if the rail is in diode-emulation mode and stays LOW otherwise.
 
 Protection overrides force and blank at the output stage, as for any other

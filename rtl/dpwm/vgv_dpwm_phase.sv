@@ -147,7 +147,9 @@ module vgv_dpwm_phase
       trail_q   <= trail_next;
       skipped_q <= skip_event;
       blank_q   <= blank;
-      pend_q    <= run && enabled && active && pend_any && !can_lead;
+      // A crossing under force or blank is dropped, so the phases of a rail come back
+      // at their own offsets after an event instead of firing together.
+      pend_q    <= run && enabled && active && pend_any && !can_lead && !force_on && !blank;
       armed_q   <= lead_next || (armed_q && !mid_on);
       on_q      <= (edge_time > TIME_W'(dead_rise)) ? edge_time - TIME_W'(dead_rise) : '0;
 

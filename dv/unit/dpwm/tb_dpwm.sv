@@ -496,6 +496,7 @@ module tb_dpwm #(
       fail($sformatf("phase %0d leading edge without a crossing", k));
     end
     if (pwm_if.lead[k] || pwm_if.skipped[k]) pending[k] = 1'b0;
+    if (prev.force_on[r] || prev.blank[r]) pending[k] = 1'b0;
     if (pwm_if.skipped[k]) skips++;
 
     // Trailing edge from the edge register of the previous cycle
