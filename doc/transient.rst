@@ -237,9 +237,12 @@ shows in the cycle of the leading edge (n+3 without a min-off wait):
   n+4+floor(``dead_rise``/32) with fine code ``dead_rise`` mod 32.
 
 A phase inside its min-off interval takes its leading edge in the first cycle
-L >= n+3 in which min off has passed, and the rules above then apply with L in
-place of n+3. These two waits (min off and dead time) are the only extensions
-of the 4-cycle bound.
+L >= n+3 in which min off has passed and ``force_on`` of cycle L - 1 is still
+high, and the rules above then apply with L in place of n+3. These two waits
+(min off and dead time) are the only extensions of the 4-cycle bound. A phase
+whose min off outlasts the event is not forced, because a forced edge after the
+exit would act against the decision that ended the event. It fires next at its
+own offset.
 
 Scheduled leading edges keep the uniform rule of the output stage: the
 command passes through TRI for ``dead_rise`` at every scheduled leading edge,
