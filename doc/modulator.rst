@@ -343,7 +343,8 @@ assigned to rail r, active or shed. The engine that drives them is described
 in Transient engine.
 
 - Force. ``force_on[r]`` high at n+2 makes the state HIGH at n+3 for every
-  such phase that is not HIGH, waiting for min off where it has not passed.
+  such phase that is not HIGH, waiting for min off where it has not passed,
+  for as long as force stays high.
   The skip flag is ignored, a pending leading edge is used up, and ``lead``
   and the mid-on trigger behave as for a normal leading edge. ``forced[k]``
   is high together with ``lead[k]`` for a leading edge taken while
