@@ -76,7 +76,7 @@ vgv_gate:
      - clock, synchronous active-low reset
    * - ``pwm_if`` (vgv_pwm_if.sink)
      - in
-     - ``state``, ``fine`` and ``lead`` per phase
+     - ``state``, ``fine``, ``lead`` and ``forced`` per phase
    * - ``safe_if`` (vgv_safe_if.sink)
      - in
      - ``safe`` and ``safe_low`` per phase
@@ -200,9 +200,9 @@ Leading edge
 ~~~~~~~~~~~~
 
 A crossing of phase k happens in the cycle in which the rail's count equals
-the phase's offset. A crossing of an active, enabled phase sets a pending
-leading edge. The pending edge fires in the first cycle, the crossing cycle
-or later, in which all of these hold:
+the phase's offset. A crossing of an active, enabled phase, outside a transient
+force or blank of its rail, sets a pending leading edge. The pending edge fires
+in the first cycle, the crossing cycle or later, in which all of these hold:
 
 - the rail runs (``run``) and is not blanked,
 - the phase is not HIGH,
@@ -339,24 +339,34 @@ Transient inputs
 ----------------
 
 ``atr_if.force_on[r]`` and ``atr_if.blank[r]`` apply to every enabled phase
-assigned to rail r, active or shed. They are driven 0 until the transient
-engine is built.
+assigned to rail r, active or shed. The engine that drives them is described
+in Transient engine.
 
 - Force. ``force_on[r]`` high at n+2 makes the state HIGH at n+3 for every
-  such phase that is not HIGH, waiting for min off where it has not passed.
+  such phase that is not HIGH, waiting for min off where it has not passed,
+  for as long as force stays high.
   The skip flag is ignored, a pending leading edge is used up, and ``lead``
-  and the mid-on trigger behave as for a normal leading edge. While force stays
-  high the phase stays HIGH. When it falls, the pulse ends by the trailing
-  edge rule, counted from its own leading edge, so min on holds from the
-  actual turn-on whatever caused it.
+  and the mid-on trigger behave as for a normal leading edge. ``forced[k]``
+  is high together with ``lead[k]`` for a leading edge taken while
+  ``force_on`` is high. While force stays high the phase stays HIGH, and a
+  crossing in a cycle with force high is dropped, because the forced pulse
+  stands for that period's pulse. When force falls, the pulse ends by the
+  trailing edge rule, counted from its own leading edge, so min on holds from
+  the actual turn-on whatever caused it.
 - Blank. ``blank[r]`` high at n+2 ends every pulse of such phases at n+3 with
   fine code 0, regardless of min on, and puts every such phase in LOW if
   ``blank_low[r]`` is set and in TRI otherwise, for as long as blank stays
-  high. Blank wins over force. A crossing during blanking stays pending. When
-  blank falls, a phase left LOW goes to TRI in the next cycle if the rail is in
-  DE mode and stays LOW otherwise.
+  high. Blank wins over force. A crossing in a cycle with blank high is
+  dropped, so that period has no pulse. When blank falls, a phase left LOW
+  goes to TRI in the next cycle if the rail is in DE mode and stays LOW
+  otherwise.
 
-.. list-table:: Transient timing for a phase that is not HIGH, with min off passed
+A crossing held over an event would otherwise fire in the same cycle on every
+phase whose crossing fell inside it, and the resulting current surge of all
+phases in step would start the next event. Dropping it makes each phase come
+back at its own offset.
+
+.. list-table:: Transient timing for a phase that is TRI, with min off and the dead time passed
    :header-rows: 1
 
    * - cycle
@@ -370,17 +380,15 @@ engine is built.
      - ``force_on`` registered
    * - n+3
      - vgv_dpwm
-     - state HIGH, ``lead``
+     - state HIGH, ``lead`` and ``forced``
    * - n+4
      - vgv_gate
-     - ``pwm_cmd`` TRI
-   * - n+4 + dead_rise / 32
-     - vgv_gate
-     - ``pwm_cmd`` HIGH, with fine code ``dead_rise`` mod 32
+     - ``pwm_cmd`` HIGH with fine code 0
 
-A phase that was TRI also waits ``dead_rise`` after n+4, because every leading
-edge passes through TRI for the dead time. This is the dead-time extension of
-the transient target.
+A phase that was LOW at n+3 is TRI at n+4 and HIGH at
+n+4 + ``dead_rise`` / 32, with fine code ``dead_rise`` mod 32. This is the
+dead-time extension of the transient target. The output stage rule for a
+forced leading edge is given under Normal operation below.
 
 Run and enable
 ~~~~~~~~~~~~~~
@@ -428,8 +436,19 @@ the phase was already TRI. The high side therefore turns on exactly
 ``dead_rise`` after the start of cycle X + 1 at every leading edge, whether the
 phase was LOW or TRI before, so the stage sees every pulse for its edge
 register less ``dead_rise`` and the phase spacing at the pins equals the
-spacing of the offsets. For any other request in cycle X with fine code rf,
-the command of cycle X + 1 is:
+spacing of the offsets.
+
+A forced leading edge (``forced[k]`` high with ``lead[k]``) on a phase whose
+command is TRI is the exception. No turn-off is counted, and the command turns
+HIGH at max((X + 1) * 32, T + ``dead_rise``) in fine steps, where T is the
+time of the last turn-off. A phase that has been TRI for at least
+``dead_rise`` is therefore HIGH in cycle X + 1 with fine code 0, which the
+transient target needs. A forced leading edge on a LOW phase follows the
+uniform rule. Such a forced pulse is seen by the stage for its full edge
+register when it takes the fast path, which is longer than min on.
+
+For any other request in cycle X with fine code rf, the command of cycle
+X + 1 is:
 
 - requested state equal to the command: no change, fine code 0,
 - HIGH or LOW requested while the command is the other one of the two: TRI
@@ -463,8 +482,8 @@ The inputs are taken in this order of priority:
 #. Hold. Both cases above set the hold flag, and so does reset. While the flag
    is set the command is TRI (fine code 0 on the change), whatever the
    request. It clears in a cycle in which ``pwm_if.lead[k]`` is high, and the
-   leading edge is then handled as above, so the first turn-on passes through
-   TRI for ``dead_rise``.
+   leading edge is then handled as above, so the first turn-on follows the
+   last turn-off by at least ``dead_rise``.
 #. The leading edge and the requested state, as above.
 
 After a safe request or a disable is released, the phase therefore stays off
@@ -528,7 +547,7 @@ rules in this note:
 - the safe state in one cycle, TRI until the next leading edge after release
   and the first turn-on one dead time after it, and the low-side safe state
   after ``dead_fall``,
-- force to HIGH in one cycle and blank to TRI in one cycle,
+- force to HIGH and blank to TRI in one cycle at the modulator,
 - the DE low interval during soft start, ending exactly at T + D.
 
 Not run yet: the unit testbench against the reference model, rail 1, light

@@ -37,6 +37,8 @@ rtl/host/vgv_host_i2c.sv
 rtl/host/vgv_host_fvid.sv
 rtl/host/vgv_host_glb.sv
 rtl/host/vgv_host_rail.sv
+rtl/atr/vgv_atr_rail.sv
+rtl/atr/vgv_atr.sv
 rtl/phm/vgv_phm.sv
 rtl/phm/vgv_phm_table.sv
 rtl/prot/vgv_prot_log.sv

@@ -14,3 +14,4 @@ dv/check/vgv_host_i2c_checker.sv
 dv/check/vgv_host_fvid_checker.sv
 dv/check/vgv_prot_checker.sv
 dv/check/vgv_prot_log_checker.sv
+dv/check/vgv_atr_checker.sv

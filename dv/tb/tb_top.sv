@@ -721,6 +721,7 @@ module tb_top
   `include "tb_top_loop_tests.svh"
   `include "tb_top_tlm_tests.svh"
   `include "tb_top_prot_directed.svh"
+  `include "tb_top_atr_directed.svh"
 
   initial begin
     for (int r = 0; r < NUM_RAILS; r++) begin
