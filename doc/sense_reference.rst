@@ -198,13 +198,14 @@ Status counters
 
 A counter shows an event at most 3 cycles after the event.
 
-Diode emulation (not built)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Diode emulation and late results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In diode emulation a phase current sample will be scaled by the conduction
-time over the period, and a period whose pulse is skipped will count as a
-sample of zero. Light-load operation is not built yet, so the front end
-applies neither rule.
+In light load a result is scaled by the conduction time over the period, a
+skipped pulse counts as a result of zero, and a result whose request was
+accepted after its pulse ended is discarded and counted in ``late_count``.
+The phase manager note gives the rules ("Diode-emulation current scaling" and
+"Late current results").
 
 Reference (vgv_ref)
 -------------------
@@ -400,31 +401,36 @@ Ports
      - Use
    * - ``cfg`` (vgv_cfg_if.unit)
      - in
-     - ``pwm.period``, ``phm.n_max``, ``phase``
+     - ``pwm.period``, ``phm``, ``phase``
    * - ``table`` (vgv_table_if.phm)
      - out
      - phase table and ``req`` per rail, ``ack`` in
    * - ``preload`` (vgv_preload_if.phm)
      - out
-     - driven 0
+     - KEEP preload after a change of count or light flag
    * - ``meas``, ``atr``, ``rail`` (sink modports)
      - in
-     - not used yet
+     - ``rail_cur``, transient state, ``run`` and ``ss_done``
+   * - ``ontime`` (vgv_ontime_if.mon)
+     - in
+     - ``wrap`` per rail
    * - ``stat`` (vgv_stat_if.phm_out)
      - out
-     - ``count`` of the applied table, the rest 0
+     - count, light flag and add and drop events of the applied tables
 
 Active set and offsets
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The table of rail r is a function of three inputs: the period P
-(``pwm.period``), the phase count ``n_max`` and the set of phases whose
-``phase`` record has ``enable`` set and ``rail`` = r. ``auto_en`` is ignored
-for now. The table has
+(``pwm.period``), the requested count and light flag, and the set of phases
+whose ``phase`` record has ``enable`` set and ``rail`` = r. The requested count
+is ``n_max`` unless the phase manager moves it (see "Phase count" in the phase
+manager note). The table has
 
-- N = min(``n_max``, number of phases in the set),
+- N = min(requested count, number of phases in the set),
 - ``mask`` = the N lowest-indexed phases of the set, ``count`` = N,
-- ``period`` = P, ``light`` = 0,
+- ``period`` = P, ``light`` = the requested light flag,
+- ``recip`` = floor(2^20 / P),
 - for the k-th phase of the mask (k from 0), ``offset`` = round(kP/N),
   with halves rounded up, which is floor((2kP + N) / 2N).
 
@@ -457,10 +463,7 @@ after the ``ack``, so its ``req`` rises two cycles after the ``ack``.
 ``stat.phm[r].count`` takes the count of a table when it is acknowledged.
 
 With ``RAIL1_EN`` = 0 rail 1 builds no table and keeps ``req`` low. With
-``LIGHT_LOAD_EN`` set or not, ``light`` is 0 because light load is not built.
-Adding and dropping phases against the rail current and the light-load mode
-will be added in this unit and will change only the phase count and the mode
-that feed the build.
+``LIGHT_LOAD_EN`` = 0 ``light`` is always 0.
 
 Unit tests
 ----------

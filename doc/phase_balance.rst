@@ -1,0 +1,332 @@
+Phase manager, light load and current balance
+=============================================
+
+vgv_phm decides how many phases each rail runs and whether the rail is in
+light load, and hands the result to the table builder described under "Phase
+table" in the sense and reference note. vgv_bal turns the phase currents into
+a signed on-time trim per phase. The front end scales current samples taken in
+diode emulation and drops results that arrive too late to describe their pulse.
+
+Cycle n is the cycle in which an event is present at an input of the unit, and
+a result "at n+k" is visible at a register output in cycle n+k. A wrap of rail
+r is a cycle with ``ontime_if.wrap[r]`` high (count P - 1). N is the count of
+the table applied last, and ``members`` the enabled phases assigned to the
+rail. Counters saturate and are cleared only by reset.
+
+Phase count
+-----------
+
+Limits
+~~~~~~
+
+Every cycle the phase manager forms, per rail:
+
+- N_full = min(``n_max``, number of ``members``),
+- N_low = min(max(``n_min``, 1), N_full).
+
+While ``auto_en`` is 0, or ``rail_if.run[r]`` is low, or
+``atr_if.full_phases[r]`` is high, the requested count is N_full. Otherwise it
+moves by one phase at a time as below and is held within N_low to N_full. The
+requested count and the light flag feed the table builder in place of
+``n_max``, so a new request starts a build as any other input change does.
+
+Current filter
+~~~~~~~~~~~~~~
+
+At every wrap of rail r the filter state f (18 bits signed, reset 0) takes
+
+``f = f - (f >>> 2) + rail_cur[r]``
+
+with ``rail_cur[r]`` of the wrap cycle, so the filtered current
+I_f = f >>> 2 is in 0.125 A and settles with a time constant of about four
+periods. The decisions at a wrap use f as it was before that wrap's update.
+
+Add and drop
+~~~~~~~~~~~~
+
+At every wrap w of a rail in automatic mode the phase manager evaluates:
+
+- add when I_f > N * ``add_level`` and N < N_full,
+- drop when I_f < (N - 1) * ``drop_level`` and N > N_low.
+
+Both products are registered from N and the levels, so they follow a new
+table two cycles after its ack. Because the drop test uses N - 1, the
+current per phase after a drop is below ``drop_level`` and the rail does not
+add back, as long as ``drop_level`` is below ``add_level``.
+
+A decision is taken when its condition has held at D consecutive wraps, where
+D is ``dwell`` (0 counts as 1). One dwell counter per rail counts these wraps
+and is cleared by a wrap at which neither condition holds, by a change from
+add to drop or back, and by every table apply. A decision moves the requested
+count by one (add: N + 1, drop: N - 1) and clears the counter. No decision is
+evaluated while the requested count differs from N or a table request is open,
+so the rail changes by one phase per table.
+
+The table builder keeps the mask ascending, so an add enables the lowest
+inactive member and a drop removes the highest active one. Offsets follow
+round(kP/N) as for any table, and every change reaches the modulator at a wrap
+through the table handshake.
+
+Transient events
+~~~~~~~~~~~~~~~~
+
+- ``atr_if.full_phases[r]`` sets the requested count to N_full at once,
+  without dwell, clears the dwell counter and leaves light load.
+- While ``atr_if.active[r]`` is high a drop decision is not taken. The dwell
+  counter goes on counting, so a drop whose condition has held for D wraps is
+  taken at the first wrap after the event at which the condition still holds.
+- A drop whose table was offered before the event is applied at the next
+  wrap, because an offered table cannot be withdrawn. The full-count table
+  follows at the wrap after it.
+
+Period change during an add
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The builder takes period, count, light flag and members together at the start
+of each build, and restarts when any of them changes before the table is
+offered. A period committed while an add is being built therefore goes into
+the same table and applies at one wrap with it. A table already offered
+carries the old period, and the new period follows in the next table.
+
+Light load
+----------
+
+Light load exists when ``LIGHT_LOAD_EN`` is 1. With it at 0 no logic is built,
+the light flag of every table is 0 and the status bit reads 0.
+
+Entry and exit
+~~~~~~~~~~~~~~
+
+The rail enters light load (requested light flag 1) at a wrap at which, for D
+consecutive wraps, all of these held:
+
+- ``light_en`` is 1 and the rail is in regulate (``ss_done``),
+- no transient event (``active`` and ``full_phases`` low),
+- the requested count equals N and N equals N_low (N_full when ``auto_en``
+  is 0),
+- I_f < ``light_entry``.
+
+The same dwell counter serves entry. While the requested flag is 1 no add or
+drop is evaluated, and the flag returns to 0 at once when any of these holds:
+
+- I_f > ``light_exit`` at a wrap,
+- ``atr_if.active[r]`` or ``atr_if.full_phases[r]`` is high,
+- ``light_en`` is 0 or ``ss_done`` is low.
+
+Modulator behaviour
+~~~~~~~~~~~~~~~~~~~
+
+The light flag of the applied table puts the rail in diode emulation, with
+the low interval given under "Off states" in the modulator note (the interval
+ends after ``de_ratio``/8 of the on-time and never before the dead time plus
+one cycle, then the phase goes tri-state). Pulse skipping below the minimum
+pulse holds in every mode, so at light load a short on-time is skipped and
+the phase stays tri-state for the period.
+
+Compensator preload
+-------------------
+
+When a table is applied whose count or light flag differs from the table
+before it, ``preload.req[r]`` is high in the cycle after the ack, with
+``use_duty`` 0. This is the KEEP rule that the compensator also uses to hand
+back after a transient event, so the next on-time continues from the present
+one without a bump. ``duty`` is driven 0.
+
+Phase manager status
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``count``
+     - N of the applied table
+   * - ``light``
+     - light flag of the applied table
+   * - ``add_events``
+     - applied tables with a count above the one before
+   * - ``drop_events``
+     - applied tables with a count below the one before
+
+Settled spacing
+---------------
+
+A period of rail r is settled when it starts at a wrap at least two full
+periods after the last table apply of the rail, and, from that earlier wrap to
+the end of the period, the rail ran (``run``), no transient event was active,
+no safe request reached a phase of the rail, and no leading edge of the rail
+was skipped or delayed by min off. In a settled period every active phase
+fires exactly one leading edge, at count ``offset``, and the edges come in
+ascending phase order. Successive edges, including the step from the last to
+the first of the next period, are g apart with |g N - P| < N, which is one
+coarse count of 360/N degrees.
+
+Diode-emulation current scaling
+-------------------------------
+
+A mid-on sample in diode emulation sees half the peak of a triangle that lasts
+for the on-time and the low interval, not the average over the period. The
+front end therefore scales every current result of a pulse that fired in
+light load by the conduction time over the period.
+
+Reciprocal of the period
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each table carries ``recip`` = floor(2^20 / P) (13 bits), formed by the
+builder with a bit-serial restoring division of 13 steps. No divide operator
+is used. The front end keeps the ``recip`` and the light flag of the table
+applied last on each rail.
+
+Scale per rail
+~~~~~~~~~~~~~~
+
+Each on-time strobe of rail r with on-time T (``ontime_if.ontime``, fine
+steps) updates the rail's scale s_r (2^-10, at most 1024) three cycles later:
+
+- C = T + (((T - ``dead_rise``) * ``de_ratio``) >> 3), with T - ``dead_rise``
+  taken as 0 when negative,
+- s_r = min(1024, (C * ``recip``) >> 15).
+
+C is the conduction time in fine steps, and 32 P fine steps make one period.
+s_r is 1024 after reset.
+
+Use of the scale
+~~~~~~~~~~~~~~~~
+
+At ``mid_on[p]`` the phase keeps s_p = s_r if its rail is in light load, and
+1024 otherwise. The trimmed result of that pulse is then
+
+``phase_cur[p] = sat12(((c - iadc_offset) * ((iadc_gain * s_p) >> 10)) >>> 10)``
+
+which equals the normal trim when s_p is 1024. The gain product is formed in
+the stage that forms c - ``iadc_offset``, so the result timing is unchanged.
+
+A ``skipped[p]`` strobe in cycle n while the rail of phase p is in light load
+writes ``phase_cur[p]`` = 0 with ``phase_valid[p]`` at n+1, and the rail sum
+follows as for a result. If a result of phase p is written in the same cycle,
+the zero is kept.
+
+Late current results
+--------------------
+
+A request of phase p is late when ``trail[p]`` comes in the cycle in which
+the request is loaded, or in a cycle in which it is presented at the port
+(``iadc_req_valid`` high) and not accepted. A request accepted in the cycle of
+the trailing edge is not late. Its tag
+carries a late bit. A matched result with the late bit set does not change
+``phase_cur``, raises no ``phase_valid`` and therefore reaches neither
+balance, averaged OCP nor the load line. It increments the 16-bit
+``late_count`` in the front-end status.
+
+Current balance
+---------------
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``cfg`` (vgv_cfg_if.unit)
+     - in
+     - ``bal``, ``phase``
+   * - ``meas`` (vgv_meas_if.sink)
+     - in
+     - ``phase_cur``, ``temp``
+   * - ``tbl`` (vgv_table_if.mon)
+     - in
+     - applied mask per rail, taken at each ack
+   * - ``atr`` (vgv_atr_if.sink)
+     - in
+     - ``active`` per rail
+   * - ``trim`` (vgv_trim_if.bal)
+     - out
+     - signed trim per phase, fine steps
+
+Rounds
+~~~~~~
+
+The balance works in rounds, one every 256 cycles for both rails, counted from
+the end of reset. In the first cycle of a round (the snapshot cycle) it takes
+``phase_cur``, ``temp``, the applied masks, ``atr_if.active`` and the
+configuration. Phase k takes part (a_k = 1) when ``bal.enable`` is 1 and k is
+in the applied mask of its rail. A rail is held in a round when ``active`` of
+the rail is high at the snapshot.
+
+The new trims of a round are written together, in the cycle 40 cycles after
+the snapshot. Trims reach the edges with the next on-time strobe of the rail,
+as stated in the modulator note.
+
+Weights
+~~~~~~~
+
+With the temperature t (signed) and the knee k_t (``temp_knee``, unsigned):
+
+- derate d = min(255, ((t - k_t) * ``derate_slope``) >> 4) when t > k_t,
+  else 0,
+- weight w_k = max(``bal_weight``\ :sub:`k` - d, 0), in 2^-7.
+
+The derate is the same for every phase, so on its own it changes no error.
+
+Errors
+~~~~~~
+
+Per rail, over the phases that take part:
+
+- gain-corrected current G_k = sat12((I_k * ``bal_gain``\ :sub:`k`) >>> 9),
+- S = sum of G_k (16 bits signed), W = sum of w_k (13 bits),
+- error e_k = G_k * W - w_k * S (27 bits signed).
+
+The errors of the active phases of a rail sum to exactly zero in every round,
+whatever the weights, and the bound checker of vgv_bal asserts this. A phase
+above its share has a positive error. For the gains that follow, the error is
+normalized by the active count N_a of the rail with the table reciprocal
+R[N_a] = ceil(2^19 / N_a) of the phase table:
+
+``u_k = (e_k * R[N_a]) >>> 19``
+
+Integrators and trims
+~~~~~~~~~~~~~~~~~~~~~
+
+Each phase has an integrator a_k, 34 bits signed, reset 0. With
+g = ``gain_shift``, L = ``trim_limit`` and A the sum of a_k over the phases
+of the rail that take part, a round computes for every phase that takes part
+in a rail that is not held:
+
+- mean m = (A * R[N_a]) >>> 19,
+- a_k = clamp(a_k - m + u_k, -B, B), with B = (L << (g + 8)) + (2^(g+8) - 1),
+- trim_k = clamp(-((a_k >>> (g + 8)) + (u_k >>> g)), -L, L).
+
+The trim is a proportional term plus the integral, so the loop stays damped
+against the inductor, whose current responds to a trim with a time constant of
+L/DCR. Subtracting the mean of the integrators every round keeps them
+zero-sum, so the trims carry no common part that the voltage loop would have
+to cancel. The rounding leaves the trims of an unclamped rail summing to at
+most 2 N_a + 2 fine steps in magnitude.
+
+A phase that does not take part has a_k = 0 and trim 0 after the round, so a
+dropped phase loses its state and a phase that is added later starts from a
+zero trim. The phases of a held rail keep their integrators and trims. With
+``bal.enable`` 0 every integrator and trim is 0 after the next round.
+
+Checks and figures
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Checked by
+   * - Sum of e_k over the active phases of a rail is 0
+     - assertion in the bound checker of vgv_bal, every round
+   * - Every trim within plus or minus ``trim_limit``
+     - assertion in the bound checker of vgv_bal
+   * - Trim 0 for a phase outside the applied mask, after a round
+     - assertion in the bound checker of vgv_bal
+   * - Every phase current within 4% of the mean 400 us after start, 12 phases
+       at 600 A with plus and minus 10% DCR
+     - top-level balance target test, printed as a MEASURE line
