@@ -1,7 +1,9 @@
-// Phase table handshake and offset range checks.
+// Phase table handshake, offset range and phase manager checks.
 module vgv_phm_checker
   import vgv_pkg::*;
-(
+#(
+    parameter bit LIGHT_LOAD_EN = 1'b1
+) (
     input logic                         clk,
     input logic                         rst_n,
     input logic        [ NUM_RAILS-1:0] req,
@@ -9,8 +11,34 @@ module vgv_phm_checker
     input coarse_t     [ NUM_RAILS-1:0] period,
     input phase_mask_t [ NUM_RAILS-1:0] mask,
     input phase_cnt_t  [ NUM_RAILS-1:0] count,
-    input coarse_t     [NUM_PHASES-1:0] offset
+    input coarse_t     [NUM_PHASES-1:0] offset,
+    input logic        [ NUM_RAILS-1:0] light,
+    input logic        [ NUM_RAILS-1:0] preload_req,
+    input phase_cnt_t  [ NUM_RAILS-1:0] applied_count,
+    input logic        [ NUM_RAILS-1:0] applied_light,
+    input phase_cfg_t  [NUM_PHASES-1:0] phase_cfg
 );
+
+  // Members below the highest phase of the mask must all be in it, so the
+  // mask is the lowest members and firing stays in ascending order.
+  function automatic logic lowest_members(phase_mask_t mask, phase_mask_t members);
+    logic above = 1'b0;
+    for (int p = NUM_PHASES - 1; p >= 0; p--) begin
+      if (above && members[p] && !mask[p]) return 1'b0;
+      if (mask[p]) above = 1'b1;
+    end
+    return (mask & ~members) == '0;
+  endfunction
+
+  phase_mask_t members[NUM_RAILS];
+
+  always_comb begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        members[r][p] = phase_cfg[p].enable && (phase_cfg[p].rail == RAIL_IDX_W'(r));
+      end
+    end
+  end
 
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
     a_req_held :
@@ -34,6 +62,31 @@ module vgv_phm_checker
     )))
     else $error("rail %0d: count %0d does not match the mask", r, count[r]);
 
+    a_lowest_members :
+    assert property (@(posedge clk) disable iff (!rst_n) req[r] |-> lowest_members(
+        mask[r], members[r]
+    ))
+    else $error("rail %0d: mask %04h is not the lowest members of %04h", r, mask[r], members[r]);
+
+    a_preload_after_change :
+    assert property (@(posedge clk) disable iff (!rst_n) preload_req[r] |-> $past(ack[r] && req[r]))
+    else $error("rail %0d: preload without a table apply", r);
+
+    a_preload_on_change :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ack[r] && req[r] && count[r] != '0 && applied_count[r] != '0 &&
+        (count[r] != applied_count[r] || light[r] != applied_light[r]) |=> preload_req[r])
+    else $error("rail %0d: count or mode changed without a preload", r);
+
+    a_light_built :
+    assert property (@(posedge clk) disable iff (!rst_n) req[r] && light[r] |-> LIGHT_LOAD_EN)
+    else $error("rail %0d: light-load table without light load", r);
+
+    a_light_entry_keeps_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req[r] && light[r] && !applied_light[r] |-> count[r] == applied_count[r])
+    else $error("rail %0d: light-load entry changes the count to %0d", r, count[r]);
+
     for (genvar p = 0; p < NUM_PHASES; p++) begin : g_phase
       a_offset_range :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -52,13 +105,20 @@ module vgv_phm_checker
 
 endmodule
 
-bind vgv_phm vgv_phm_checker u_phm_checker (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .req   (tbl.req),
-    .ack   (tbl.ack),
-    .period(tbl.period),
-    .mask  (tbl.mask),
-    .count (tbl.count),
-    .offset(tbl.offset)
+bind vgv_phm vgv_phm_checker #(
+    .LIGHT_LOAD_EN(LIGHT_LOAD_EN)
+) u_phm_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .req          (tbl.req),
+    .ack          (tbl.ack),
+    .period       (tbl.period),
+    .mask         (tbl.mask),
+    .count        (tbl.count),
+    .offset       (tbl.offset),
+    .light        (tbl.light),
+    .preload_req  (preload.req),
+    .applied_count({stat.phm[1].count, stat.phm[0].count}),
+    .applied_light({stat.phm[1].light, stat.phm[0].light}),
+    .phase_cfg    (cfg.phase)
 );

@@ -1,12 +1,9 @@
-// Phase manager: phase tables per rail.
+// Phase manager: phase count, light load and phase tables per rail.
 module vgv_phm
   import vgv_pkg::*;
 #(
     parameter bit RAIL1_EN = 1'b1,
-    // Light load is not built yet, so the parameter selects nothing.
-    /* verilator lint_off UNUSEDPARAM */
     parameter bit LIGHT_LOAD_EN = 1'b1
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -16,18 +13,20 @@ module vgv_phm
           vgv_meas_if.sink    meas,
           vgv_atr_if.sink     atr,
           vgv_stat_if.phm_out stat,
-          vgv_rail_if.sink    rail
+          vgv_rail_if.sink    rail,
+          vgv_ontime_if.mon   ontime
 );
 
   phase_mask_t                  offer_members[NUM_RAILS];
   coarse_t     [NUM_PHASES-1:0] offer_offset [NUM_RAILS];
   logic        [ NUM_RAILS-1:0] offer;
-  phase_cnt_t                   applied_count[NUM_RAILS];
 
   // TABLE BUILDERS
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
     if (r == 0 || RAIL1_EN) begin : g_on
       phase_mask_t members;
+      phase_cnt_t  count_req;
+      logic        light_req;
 
       always_comb begin
         for (int p = 0; p < NUM_PHASES; p++) begin
@@ -35,11 +34,35 @@ module vgv_phm
         end
       end
 
+      vgv_phm_rail #(
+          .LIGHT_LOAD_EN(LIGHT_LOAD_EN)
+      ) u_rail (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .cfg        (cfg.phm[r]),
+          .members    (members),
+          .run        (rail.run[r]),
+          .ss_done    (rail.ss_done[r]),
+          .atr_active (atr.active[r]),
+          .full_phases(atr.full_phases[r]),
+          .wrap       (ontime.wrap[r]),
+          .rail_cur   (meas.rail_cur[r]),
+          .table_req  (tbl.req[r]),
+          .table_ack  (tbl.ack[r] && tbl.req[r]),
+          .table_count(tbl.count[r]),
+          .table_light(tbl.light[r]),
+          .count_req  (count_req),
+          .light_req  (light_req),
+          .preload_req(preload.req[r]),
+          .stat       (stat.phm[r])
+      );
+
       vgv_phm_table u_table (
           .clk           (clk),
           .rst_n         (rst_n),
           .period        (cfg.pwm[r].period),
-          .n_max         (cfg.phm[r].n_max),
+          .count_req     (count_req),
+          .light         (light_req),
           .members       (members),
           .ack           (tbl.ack[r]),
           .req           (tbl.req[r]),
@@ -47,33 +70,24 @@ module vgv_phm
           .table_period  (tbl.period[r]),
           .table_mask    (tbl.mask[r]),
           .table_count   (tbl.count[r]),
+          .table_light   (tbl.light[r]),
+          .table_recip   (tbl.recip[r]),
           .shadow_members(offer_members[r]),
           .shadow_offset (offer_offset[r])
       );
-
-      always_ff @(posedge clk) begin
-        if (!rst_n) applied_count[r] <= '0;
-        else if (tbl.ack[r] && tbl.req[r]) applied_count[r] <= tbl.count[r];
-      end
     end else begin : g_off
       assign tbl.req[r]       = 1'b0;
       assign tbl.period[r]    = '0;
       assign tbl.mask[r]      = '0;
       assign tbl.count[r]     = '0;
+      assign tbl.light[r]     = 1'b0;
+      assign tbl.recip[r]     = '0;
       assign offer[r]         = 1'b0;
       assign offer_members[r] = '0;
       assign offer_offset[r]  = '0;
-      assign applied_count[r] = '0;
+      assign preload.req[r]   = 1'b0;
+      assign stat.phm[r]      = '0;
     end
-
-    // Light load is not built, so every table is in normal mode.
-    assign tbl.light[r]            = 1'b0;
-
-    // STATUS
-    assign stat.phm[r].count       = applied_count[r];
-    assign stat.phm[r].light       = 1'b0;
-    assign stat.phm[r].add_events  = '0;
-    assign stat.phm[r].drop_events = '0;
   end
 
   // SHARED OFFSETS
@@ -90,8 +104,7 @@ module vgv_phm
     end
   end
 
-  // PRELOAD
-  assign preload.req      = '0;
+  // PRELOAD, KEEP RULE
   assign preload.use_duty = '0;
   assign preload.duty     = '0;
 

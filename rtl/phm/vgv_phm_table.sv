@@ -5,8 +5,9 @@ module vgv_phm_table
     input logic        clk,
     input logic        rst_n,
     input coarse_t     period,
-    input phase_cnt_t  n_max,
-    input phase_mask_t members,  // enabled phases assigned to the rail
+    input phase_cnt_t  count_req,  // requested phase count
+    input logic        light,
+    input phase_mask_t members,    // enabled phases assigned to the rail
     input logic        ack,
 
     // OFFERED TABLE
@@ -15,14 +16,16 @@ module vgv_phm_table
     output coarse_t     table_period,
     output phase_mask_t table_mask,
     output phase_cnt_t  table_count,
+    output logic        table_light,
+    output recip_p_t    table_recip,
 
     // SHADOW
     output phase_mask_t                  shadow_members,
     output coarse_t     [NUM_PHASES-1:0] shadow_offset
 );
 
-  localparam int unsigned RECIP_SHIFT = 19;
-  localparam int unsigned RECIP_W = RECIP_SHIFT + 1;
+  localparam int unsigned RECIP_SHIFT = PHASE_RECIP_SHIFT;
+  localparam int unsigned RECIP_W = PHASE_RECIP_W;
   localparam int unsigned ACC_W = 15;  // k P for any 11-bit period
   localparam int unsigned PROD_W = ACC_W + RECIP_W;
   localparam int unsigned STEP_W = 5;
@@ -32,27 +35,6 @@ module vgv_phm_table
 
   typedef logic [RECIP_W-1:0] recip_t;
 
-  // ceil(2^19 / N); with rounding at bit 18 this gives round(k P / N) exactly
-  // for every period and count in range, halves rounded up.
-  localparam recip_t RECIP[NUM_PHASES+1] = '{
-      20'd0,
-      20'd524288,
-      20'd262144,
-      20'd174763,
-      20'd131072,
-      20'd104858,
-      20'd87382,
-      20'd74899,
-      20'd65536,
-      20'd58255,
-      20'd52429,
-      20'd47663,
-      20'd43691,
-      20'd40330,
-      20'd37450,
-      20'd34953,
-      20'd32768
-  };
 
   typedef enum logic [1:0] {
     BUILD_IDLE,
@@ -66,13 +48,14 @@ module vgv_phm_table
   build_state_e              state_q;
   logic                      snap_valid_q;
   coarse_t                   snap_period_q;
-  phase_cnt_t                snap_n_max_q;
+  phase_cnt_t                snap_count_q;
+  logic                      snap_light_q;
   phase_mask_t               snap_members_q;
   logic                      changed;
   logic         [STEP_W-1:0] step_q;
 
-  assign changed = !snap_valid_q || (period != snap_period_q) || (n_max != snap_n_max_q) ||
-      (members != snap_members_q);
+  assign changed = !snap_valid_q || (period != snap_period_q) || (count_req != snap_count_q) ||
+      (light != snap_light_q) || (members != snap_members_q);
 
   assign offer = (state_q == BUILD_DONE) && !req && !changed;
 
@@ -81,14 +64,16 @@ module vgv_phm_table
       state_q        <= BUILD_IDLE;
       snap_valid_q   <= 1'b0;
       snap_period_q  <= '0;
-      snap_n_max_q   <= '0;
+      snap_count_q   <= '0;
+      snap_light_q   <= 1'b0;
       snap_members_q <= '0;
       step_q         <= '0;
     end else if (changed) begin
       state_q        <= BUILD_RUN;
       snap_valid_q   <= 1'b1;
       snap_period_q  <= period;
-      snap_n_max_q   <= n_max;
+      snap_count_q   <= count_req;
+      snap_light_q   <= light;
       snap_members_q <= members;
       step_q         <= '0;
     end else begin
@@ -106,7 +91,7 @@ module vgv_phm_table
   recip_t     recip_q;
   phase_cnt_t count_next;
 
-  assign count_next = (snap_n_max_q < member_count_q) ? snap_n_max_q : member_count_q;
+  assign count_next = (snap_count_q < member_count_q) ? snap_count_q : member_count_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -117,7 +102,7 @@ module vgv_phm_table
       if (step_q == 5'd0) member_count_q <= PHASE_CNT_W'($countones(snap_members_q));
       if (step_q == 5'd1) begin
         count_q <= count_next;
-        recip_q <= RECIP[count_next[PHASE_IDX_W:0]];
+        recip_q <= PHASE_RECIP[count_next[PHASE_IDX_W:0]];
       end
     end
   end
@@ -204,6 +189,42 @@ module vgv_phm_table
   assign shadow_members = snap_members_q;
 
   // ---------------------------------------------------------------------
+  // RECIPROCAL OF THE PERIOD
+  // Restoring division of 2^20 by P, one quotient bit per step from bit 12
+  // down. P is at least 160, so bits above 12 are zero.
+  // ---------------------------------------------------------------------
+  localparam int unsigned DIV_STEPS = RECIP_P_W;
+  localparam int unsigned REM_W = COARSE_W + 1;
+
+  logic     [REM_W-2:0] rem_q;
+  logic     [REM_W-1:0] rem_shift;
+  logic     [REM_W-1:0] rem_diff;
+  recip_p_t             quot_q;
+  logic                 dividing;
+  logic     [      3:0] div_bit;
+
+  // 2^20 >> 13 = 128 is the partial remainder before the first step.
+  assign dividing  = (state_q == BUILD_RUN) && (step_q < STEP_W'(DIV_STEPS));
+  assign div_bit   = 4'(DIV_STEPS - 1) - step_q[3:0];
+  assign rem_shift = (step_q == '0) ? REM_W'(2 ** (20 - DIV_STEPS + 1)) : {rem_q[REM_W-2:0], 1'b0};
+  assign rem_diff  = rem_shift - REM_W'(snap_period_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rem_q  <= '0;
+      quot_q <= '0;
+    end else if (dividing) begin
+      if (!rem_diff[REM_W-1]) begin
+        rem_q           <= rem_diff[REM_W-2:0];
+        quot_q[div_bit] <= 1'b1;
+      end else begin
+        rem_q           <= rem_shift[REM_W-2:0];
+        quot_q[div_bit] <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // OFFERED TABLE
   // ---------------------------------------------------------------------
   always_ff @(posedge clk) begin
@@ -212,11 +233,15 @@ module vgv_phm_table
       table_period <= '0;
       table_mask   <= '0;
       table_count  <= '0;
+      table_light  <= 1'b0;
+      table_recip  <= '0;
     end else if (offer) begin
       req          <= 1'b1;
       table_period <= snap_period_q;
       table_mask   <= shadow_mask_q;
       table_count  <= count_q;
+      table_light  <= snap_light_q;
+      table_recip  <= quot_q;
     end else if (ack) begin
       req <= 1'b0;
     end

@@ -24,6 +24,7 @@ module tb_phm_offsets
   vgv_atr_if atr ();
   vgv_stat_if stat ();
   vgv_rail_if rail ();
+  vgv_ontime_if ontime ();
 
   vgv_phm #(
       .RAIL1_EN     (RAIL1_EN),
@@ -37,7 +38,8 @@ module tb_phm_offsets
       .meas   (meas.sink),
       .atr    (atr.sink),
       .stat   (stat.phm_out),
-      .rail   (rail.sink)
+      .rail   (rail.sink),
+      .ontime (ontime.mon)
   );
 
   // WATCHDOG
@@ -135,6 +137,12 @@ module tb_phm_offsets
     cfg.phase = '0;
     tbl.ack   = '0;
     tbl.ready = '0;
+    ontime.wrap = '0;
+    rail.run = '0;
+    rail.ss_done = '0;
+    atr.active = '0;
+    atr.full_phases = '0;
+    meas.rail_cur = '0;
     for (int r = 0; r < NUM_RAILS; r++) begin
       cfg.pwm[r].period = 11'd640;
       cfg.phm[r].n_max  = 5'd16;

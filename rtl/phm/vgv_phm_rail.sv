@@ -1,0 +1,229 @@
+// Phase count and light-load decisions of one rail.
+module vgv_phm_rail
+  import vgv_pkg::*;
+#(
+    parameter bit LIGHT_LOAD_EN = 1'b1
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input phm_cfg_t    cfg,
+    input phase_mask_t members,
+    input logic        run,
+    input logic        ss_done,
+    input logic        atr_active,
+    input logic        full_phases,
+    input logic        wrap,
+    input cur_sum_t    rail_cur,
+
+    // TABLE HANDSHAKE
+    input logic       table_req,
+    input logic       table_ack,
+    input phase_cnt_t table_count,
+    input logic       table_light,
+
+    // REQUEST TO THE BUILDER
+    output phase_cnt_t count_req,
+    output logic       light_req,
+
+    // APPLIED TABLE
+    output logic      preload_req,
+    output phm_stat_t stat
+);
+
+  localparam int unsigned FILT_W = CUR_SUM_W + PHM_FILTER_SHIFT;
+  localparam int unsigned LEVEL_W = 12;
+  localparam int unsigned THR_W = LEVEL_W + PHASE_CNT_W;
+  localparam int unsigned CMP_W = THR_W + 1;
+
+  typedef enum logic [1:0] {
+    KIND_NONE,
+    KIND_ADD,
+    KIND_DROP,
+    KIND_LIGHT
+  } kind_e;
+
+  // ---------------------------------------------------------------------
+  // LIMITS
+  // ---------------------------------------------------------------------
+  phase_cnt_t member_count_q;
+  phase_cnt_t n_full;
+  phase_cnt_t n_min_one;
+  phase_cnt_t n_low;
+  phase_cnt_t n_floor;  // lowest count in the present mode
+
+  assign n_full = (cfg.n_max < member_count_q) ? cfg.n_max : member_count_q;
+  assign n_min_one = (cfg.n_min == '0) ? PHASE_CNT_W'(1) : cfg.n_min;
+  assign n_low = (n_min_one < n_full) ? n_min_one : n_full;
+  assign n_floor = cfg.auto_en ? n_low : n_full;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) member_count_q <= '0;
+    else member_count_q <= PHASE_CNT_W'($countones(members));
+  end
+
+  // ---------------------------------------------------------------------
+  // APPLIED TABLE
+  // ---------------------------------------------------------------------
+  phase_cnt_t       count_q;
+  logic             light_q;
+  logic       [7:0] add_events_q;
+  logic       [7:0] drop_events_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_q       <= '0;
+      light_q       <= 1'b0;
+      add_events_q  <= '0;
+      drop_events_q <= '0;
+      preload_req   <= 1'b0;
+    end else begin
+      preload_req <= 1'b0;
+      // A table that starts from no phase, or leaves none, is a start or a
+      // stop of the rail, not a change of its phase count.
+      if (table_ack) begin
+        count_q <= table_count;
+        light_q <= table_light;
+        if (count_q != '0 && table_count != '0) begin
+          preload_req <= (table_count != count_q) || (table_light != light_q);
+          if (table_count > count_q && add_events_q != '1) add_events_q <= add_events_q + 1'b1;
+          if (table_count < count_q && drop_events_q != '1) begin
+            drop_events_q <= drop_events_q + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign stat.count       = count_q;
+  assign stat.light       = light_q;
+  assign stat.add_events  = add_events_q;
+  assign stat.drop_events = drop_events_q;
+
+  // ---------------------------------------------------------------------
+  // CURRENT FILTER AND COMPARES
+  // The decay term is registered between wraps, so the update at a wrap is
+  // a single add.
+  // ---------------------------------------------------------------------
+  logic signed [ FILT_W-1:0] filt_q;
+  logic signed [ FILT_W-1:0] keep_q;
+  logic signed [CUR_SUM_W:0] filtered;
+  logic        [  THR_W-1:0] add_thr_q;
+  logic        [  THR_W-1:0] drop_thr_q;
+  logic                      add_cond_q;
+  logic                      drop_cond_q;
+  logic                      entry_cond_q;
+  logic                      exit_cond_q;
+  phase_cnt_t                count_less;
+
+  assign filtered   = (CUR_SUM_W + 1)'(filt_q >>> PHM_FILTER_SHIFT);
+  assign count_less = count_q - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      filt_q       <= '0;
+      keep_q       <= '0;
+      add_thr_q    <= '0;
+      drop_thr_q   <= '0;
+      add_cond_q   <= 1'b0;
+      drop_cond_q  <= 1'b0;
+      entry_cond_q <= 1'b0;
+      exit_cond_q  <= 1'b0;
+    end else begin
+      keep_q <= filt_q - (filt_q >>> PHM_FILTER_SHIFT);
+      if (wrap) filt_q <= keep_q + FILT_W'(rail_cur);
+
+      add_thr_q <= count_q * cfg.add_level;
+      drop_thr_q <= count_less * cfg.drop_level;
+
+      add_cond_q <= $signed(CMP_W'(filtered)) > $signed({1'b0, add_thr_q});
+      drop_cond_q <= $signed(CMP_W'(filtered)) < $signed({1'b0, drop_thr_q});
+      entry_cond_q <= $signed(CMP_W'(filtered)) < $signed(CMP_W'({1'b0, cfg.light_entry}));
+      exit_cond_q <= $signed(CMP_W'(filtered)) > $signed(CMP_W'({1'b0, cfg.light_exit}));
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // DWELL AND DECISIONS
+  // ---------------------------------------------------------------------
+  kind_e       kind_q;
+  logic  [7:0] dwell_q;
+  kind_e       kind_now;
+  logic  [8:0] dwell_inc;
+  logic  [7:0] dwell_next;
+  logic  [7:0] dwell_need;
+  logic        stable;
+  logic        auto_run;
+  logic        light_allowed;
+  logic        fire;
+
+  assign auto_run = cfg.auto_en && run && !full_phases;
+  assign stable = (count_req == count_q) && (light_req == light_q) && !table_req;
+  assign light_allowed = LIGHT_LOAD_EN && cfg.light_en && ss_done && !atr_active && !full_phases;
+  assign dwell_need = (cfg.dwell == '0) ? 8'd1 : cfg.dwell;
+
+  always_comb begin
+    kind_now = KIND_NONE;
+    if (!light_req) begin
+      if (auto_run && add_cond_q && count_q < n_full) kind_now = KIND_ADD;
+      else if (auto_run && drop_cond_q && count_q > n_low) kind_now = KIND_DROP;
+      else if (light_allowed && entry_cond_q && count_q == n_floor) kind_now = KIND_LIGHT;
+    end
+  end
+
+  assign dwell_inc = {1'b0, dwell_q} + 9'd1;
+  assign dwell_next = (kind_now != kind_q) ? 8'd1 : (dwell_inc[8] ? 8'hFF : dwell_inc[7:0]);
+  assign fire = wrap && !table_ack && stable && (kind_now != KIND_NONE) &&
+      (dwell_next >= dwell_need) && !(kind_now == KIND_DROP && atr_active);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kind_q  <= KIND_NONE;
+      dwell_q <= '0;
+    end else if (table_ack || full_phases || !stable) begin
+      kind_q  <= KIND_NONE;
+      dwell_q <= '0;
+    end else if (wrap) begin
+      if (kind_now == KIND_NONE || fire) begin
+        kind_q  <= KIND_NONE;
+        dwell_q <= '0;
+      end else begin
+        kind_q  <= kind_now;
+        dwell_q <= dwell_next;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // REQUESTED COUNT AND MODE
+  // ---------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_req <= '0;
+    end else if (!auto_run) begin
+      count_req <= n_full;
+    end else if (fire && kind_now == KIND_ADD) begin
+      count_req <= count_q + 1'b1;
+    end else if (fire && kind_now == KIND_DROP) begin
+      count_req <= count_q - 1'b1;
+    end else if (count_req > n_full) begin
+      count_req <= n_full;
+    end else if (count_req < n_low) begin
+      count_req <= n_low;
+    end
+  end
+
+  if (LIGHT_LOAD_EN) begin : g_light
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        light_req <= 1'b0;
+      end else if (light_req) begin
+        if (!light_allowed || (wrap && exit_cond_q)) light_req <= 1'b0;
+      end else if (fire && kind_now == KIND_LIGHT) begin
+        light_req <= 1'b1;
+      end
+    end
+  end else begin : g_no_light
+    assign light_req = 1'b0;
+  end
+
+endmodule
