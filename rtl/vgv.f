@@ -19,8 +19,10 @@ rtl/comp/vgv_comp_pkg.sv
 rtl/afe/vgv_afe.sv
 rtl/afe/vgv_afe_err.sv
 rtl/afe/vgv_afe_iadc.sv
+rtl/afe/vgv_afe_scale.sv
 rtl/afe/vgv_afe_tag_fifo.sv
 rtl/afe/vgv_afe_vt.sv
+rtl/bal/vgv_bal.sv
 rtl/comp/vgv_comp.sv
 rtl/comp/vgv_comp_fast.sv
 rtl/comp/vgv_comp_lane.sv
@@ -36,6 +38,7 @@ rtl/host/vgv_host_apb.sv
 rtl/host/vgv_host_glb.sv
 rtl/host/vgv_host_rail.sv
 rtl/phm/vgv_phm.sv
+rtl/phm/vgv_phm_rail.sv
 rtl/phm/vgv_phm_table.sv
 rtl/ref/vgv_ref.sv
 rtl/top/vgv_top.sv

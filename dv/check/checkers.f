@@ -1,4 +1,5 @@
 dv/check/vgv_afe_checker.sv
+dv/check/vgv_bal_checker.sv
 dv/check/vgv_comp_checker.sv
 dv/check/vgv_comp_rail_checker.sv
 dv/check/vgv_dpwm_checker.sv

@@ -27,11 +27,42 @@ package vgv_pkg;
   localparam int unsigned DUTY_W = 16;  // unsigned duty, 2^-16 of the period
   localparam int unsigned DT_W = 8;  // dead time, fine steps
   localparam int unsigned TRIM_W = 10;  // balance trim, fine steps, signed
+  localparam int unsigned RECIP_P_W = 13;  // floor(2^20 / period)
+  localparam int unsigned SCALE_W = 11;  // current scale, 2^-10, at most 1.0
 
   // PERIOD RANGE (2 MHz down to 300 kHz)
   localparam int unsigned PERIOD_MIN = 160;
   localparam int unsigned PERIOD_MAX = 1067;
   localparam int unsigned DEAD_TIME_MIN = 32;
+
+  // PHASE MANAGER AND BALANCE
+  localparam int unsigned PHM_FILTER_SHIFT = 2;  // rail current filter, periods
+  localparam int unsigned BAL_ROUND = 256;  // cycles between balance rounds
+  localparam int unsigned BAL_LATENCY = 56;  // snapshot to new trims at the output
+
+  // ceil(2^19 / N); with rounding at bit 18 this gives round(k P / N) exactly
+  // for every period and count in range, halves rounded up.
+  localparam int unsigned PHASE_RECIP_SHIFT = 19;
+  localparam int unsigned PHASE_RECIP_W = PHASE_RECIP_SHIFT + 1;
+  localparam logic [PHASE_RECIP_W-1:0] PHASE_RECIP[NUM_PHASES+1] = '{
+      20'd0,
+      20'd524288,
+      20'd262144,
+      20'd174763,
+      20'd131072,
+      20'd104858,
+      20'd87382,
+      20'd74899,
+      20'd65536,
+      20'd58255,
+      20'd52429,
+      20'd47663,
+      20'd43691,
+      20'd40330,
+      20'd37450,
+      20'd34953,
+      20'd32768
+  };
 
   // RAMP
   // One slew code (1 mV/us) moves the reference 0.05 DAC LSB per update,
@@ -54,6 +85,8 @@ package vgv_pkg;
   typedef logic [DUTY_W-1:0] duty_t;
   typedef logic [DT_W-1:0] dead_t;
   typedef logic signed [TRIM_W-1:0] trim_t;
+  typedef logic [RECIP_P_W-1:0] recip_p_t;
+  typedef logic [SCALE_W-1:0] scale_t;
   typedef logic [NUM_PHASES-1:0] phase_mask_t;
   typedef logic [PHASE_IDX_W-1:0] phase_idx_t;
   typedef logic [PHASE_CNT_W-1:0] phase_cnt_t;
@@ -266,6 +299,7 @@ package vgv_pkg;
   typedef struct packed {
     logic [15:0] tag_mismatch;  // current results with an unexpected channel
     logic [15:0] req_drop;  // requests not served by the trailing edge
+    logic [15:0] late_count;  // results of requests accepted after the pulse
   } afe_stat_t;
 
   typedef struct packed {

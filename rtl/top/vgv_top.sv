@@ -113,7 +113,9 @@ module vgv_top
   assign fvid_alert_oe = 1'b0;
 
   // SENSE FRONT END
-  vgv_afe u_afe (
+  vgv_afe #(
+      .LIGHT_LOAD_EN(LIGHT_LOAD_EN)
+  ) u_afe (
       .clk(clk),
       .rst_n(rst_n),
       .err_valid(err_valid),
@@ -131,6 +133,8 @@ module vgv_top
       .vt_rsp_chan(vt_rsp_chan),
       .vt_rsp_data(vt_rsp_data),
       .pwm(pwm_if.sink),
+      .tbl(table_if.mon),
+      .ontime(ontime_if.mon),
       .sample(sample_if.afe),
       .meas(meas_if.afe),
       .cfg(cfg_if.unit),
@@ -182,7 +186,8 @@ module vgv_top
       .meas(meas_if.sink),
       .atr(atr_if.sink),
       .stat(stat_if.phm_out),
-      .rail(rail_if.sink)
+      .rail(rail_if.sink),
+      .ontime(ontime_if.mon)
   );
 
   // MODULATOR
@@ -210,8 +215,18 @@ module vgv_top
       .pwm_fine(pwm_fine)
   );
 
-  // CURRENT BALANCE, built later in vgv_bal
-  assign trim_if.trim = '0;
+  // CURRENT BALANCE
+  vgv_bal #(
+      .RAIL1_EN(RAIL1_EN)
+  ) u_bal (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg_if.unit),
+      .meas (meas_if.sink),
+      .tbl  (table_if.mon),
+      .atr  (atr_if.sink),
+      .trim (trim_if.bal)
+  );
 
   // TRANSIENT ENGINE, built later in vgv_atr
   assign atr_if.force_on    = '0;

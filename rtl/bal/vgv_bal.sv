@@ -1,0 +1,441 @@
+// Current balance: per-phase error integrators and on-time trims.
+module vgv_bal
+  import vgv_pkg::*;
+#(
+    parameter bit RAIL1_EN = 1'b1
+) (
+    input logic            clk,
+    input logic            rst_n,
+          vgv_cfg_if.unit  cfg,
+          vgv_meas_if.sink meas,
+          vgv_table_if.mon tbl,
+          vgv_atr_if.sink  atr,
+          vgv_trim_if.bal  trim
+);
+
+  localparam int unsigned ROUND_W = $clog2(BAL_ROUND);
+  localparam int unsigned GAIN_W = 10;
+  localparam int unsigned WEIGHT_W = 8;
+  localparam int unsigned WSUM_W = 13;
+  localparam int unsigned GPROD_W = CUR_W + GAIN_W + 1;
+  localparam int unsigned ERR_W_BAL = 27;
+  localparam int unsigned ACC_W = 34;
+  localparam int unsigned ASUM_W = ACC_W + 4;
+  localparam int unsigned MPROD_W = ASUM_W + PHASE_RECIP_W + 1;
+  localparam int unsigned UPROD_W = ERR_W_BAL + PHASE_RECIP_W + 1;
+  localparam int unsigned SUM_W = ACC_W + 2;
+  localparam int unsigned TEMP_DIFF_W = VT_W + 2;
+  localparam int unsigned DPROD_W = VT_W + 8 - 4;  // product of diff and slope, over 16
+
+  // Schedule within a round, in values of the round counter
+  localparam int unsigned PASS1_FIRST = 4;
+  localparam int unsigned PASS1_LAST = PASS1_FIRST + NUM_PHASES - 1;
+  localparam int unsigned RECIP_AT = PASS1_LAST + 2;
+  localparam int unsigned MEAN_AT = RECIP_AT + 1;
+  localparam int unsigned PASS2_FIRST = MEAN_AT + 4;
+  localparam int unsigned PASS2_LAST = PASS2_FIRST + NUM_PHASES - 1;
+  localparam int unsigned WRITE_AT = BAL_LATENCY - 1;
+
+  typedef logic signed [ERR_W_BAL-1:0] bal_err_t;
+  typedef logic signed [ACC_W-1:0] acc_t;
+
+  typedef struct packed {
+    logic       valid;
+    phase_idx_t phase;
+    logic       rail;
+    logic       active;
+    logic       hold;
+  } tag_t;
+
+  // ---------------------------------------------------------------------
+  // ROUND COUNTER
+  // ---------------------------------------------------------------------
+  logic [ROUND_W-1:0] round_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) round_q <= '0;
+    else round_q <= round_q + 1'b1;
+  end
+
+  // ---------------------------------------------------------------------
+  // APPLIED MASKS
+  // ---------------------------------------------------------------------
+  phase_mask_t [NUM_RAILS-1:0] mask_q;
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_mask
+    if (r == 0 || RAIL1_EN) begin : g_on
+      always_ff @(posedge clk) begin
+        if (!rst_n) mask_q[r] <= '0;
+        else if (tbl.ack[r] && tbl.req[r]) mask_q[r] <= tbl.mask[r];
+      end
+    end else begin : g_off
+      assign mask_q[r] = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // SNAPSHOT
+  // ---------------------------------------------------------------------
+  cur_t        [NUM_PHASES-1:0]               cur_s;
+  logic        [NUM_PHASES-1:0][  GAIN_W-1:0] gain_s;
+  logic        [NUM_PHASES-1:0][WEIGHT_W-1:0] weight_s;
+  phase_mask_t                                active_s;
+  phase_mask_t                                rail_s;
+  logic        [ NUM_RAILS-1:0]               hold_s;
+  logic signed [      VT_W-1:0]               temp_s;
+  vt_t                                        knee_s;
+  logic        [           7:0]               slope_s;
+  logic        [           3:0]               shift_s;
+  logic        [    TRIM_W-2:0]               limit_s;
+  logic                                       snapshot;
+
+  assign snapshot = (round_q == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cur_s    <= '0;
+      gain_s   <= '0;
+      weight_s <= '0;
+      active_s <= '0;
+      rail_s   <= '0;
+      hold_s   <= '0;
+      temp_s   <= '0;
+      knee_s   <= '0;
+      slope_s  <= '0;
+      shift_s  <= '0;
+      limit_s  <= '0;
+    end else if (snapshot) begin
+      for (int k = 0; k < NUM_PHASES; k++) begin
+        cur_s[k]    <= meas.phase_cur[k];
+        gain_s[k]   <= cfg.phase[k].bal_gain;
+        weight_s[k] <= cfg.phase[k].bal_weight;
+        rail_s[k]   <= cfg.phase[k].rail;
+        active_s[k] <= cfg.bal.enable && cfg.phase[k].enable &&
+            mask_q[cfg.phase[k].rail][k];
+      end
+      hold_s  <= atr.active;
+      temp_s  <= meas.temp;
+      knee_s  <= cfg.bal.temp_knee;
+      slope_s <= cfg.bal.derate_slope;
+      shift_s <= cfg.bal.gain_shift;
+      limit_s <= cfg.bal.trim_limit[TRIM_W-2:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // THERMAL DERATE AND INTEGRATOR BOUND
+  // ---------------------------------------------------------------------
+  logic signed [TEMP_DIFF_W-1:0] temp_diff_q;
+  logic        [    DPROD_W-1:0] derate_prod_q;
+  logic        [   WEIGHT_W-1:0] derate_q;
+  acc_t                          bound_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      temp_diff_q   <= '0;
+      derate_prod_q <= '0;
+      derate_q      <= '0;
+      bound_q       <= '0;
+    end else begin
+      if (round_q == ROUND_W'(1)) begin
+        temp_diff_q <= TEMP_DIFF_W'(temp_s) - $signed({1'b0, knee_s});
+        bound_q <= ((ACC_W'(limit_s) + ACC_W'(1)) << (5'(shift_s) + 5'd8)) - ACC_W'(1);
+      end
+      if (round_q == ROUND_W'(2)) begin
+        derate_prod_q <= temp_diff_q[TEMP_DIFF_W-1] ? '0
+            : DPROD_W'(((VT_W + 8)'(temp_diff_q[VT_W-1:0]) * (VT_W + 8)'(slope_s)) >> 4);
+      end
+      if (round_q == ROUND_W'(3)) begin
+        derate_q <= (derate_prod_q > DPROD_W'(255)) ? 8'd255 : derate_prod_q[7:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // PASS 1: GAIN-CORRECTED CURRENTS, WEIGHTS AND RAIL SUMS
+  // ---------------------------------------------------------------------
+  acc_t        [NUM_PHASES-1:0]               acc_q;
+  cur_t        [NUM_PHASES-1:0]               gcur_q;
+  logic        [NUM_PHASES-1:0][WEIGHT_W-1:0] weight_q;
+
+  tag_t                                       tag_a_q;
+  logic signed [   GPROD_W-1:0]               gprod_q;
+  logic        [  WEIGHT_W-1:0]               wsub_q;
+  logic                                       pass1;
+  phase_idx_t                                 pass1_phase;
+  logic signed [   GPROD_W-1:0]               gshift;
+  cur_t                                       gsat;
+
+  cur_sum_t    [ NUM_RAILS-1:0]               isum_q;
+  logic        [ NUM_RAILS-1:0][  WSUM_W-1:0] wsum_q;
+  logic signed [ NUM_RAILS-1:0][  ASUM_W-1:0] asum_q;
+  phase_cnt_t  [ NUM_RAILS-1:0]               nact_q;
+
+  assign pass1 = (round_q >= ROUND_W'(PASS1_FIRST)) && (round_q <= ROUND_W'(PASS1_LAST));
+  assign pass1_phase = PHASE_IDX_W'(round_q - ROUND_W'(PASS1_FIRST));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_a_q <= '0;
+      gprod_q <= '0;
+      wsub_q  <= '0;
+    end else begin
+      tag_a_q.valid <= pass1;
+      tag_a_q.phase <= pass1_phase;
+      tag_a_q.rail <= rail_s[pass1_phase];
+      tag_a_q.active <= active_s[pass1_phase];
+      tag_a_q.hold <= hold_s[rail_s[pass1_phase]];
+      gprod_q <= cur_s[pass1_phase] * $signed({1'b0, gain_s[pass1_phase]});
+      wsub_q <= (weight_s[pass1_phase] > derate_q) ? weight_s[pass1_phase] - derate_q : '0;
+    end
+  end
+
+  assign gshift = gprod_q >>> 9;
+
+  always_comb begin
+    gsat = gshift[CUR_W-1:0];
+    if (gshift > GPROD_W'(2 ** (CUR_W - 1) - 1)) gsat = {1'b0, {(CUR_W - 1) {1'b1}}};
+    else if (gshift < -GPROD_W'(2 ** (CUR_W - 1))) gsat = {1'b1, {(CUR_W - 1) {1'b0}}};
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gcur_q   <= '0;
+      weight_q <= '0;
+      isum_q   <= '0;
+      wsum_q   <= '0;
+      asum_q   <= '0;
+      nact_q   <= '0;
+    end else if (snapshot) begin
+      isum_q <= '0;
+      wsum_q <= '0;
+      asum_q <= '0;
+      nact_q <= '0;
+    end else if (tag_a_q.valid) begin
+      gcur_q[tag_a_q.phase]   <= gsat;
+      weight_q[tag_a_q.phase] <= wsub_q;
+      if (tag_a_q.active) begin
+        isum_q[tag_a_q.rail] <= isum_q[tag_a_q.rail] + CUR_SUM_W'(gsat);
+        wsum_q[tag_a_q.rail] <= wsum_q[tag_a_q.rail] + WSUM_W'(wsub_q);
+        asum_q[tag_a_q.rail] <= asum_q[tag_a_q.rail] + ASUM_W'(acc_q[tag_a_q.phase]);
+        nact_q[tag_a_q.rail] <= nact_q[tag_a_q.rail] + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // RECIPROCAL OF THE ACTIVE COUNT AND INTEGRATOR MEAN
+  // One multiplier serves both rails, rail 0 first.
+  // ---------------------------------------------------------------------
+  logic        [NUM_RAILS-1:0][PHASE_RECIP_W-1:0] nrecip_q;
+  logic signed [  MPROD_W-1:0]                    mprod_q;
+  acc_t        [NUM_RAILS-1:0]                    mean_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      nrecip_q <= '0;
+      mprod_q  <= '0;
+      mean_q   <= '0;
+    end else begin
+      if (round_q == ROUND_W'(RECIP_AT)) begin
+        for (int r = 0; r < NUM_RAILS; r++) begin
+          nrecip_q[r] <= PHASE_RECIP[nact_q[r][PHASE_IDX_W:0]];
+        end
+      end
+      if (round_q == ROUND_W'(MEAN_AT)) begin
+        mprod_q <= asum_q[0] * $signed({1'b0, nrecip_q[0]});
+      end
+      if (round_q == ROUND_W'(MEAN_AT + 1)) begin
+        mean_q[0] <= ACC_W'(mprod_q >>> PHASE_RECIP_SHIFT);
+        mprod_q   <= asum_q[1] * $signed({1'b0, nrecip_q[1]});
+      end
+      if (round_q == ROUND_W'(MEAN_AT + 2)) mean_q[1] <= ACC_W'(mprod_q >>> PHASE_RECIP_SHIFT);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // PASS 2: ERRORS, INTEGRATORS AND TRIMS
+  // ---------------------------------------------------------------------
+  logic                         pass2;
+  phase_idx_t                   pass2_phase;
+  logic                         pass2_rail;
+
+  tag_t                         tag_c1_q;
+  logic signed [ ERR_W_BAL-1:0] share_i_q;  // G_k times W
+  logic signed [ ERR_W_BAL-1:0] share_w_q;  // w_k times S
+
+  tag_t                         tag_c2_q;
+  bal_err_t                     err_q;
+
+  tag_t                         tag_c3_q;
+  logic signed [   UPROD_W-1:0] uprod_q;
+
+  tag_t                         tag_c4_q;
+  bal_err_t                     unorm_q;
+  logic signed [     SUM_W-1:0] less_mean_q;
+
+  tag_t                         tag_c5_q;
+  bal_err_t                     unorm_c5_q;
+  logic signed [     SUM_W-1:0] acc_sum_q;
+
+  tag_t                         tag_c6_q;
+  bal_err_t                     unorm_c6_q;
+  acc_t                         acc_new_q;
+  acc_t                         acc_clamped;
+
+  tag_t                         tag_c7_q;
+  acc_t                         trim_int_q;
+  bal_err_t                     trim_prop_q;
+
+  tag_t                         tag_c8_q;
+  logic signed [     SUM_W-1:0] trim_sum_q;
+  logic signed [     SUM_W-1:0] trim_neg;
+  trim_t                        trim_clamped;
+
+  trim_t       [NUM_PHASES-1:0] trim_stage_q;
+  logic signed [     SUM_W-1:0] limit_wide;
+
+  assign pass2 = (round_q >= ROUND_W'(PASS2_FIRST)) && (round_q <= ROUND_W'(PASS2_LAST));
+  assign pass2_phase = PHASE_IDX_W'(round_q - ROUND_W'(PASS2_FIRST));
+  assign pass2_rail = rail_s[pass2_phase];
+
+  // Shares
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_c1_q  <= '0;
+      share_i_q <= '0;
+      share_w_q <= '0;
+    end else begin
+      tag_c1_q.valid <= pass2;
+      tag_c1_q.phase <= pass2_phase;
+      tag_c1_q.rail <= pass2_rail;
+      tag_c1_q.active <= active_s[pass2_phase];
+      tag_c1_q.hold <= hold_s[pass2_rail];
+      share_i_q <= ERR_W_BAL'(gcur_q[pass2_phase]) * $signed({1'b0, wsum_q[pass2_rail]});
+      share_w_q <= $signed({1'b0, weight_q[pass2_phase]}) * ERR_W_BAL'(isum_q[pass2_rail]);
+    end
+  end
+
+  // Error
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_c2_q <= '0;
+      err_q    <= '0;
+    end else begin
+      tag_c2_q <= tag_c1_q;
+      err_q    <= share_i_q - share_w_q;
+    end
+  end
+
+  // Normalize by the active count
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_c3_q <= '0;
+      uprod_q  <= '0;
+    end else begin
+      tag_c3_q <= tag_c2_q;
+      uprod_q  <= err_q * $signed({1'b0, nrecip_q[tag_c2_q.rail]});
+    end
+  end
+
+  // Remove the mean
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_c4_q    <= '0;
+      unorm_q     <= '0;
+      less_mean_q <= '0;
+    end else begin
+      tag_c4_q    <= tag_c3_q;
+      unorm_q     <= ERR_W_BAL'(uprod_q >>> PHASE_RECIP_SHIFT);
+      less_mean_q <= SUM_W'(acc_q[tag_c3_q.phase]) - SUM_W'(mean_q[tag_c3_q.rail]);
+    end
+  end
+
+  // Integrate
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_c5_q   <= '0;
+      unorm_c5_q <= '0;
+      acc_sum_q  <= '0;
+    end else begin
+      tag_c5_q   <= tag_c4_q;
+      unorm_c5_q <= unorm_q;
+      acc_sum_q  <= less_mean_q + SUM_W'(unorm_q);
+    end
+  end
+
+  // Bound and write back
+  always_comb begin
+    acc_clamped = ACC_W'(acc_sum_q);
+    if (acc_sum_q > SUM_W'(bound_q)) acc_clamped = bound_q;
+    else if (acc_sum_q < -SUM_W'(bound_q)) acc_clamped = -bound_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_c6_q   <= '0;
+      unorm_c6_q <= '0;
+      acc_new_q  <= '0;
+      acc_q      <= '0;
+    end else begin
+      tag_c6_q   <= tag_c5_q;
+      unorm_c6_q <= unorm_c5_q;
+      acc_new_q  <= acc_clamped;
+      if (tag_c5_q.valid && !tag_c5_q.hold) begin
+        acc_q[tag_c5_q.phase] <= tag_c5_q.active ? acc_clamped : '0;
+      end
+    end
+  end
+
+  // Integral and proportional terms
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_c7_q    <= '0;
+      trim_int_q  <= '0;
+      trim_prop_q <= '0;
+    end else begin
+      tag_c7_q    <= tag_c6_q;
+      trim_int_q  <= acc_new_q >>> (5'(shift_s) + 5'd8);
+      trim_prop_q <= unorm_c6_q >>> shift_s;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_c8_q   <= '0;
+      trim_sum_q <= '0;
+    end else begin
+      tag_c8_q   <= tag_c7_q;
+      trim_sum_q <= SUM_W'(trim_int_q) + SUM_W'(trim_prop_q);
+    end
+  end
+
+  // Limit, in the staging copy until the whole round is done
+  assign trim_neg   = -trim_sum_q;
+  assign limit_wide = SUM_W'(limit_s);
+
+  always_comb begin
+    trim_clamped = TRIM_W'(trim_neg);
+    if (trim_neg > limit_wide) trim_clamped = TRIM_W'(limit_wide);
+    else if (trim_neg < -limit_wide) trim_clamped = TRIM_W'(-limit_wide);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trim_stage_q <= '0;
+    end else if (tag_c8_q.valid && !tag_c8_q.hold) begin
+      trim_stage_q[tag_c8_q.phase] <= tag_c8_q.active ? trim_clamped : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // TRIM OUTPUT
+  // Every trim of a round changes in the same cycle, so an on-time strobe
+  // never sees a mix of two rounds.
+  // ---------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) trim.trim <= '0;
+    else if (round_q == ROUND_W'(WRITE_AT)) trim.trim <= trim_stage_q;
+  end
+
+endmodule
