@@ -144,6 +144,7 @@ Offset   Register      Type  Purpose
 0x024    LOG_LO        RO    last fault-log entry, bits 31:0
 0x028    LOG_HI        RO    last fault-log entry, bits 63:32
 0x02C    AFE_STAT      RO    current-ADC health counters
+0x034    AFE_LATE      RO    late current results
 0x040    AFE_VT        RW    Vin and temperature polling
 0x044    AFE_VIN       RW    Vin trim
 0x048    AFE_TEMP      RW    temperature trim
@@ -187,6 +188,7 @@ LOG_LO        31:0   ENTRY           RO      0           reading it captures LOG
 LOG_HI        31:0   ENTRY           RO      0           value captured by LOG_LO
 AFE_STAT      15:0   TAG_MISMATCH    RO      0
 AFE_STAT      31:16  REQ_DROP        RO      0
+AFE_LATE      15:0   LATE_COUNT      RO      0           saturating
 AFE_VT        15:0   VT_INTERVAL     RW      3200        cycles
 AFE_VIN       11:0   VIN_GAIN        RW      1024        2^-10
 AFE_VIN       25:16  VIN_OFFSET      RW      0           signed

@@ -8,6 +8,13 @@ module vgv_afe_iadc
     // PULSE EVENTS
     input phase_mask_t mid_on,
     input phase_mask_t trail,
+    input phase_mask_t skipped,
+
+    // LIGHT LOAD AND TABLE CHANGES
+    input logic        [NUM_RAILS-1:0] rail_light,
+    input scale_t      [NUM_RAILS-1:0] rail_scale,
+    input phase_mask_t                 enter,
+    input phase_mask_t                 leave,
 
     // CURRENT ADC
     output logic       req_valid,
@@ -26,8 +33,9 @@ module vgv_afe_iadc
     output cur_sum_t    [ NUM_RAILS-1:0] rail_cur,
 
     // EVENTS FOR THE COUNTERS
-    output phase_mask_t drop,     // requests dropped this cycle
-    output logic        mismatch  // result discarded this cycle
+    output phase_mask_t drop,      // requests dropped this cycle
+    output logic        mismatch,  // result discarded this cycle
+    output logic        late       // result of a late request discarded this cycle
 );
 
   localparam int unsigned QUEUE_DEPTH = NUM_PHASES;
@@ -38,6 +46,8 @@ module vgv_afe_iadc
   localparam int unsigned GROUP = 4;  // phases per partial sum
   localparam int unsigned NUM_GROUPS = NUM_PHASES / GROUP;
   localparam int unsigned PART_W = CUR_W + 2;
+  localparam int unsigned TAG_W = PHASE_IDX_W + 1;  // {late, phase}
+  localparam scale_t SCALE_ONE = scale_t'(1024);
 
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic signed [PROD_W-1:0] prod_t;
@@ -67,6 +77,7 @@ module vgv_afe_iadc
   phase_mask_t load_mask;
   phase_mask_t keep;
   logic retire;
+  logic req_late_q;
 
   assign upper_mask = pending_q & ~((phase_mask_t'(1) << rr_q) - phase_mask_t'(1));
   assign pick_upper = first_set(upper_mask);
@@ -85,19 +96,23 @@ module vgv_afe_iadc
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending_q <= '0;
-      rr_q      <= '0;
-      req_valid <= 1'b0;
-      req_chan  <= '0;
-      credit_q  <= CREDIT_W'(QUEUE_DEPTH);
+      pending_q  <= '0;
+      rr_q       <= '0;
+      req_valid  <= 1'b0;
+      req_chan   <= '0;
+      req_late_q <= 1'b0;
+      credit_q   <= CREDIT_W'(QUEUE_DEPTH);
     end else begin
       pending_q <= ~trail & (keep | mid_on);
       if (load) begin
-        req_valid <= 1'b1;
-        req_chan  <= pick;
-        rr_q      <= pick + 1'b1;
+        req_valid  <= 1'b1;
+        req_chan   <= pick;
+        req_late_q <= trail[pick];
+        rr_q       <= pick + 1'b1;
       end else if (req_ready) begin
         req_valid <= 1'b0;
+      end else if (req_valid && trail[req_chan]) begin
+        req_late_q <= 1'b1;
       end
       credit_q <= credit_q - CREDIT_W'(load) + CREDIT_W'(retire);
     end
@@ -106,7 +121,7 @@ module vgv_afe_iadc
   // ---------------------------------------------------------------------
   // TAG QUEUE AND MATCH
   // ---------------------------------------------------------------------
-  phase_idx_t head;
+  logic [TAG_W-1:0] head;
   logic queue_empty;
 
   logic rsp_valid_q;
@@ -115,13 +130,13 @@ module vgv_afe_iadc
   logic match;
 
   vgv_afe_tag_fifo #(
-      .WIDTH(PHASE_IDX_W),
+      .WIDTH(TAG_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_tags (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (req_valid && req_ready),
-      .push_data(req_chan),
+      .push_data({req_late_q, req_chan}),
       .pop      (retire),
       .head     (head),
       .empty    (queue_empty)
@@ -140,8 +155,40 @@ module vgv_afe_iadc
   end
 
   assign retire = rsp_valid_q && !queue_empty;
-  assign match = retire && (head == rsp_chan_q);
+  assign match = retire && (head[PHASE_IDX_W-1:0] == rsp_chan_q);
   assign mismatch = rsp_valid_q && !match;
+  assign late = match && head[PHASE_IDX_W];
+
+  // ---------------------------------------------------------------------
+  // LIGHT-LOAD SCALE AND PARKED PHASES
+  // A phase keeps the scale of the rail at its trigger. A phase that left
+  // the mask is parked, so a result of its last pulse cannot bring back a
+  // current that no longer flows.
+  // ---------------------------------------------------------------------
+  scale_t [NUM_PHASES-1:0] scale_q;
+  phase_mask_t parked_q;
+  phase_mask_t zero;
+
+  always_comb begin
+    zero = leave;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (skipped[p] && rail_light[phase_cfg[p].rail]) zero[p] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scale_q  <= '{default: SCALE_ONE};
+      parked_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        if (mid_on[p]) begin
+          scale_q[p] <= rail_light[phase_cfg[p].rail] ? rail_scale[phase_cfg[p].rail] : SCALE_ONE;
+        end
+      end
+      parked_q <= (parked_q | leave) & ~enter;
+    end
+  end
 
   // ---------------------------------------------------------------------
   // TRIM PIPELINE
@@ -150,12 +197,15 @@ module vgv_afe_iadc
   phase_idx_t diff_chan_q;
   diff_t diff_q;
   logic [GAIN_W-1:0] gain_q;
+  logic [GAIN_W+SCALE_W-1:0] gain_scaled;
 
   logic prod_valid_q;
   phase_idx_t prod_chan_q;
   prod_t prod_q;
   prod_t scaled;
   cur_t scaled_sat;
+
+  assign gain_scaled = phase_cfg[rsp_chan_q].iadc_gain * scale_q[rsp_chan_q];
 
   // Offset and gain selected by tag
   always_ff @(posedge clk) begin
@@ -165,10 +215,10 @@ module vgv_afe_iadc
       diff_q       <= '0;
       gain_q       <= '0;
     end else begin
-      diff_valid_q <= match;
+      diff_valid_q <= match && !late && !parked_q[rsp_chan_q];
       diff_chan_q  <= rsp_chan_q;
       diff_q       <= $signed({2'b00, rsp_data_q}) - DIFF_W'(phase_cfg[rsp_chan_q].iadc_offset);
-      gain_q       <= phase_cfg[rsp_chan_q].iadc_gain;
+      gain_q       <= GAIN_W'(gain_scaled >> 10);
     end
   end
 
@@ -199,8 +249,11 @@ module vgv_afe_iadc
       phase_valid <= '0;
       phase_cur   <= '0;
     end else begin
-      phase_valid <= prod_valid_q ? (phase_mask_t'(1) << prod_chan_q) : '0;
-      if (prod_valid_q) phase_cur[prod_chan_q] <= scaled_sat;
+      phase_valid <= (prod_valid_q ? (phase_mask_t'(1) << prod_chan_q) : '0) | zero;
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        if (zero[p]) phase_cur[p] <= '0;
+        else if (prod_valid_q && prod_chan_q == PHASE_IDX_W'(p)) phase_cur[p] <= scaled_sat;
+      end
     end
   end
 

@@ -202,6 +202,7 @@ module vgv_host_glb
     glb_view[widx(GLB_LOG_HI)] = log_hi_q;
     glb_view[widx(GLB_AFE_STAT)][GLB_AFE_STAT_TAG_MISMATCH.lsb+:16] = afe_stat.tag_mismatch;
     glb_view[widx(GLB_AFE_STAT)][GLB_AFE_STAT_REQ_DROP.lsb+:16] = afe_stat.req_drop;
+    glb_view[widx(GLB_AFE_LATE)][GLB_AFE_LATE_LATE_COUNT.lsb+:16] = afe_stat.late_count;
     glb_view[widx(GLB_I2C_STAT)][GLB_I2C_STAT_PEC_ERRORS.lsb+:16] = pec_errors;
     glb_view[widx(GLB_FVID_STAT)][GLB_FVID_STAT_FRAMES.lsb+:16] = fvid_frames;
     glb_view[widx(GLB_FVID_STAT)][GLB_FVID_STAT_ERRORS.lsb+:16] = fvid_errors;

@@ -28,6 +28,8 @@ module tb_afe_smoke
   vt_t vt_rsp_data;
 
   vgv_pwm_if pwm ();
+  vgv_table_if tbl ();
+  vgv_ontime_if ontime ();
   vgv_sample_if sample ();
   vgv_meas_if meas ();
   vgv_cfg_if cfg ();
@@ -51,6 +53,8 @@ module tb_afe_smoke
       .vt_rsp_chan   (vt_rsp_chan),
       .vt_rsp_data   (vt_rsp_data),
       .pwm           (pwm.sink),
+      .tbl           (tbl.mon),
+      .ontime        (ontime.mon),
       .sample        (sample.afe),
       .meas          (meas.afe),
       .cfg           (cfg.unit),
@@ -93,6 +97,10 @@ module tb_afe_smoke
   int triggers;
   int issued;
   int accepted_q[$];  // channels accepted, oldest first
+  bit accepted_late[$];  // late flag of each accepted request
+  bit req_late;  // the request on the port is late
+  int exp_late;
+  phase_mask_t trail_prev;  // trailing edges of the last cycle
   int reply_chan[$];
   int reply_time[$];
   int exp_mismatch;
@@ -139,6 +147,13 @@ module tb_afe_smoke
     pwm.trail = '0;
     pwm.lead = '0;
     pwm.skipped = '0;
+    tbl.req = '0;
+    tbl.ack = '0;
+    tbl.mask = '0;
+    tbl.light = '0;
+    tbl.recip = '0;
+    ontime.valid = '0;
+    ontime.ontime = '0;
     pwm.state = '{default: PWM_TRI};
     pwm.fine = '0;
     cfg.fault_clear = '0;
@@ -177,6 +192,9 @@ module tb_afe_smoke
     triggers = 0;
     issued = 0;
     exp_mismatch = 0;
+    exp_late = 0;
+    req_late = 0;
+    trail_prev = '0;
     presented_q = 0;
     vt_reply_due = 0;
     vt_expected_chan = 0;
@@ -346,11 +364,19 @@ module tb_afe_smoke
     end
 
     // CURRENT ADC
-    if (iadc_req_valid && !presented_q) issued++;
+    // A request is late if its pulse ended in the cycle it was loaded or
+    // while it waited on the port.
+    if (iadc_req_valid && !presented_q) begin
+      issued++;
+      req_late = trail_prev[iadc_req_chan];
+    end
     // Ready, then accept what the port shows this cycle
     iadc_req_ready = ($urandom_range(0, 9) < 6);
+    if (iadc_req_valid && !iadc_req_ready && pwm.trail[iadc_req_chan]) req_late = 1;
+    trail_prev = pwm.trail;
     if (iadc_req_valid && iadc_req_ready) begin
       accepted_q.push_back(int'(iadc_req_chan));
+      accepted_late.push_back(req_late);
       reply_chan.push_back(int'(iadc_req_chan));
       reply_time.push_back(cycle + int'($urandom_range(1, 25)));
     end
@@ -389,10 +415,15 @@ module tb_afe_smoke
       err_data[r]  = '0;
       model_error(r, err_valid[r], 0);
     end
-    if (iadc_req_valid && !presented_q) issued++;
+    if (iadc_req_valid && !presented_q) begin
+      issued++;
+      req_late = trail_prev[iadc_req_chan];
+    end
+    trail_prev = pwm.trail;
     iadc_req_ready = 1'b1;
     if (iadc_req_valid) begin
       accepted_q.push_back(int'(iadc_req_chan));
+      accepted_late.push_back(req_late);
       reply_chan.push_back(int'(iadc_req_chan));
       reply_time.push_back(cycle + 1);
     end
@@ -437,12 +468,18 @@ module tb_afe_smoke
 
   // Result against the oldest accepted request
   task automatic model_result(input int chan, input int code);
+    bit late;
     if (accepted_q.size() == 0) begin
       exp_mismatch++;
       return;
     end
+    late = accepted_late.pop_front();
     if (accepted_q.pop_front() != chan) begin
       exp_mismatch++;
+      return;
+    end
+    if (late) begin
+      exp_late++;
       return;
     end
     pending_cur.push_back(cycle + 4);
@@ -560,12 +597,15 @@ module tb_afe_smoke
     end
     if (int'(stat.afe.tag_mismatch) != exp_mismatch)
       fail($sformatf("tag_mismatch %0d, expected %0d", stat.afe.tag_mismatch, exp_mismatch));
+    if (int'(stat.afe.late_count) != exp_late)
+      fail($sformatf("late_count %0d, expected %0d", stat.afe.late_count, exp_late));
     if (triggers != issued + int'(stat.afe.req_drop))
       fail($sformatf("%0d triggers, %0d issued, %0d dropped", triggers, issued, stat.afe.req_drop));
-    if (stat.afe.req_drop == 0 || exp_mismatch == 0 || exp_stale_count[0] < 5 || vt_polls < 100)
-      fail("stimulus did not reach drops, mismatches, stale windows or polls");
-    $display("MEASURE afe_triggers %0d issued %0d dropped %0d mismatches %0d polls %0d", triggers,
-             issued, stat.afe.req_drop, exp_mismatch, vt_polls);
+    if (stat.afe.req_drop == 0 || exp_mismatch == 0 || exp_late == 0 || exp_stale_count[0] < 5 ||
+        vt_polls < 100)
+      fail("stimulus did not reach drops, mismatches, late results, stale windows or polls");
+    $display("MEASURE afe_triggers %0d issued %0d dropped %0d mismatches %0d late %0d polls %0d",
+             triggers, issued, stat.afe.req_drop, exp_mismatch, exp_late, vt_polls);
     reset_in_traffic();
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -81,6 +81,7 @@ package host_ref_pkg;
     add("LOG_LO", 'h024, GLOBAL, 0, RO, ALWAYS, '{0, 32, 0});
     add("LOG_HI", 'h028, GLOBAL, 0, RO, ALWAYS, '{0, 32, 0});
     add("AFE_STAT", 'h02C, GLOBAL, 0, RO, ALWAYS, '{0, 16, 0, 16, 16, 0});
+    add("AFE_LATE", 'h034, GLOBAL, 0, RO, ALWAYS, '{0, 16, 0});
     add("AFE_VT", 'h040, GLOBAL, 0, RW, ALWAYS, '{0, 16, 3200});
     add("AFE_VIN", 'h044, GLOBAL, 0, RW, ALWAYS, '{0, 12, 1024, 16, 10, 0});
     add("AFE_TEMP", 'h048, GLOBAL, 0, RW, ALWAYS, '{0, 10, 0});

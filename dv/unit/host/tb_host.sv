@@ -313,6 +313,7 @@ module tb_host
       end
       "LOG_HI": return m_log_hi;
       "AFE_STAT": return {stat.afe.req_drop, stat.afe.tag_mismatch};
+      "AFE_LATE": return 32'(stat.afe.late_count);
       "I2C_STAT", "FVID_STAT": return '0;
       "STATUS":
       return 32'(rail.state[k]) | 32'(rail.run[k]) << 3 | 32'(rail.ss_done[k]) << 4 |
