@@ -127,8 +127,9 @@ Compensator preload
 -------------------
 
 When a table is applied whose count or light flag differs from the table
-before it, ``preload.req[r]`` is high in the cycle after the ack, with
-``use_duty`` 0. This is the KEEP rule that the compensator also uses to hand
+before it, and neither table has a count of 0, ``preload.req[r]`` is high in
+the cycle after the ack, with ``use_duty`` 0. A table with no phase, or one
+that follows it, starts or stops the rail and gets no preload. This is the KEEP rule that the compensator also uses to hand
 back after a transient event, so the next on-time continues from the present
 one without a bump. ``duty`` is driven 0.
 
@@ -145,9 +146,9 @@ Phase manager status
    * - ``light``
      - light flag of the applied table
    * - ``add_events``
-     - applied tables with a count above the one before
+     - applied tables with a count above the one before, both counts not 0
    * - ``drop_events``
-     - applied tables with a count below the one before
+     - applied tables with a count below the one before, both counts not 0
 
 Settled spacing
 ---------------
@@ -181,8 +182,9 @@ applied last on each rail.
 Scale per rail
 ~~~~~~~~~~~~~~
 
-Each on-time strobe of rail r with on-time T (``ontime_if.ontime``, fine
-steps) updates the rail's scale s_r (2^-10, at most 1024) three cycles later:
+Each on-time strobe of rail r in cycle n with on-time T (``ontime_if.ontime``,
+fine steps) sets the rail's scale s_r (2^-10, at most 1024) at n+5, with the
+``recip`` of the applied table at n+3:
 
 - C = T + (((T - ``dead_rise``) * ``de_ratio``) >> 3), with T - ``dead_rise``
   taken as 0 when negative,
@@ -206,6 +208,17 @@ A ``skipped[p]`` strobe in cycle n while the rail of phase p is in light load
 writes ``phase_cur[p]`` = 0 with ``phase_valid[p]`` at n+1, and the rail sum
 follows as for a result. If a result of phase p is written in the same cycle,
 the zero is kept.
+
+Dropped phases
+~~~~~~~~~~~~~~
+
+A phase that leaves the mask of its rail at a table apply in cycle w gets
+``phase_cur`` = 0 with ``phase_valid`` at w+1, by the same rule as a skipped
+pulse, so the rail sum no longer counts a current that has stopped. The phase
+is then parked, and a matched result of a parked phase is discarded without
+being counted, until a table apply brings the phase back into a mask. Without
+a table apply (a unit bench that never acknowledges one) no phase is ever
+parked.
 
 Late current results
 --------------------
@@ -257,8 +270,8 @@ configuration. Phase k takes part (a_k = 1) when ``bal.enable`` is 1 and k is
 in the applied mask of its rail. A rail is held in a round when ``active`` of
 the rail is high at the snapshot.
 
-The new trims of a round are written together, in the cycle 40 cycles after
-the snapshot. Trims reach the edges with the next on-time strobe of the rail,
+The new trims of a round show at the trim outputs together, from the cycle
+56 cycles after the snapshot cycle, and hold until the next round's write. Trims reach the edges with the next on-time strobe of the rail,
 as stated in the modulator note.
 
 Weights
