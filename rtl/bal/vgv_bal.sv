@@ -38,6 +38,7 @@ module vgv_bal
 
   typedef logic signed [ERR_W_BAL-1:0] bal_err_t;
   typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic signed [ASUM_W-1:0] asum_t;
 
   typedef struct packed {
     logic       valid;
@@ -168,7 +169,7 @@ module vgv_bal
 
   cur_sum_t    [ NUM_RAILS-1:0]               isum_q;
   logic        [ NUM_RAILS-1:0][  WSUM_W-1:0] wsum_q;
-  logic signed [ NUM_RAILS-1:0][  ASUM_W-1:0] asum_q;
+  asum_t       [ NUM_RAILS-1:0]               asum_q;
   phase_cnt_t  [ NUM_RAILS-1:0]               nact_q;
 
   assign pass1 = (round_q >= ROUND_W'(PASS1_FIRST)) && (round_q <= ROUND_W'(PASS1_LAST));

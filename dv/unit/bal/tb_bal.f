@@ -1,0 +1,1 @@
+dv/unit/bal/tb_bal.sv
