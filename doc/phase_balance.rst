@@ -24,8 +24,9 @@ Every cycle the phase manager forms, per rail:
 - N_full = min(``n_max``, number of ``members``),
 - N_low = min(max(``n_min``, 1), N_full).
 
-While ``auto_en`` is 0, or ``rail_if.run[r]`` is low, or
-``atr_if.full_phases[r]`` is high, the requested count is N_full. Otherwise it
+While ``auto_en`` is 0, or the rail is not in regulate (``rail_if.ss_done[r]``
+low, which covers soft start, stop and off), or ``atr_if.full_phases[r]`` is
+high, the requested count is N_full. Otherwise it
 moves by one phase at a time as below and is held within N_low to N_full. The
 requested count and the light flag feed the table builder in place of
 ``n_max``, so a new request starts a build as any other input change does.
@@ -127,9 +128,11 @@ Compensator preload
 -------------------
 
 When a table is applied whose count or light flag differs from the table
-before it, and neither table has a count of 0, ``preload.req[r]`` is high in
-the cycle after the ack, with ``use_duty`` 0. A table with no phase, or one
-that follows it, starts or stops the rail and gets no preload. This is the KEEP rule that the compensator also uses to hand
+before it, neither table has a count of 0 and the rail is in regulate
+(``ss_done``), ``preload.req[r]`` is high in the cycle after the ack, with
+``use_duty`` 0. A table with no phase, or one that follows it, starts or stops
+the rail, and a table applied in soft start can only be the first table of
+the rail's phases, so neither gets a preload. This is the KEEP rule that the compensator also uses to hand
 back after a transient event, so the next on-time continues from the present
 one without a bump. ``duty`` is driven 0.
 

@@ -16,7 +16,8 @@ module vgv_phm_checker
     input logic        [ NUM_RAILS-1:0] preload_req,
     input phase_cnt_t  [ NUM_RAILS-1:0] applied_count,
     input logic        [ NUM_RAILS-1:0] applied_light,
-    input phase_cfg_t  [NUM_PHASES-1:0] phase_cfg
+    input phase_cfg_t  [NUM_PHASES-1:0] phase_cfg,
+    input logic        [ NUM_RAILS-1:0] ss_done
 );
 
   // Members below the highest phase of the mask must all be in it, so the
@@ -74,7 +75,7 @@ module vgv_phm_checker
 
     a_preload_on_change :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ack[r] && req[r] && count[r] != '0 && applied_count[r] != '0 &&
+        ack[r] && req[r] && ss_done[r] && count[r] != '0 && applied_count[r] != '0 &&
         (count[r] != applied_count[r] || light[r] != applied_light[r]) |=> preload_req[r])
     else $error("rail %0d: count or mode changed without a preload", r);
 
@@ -120,5 +121,6 @@ bind vgv_phm vgv_phm_checker #(
     .preload_req  (preload.req),
     .applied_count({stat.phm[1].count, stat.phm[0].count}),
     .applied_light({stat.phm[1].light, stat.phm[0].light}),
-    .phase_cfg    (cfg.phase)
+    .phase_cfg    (cfg.phase),
+    .ss_done      (rail.ss_done)
 );

@@ -84,7 +84,7 @@ module vgv_phm_rail
         count_q <= table_count;
         light_q <= table_light;
         if (count_q != '0 && table_count != '0) begin
-          preload_req <= (table_count != count_q) || (table_light != light_q);
+          preload_req <= ss_done && ((table_count != count_q) || (table_light != light_q));
           if (table_count > count_q && add_events_q != '1) add_events_q <= add_events_q + 1'b1;
           if (table_count < count_q && drop_events_q != '1) begin
             drop_events_q <= drop_events_q + 1'b1;
@@ -156,7 +156,7 @@ module vgv_phm_rail
   logic        light_allowed;
   logic        fire;
 
-  assign auto_run = cfg.auto_en && run && !full_phases;
+  assign auto_run = cfg.auto_en && run && ss_done && !full_phases;
   assign stable = (count_req == count_q) && (light_req == light_q) && !table_req;
   assign light_allowed = LIGHT_LOAD_EN && cfg.light_en && ss_done && !atr_active && !full_phases;
   assign dwell_need = (cfg.dwell == '0) ? 8'd1 : cfg.dwell;
