@@ -210,7 +210,8 @@ the stage that forms c - ``iadc_offset``, so the result timing is unchanged.
 A ``skipped[p]`` strobe in cycle n while the rail of phase p is in light load
 writes ``phase_cur[p]`` = 0 with ``phase_valid[p]`` at n+1, and the rail sum
 follows as for a result. If a result of phase p is written in the same cycle,
-the zero is kept.
+the zero is kept. Zeros are not serialized, so ``phase_valid`` can carry
+several bits in one cycle: any number of zeros, and at most one result.
 
 Dropped phases
 ~~~~~~~~~~~~~~
@@ -274,7 +275,7 @@ in the applied mask of its rail. A rail is held in a round when ``active`` of
 the rail is high at the snapshot.
 
 The new trims of a round show at the trim outputs together, from the cycle
-56 cycles after the snapshot cycle, and hold until the next round's write. Trims reach the edges with the next on-time strobe of the rail,
+72 cycles after the snapshot cycle, and hold until the next round's write. Trims reach the edges with the next on-time strobe of the rail,
 as stated in the modulator note.
 
 Weights
@@ -300,18 +301,25 @@ Per rail, over the phases that take part:
 The errors of the active phases of a rail sum to exactly zero in every round,
 whatever the weights, and the bound checker of vgv_bal asserts this. A phase
 above its share has a positive error. For the gains that follow, the error is
-normalized by the active count N_a of the rail with the table reciprocal
-R[N_a] = ceil(2^19 / N_a) of the phase table:
+normalized by the weight sum, so the loop gain depends neither on the count
+nor on a uniform derate:
 
-``u_k = (e_k * R[N_a]) >>> 19``
+- W_n = max(W, 64),
+- R_W = floor(2^26 / W_n) (21 bits), formed by a restoring division of 21
+  steps per rail in every round, without a divide operator,
+- ``u_k = (e_k * R_W) >>> 19``.
+
+u_k is 128 times the deviation of G_k from its weighted share, in 0.125 A
+(1024 per ampere).
 
 Integrators and trims
 ~~~~~~~~~~~~~~~~~~~~~
 
 Each phase has an integrator a_k, 34 bits signed, reset 0. With
-g = ``gain_shift``, L = ``trim_limit`` and A the sum of a_k over the phases
-of the rail that take part, a round computes for every phase that takes part
-in a rail that is not held:
+g = ``gain_shift``, L = ``trim_limit``, N_a the number of phases of the rail
+that take part, R[N_a] = ceil(2^19 / N_a) from the table of the phase table
+and A the sum of a_k over those phases, a round computes for every phase that
+takes part in a rail that is not held:
 
 - mean m = (A * R[N_a]) >>> 19,
 - a_k = clamp(a_k - m + u_k, -B, B), with B = (L << (g + 8)) + (2^(g+8) - 1),

@@ -22,7 +22,10 @@ module vgv_bal
   localparam int unsigned ACC_W = 34;
   localparam int unsigned ASUM_W = ACC_W + 4;
   localparam int unsigned MPROD_W = ASUM_W + PHASE_RECIP_W + 1;
-  localparam int unsigned UPROD_W = ERR_W_BAL + PHASE_RECIP_W + 1;
+  localparam int unsigned WRECIP_W = 21;  // floor(2^26 / W), W at least 64
+  localparam int unsigned WRECIP_SHIFT = 26;
+  localparam logic [WSUM_W-1:0] WSUM_MIN = 13'd64;
+  localparam int unsigned UPROD_W = ERR_W_BAL + WRECIP_W + 1;
   localparam int unsigned SUM_W = ACC_W + 2;
   localparam int unsigned TEMP_DIFF_W = VT_W + 2;
   localparam int unsigned DPROD_W = VT_W + 8 - 4;  // product of diff and slope, over 16
@@ -32,7 +35,9 @@ module vgv_bal
   localparam int unsigned PASS1_LAST = PASS1_FIRST + NUM_PHASES - 1;
   localparam int unsigned RECIP_AT = PASS1_LAST + 2;
   localparam int unsigned MEAN_AT = RECIP_AT + 1;
-  localparam int unsigned PASS2_FIRST = MEAN_AT + 4;
+  localparam int unsigned DIVIDE_FIRST = RECIP_AT;
+  localparam int unsigned DIVIDE_LAST = DIVIDE_FIRST + WRECIP_W - 1;
+  localparam int unsigned PASS2_FIRST = DIVIDE_LAST + 2;
   localparam int unsigned PASS2_LAST = PASS2_FIRST + NUM_PHASES - 1;
   localparam int unsigned WRITE_AT = BAL_LATENCY - 1;
 
@@ -255,6 +260,44 @@ module vgv_bal
   end
 
   // ---------------------------------------------------------------------
+  // RECIPROCAL OF THE WEIGHT SUM
+  // Restoring division of 2^26 by the weight sum of each rail, one quotient
+  // bit per cycle from bit 20 down, so the loop gain does not follow the
+  // weights. The sum is raised to 64, which bounds the quotient to 21 bits.
+  // ---------------------------------------------------------------------
+  localparam int unsigned WREM_W = WSUM_W + 1;
+
+  logic [NUM_RAILS-1:0][WRECIP_W-1:0] wrecip_q;
+  logic [NUM_RAILS-1:0][  WSUM_W-1:0] wrem_q;
+  logic                               dividing;
+  logic [          4:0]               wdiv_bit;
+
+  assign dividing = (round_q >= ROUND_W'(DIVIDE_FIRST)) && (round_q <= ROUND_W'(DIVIDE_LAST));
+  assign wdiv_bit = 5'(DIVIDE_LAST) - 5'(round_q);
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_divide
+    logic [WSUM_W-1:0] divisor;
+    logic [WREM_W-1:0] wrem_shift;
+    logic [WREM_W-1:0] wrem_diff;
+
+    // 2^26 >> 21 = 32 is the remainder before the first step, below any divisor
+    assign divisor = (wsum_q[r] < WSUM_MIN) ? WSUM_MIN : wsum_q[r];
+    assign wrem_shift = (round_q == ROUND_W'(DIVIDE_FIRST)) ?
+        WREM_W'(2 ** (WRECIP_SHIFT - WRECIP_W + 1)) : {wrem_q[r], 1'b0};
+    assign wrem_diff = wrem_shift - {1'b0, divisor};
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        wrecip_q[r] <= '0;
+        wrem_q[r]   <= '0;
+      end else if (dividing) begin
+        wrecip_q[r][wdiv_bit] <= !wrem_diff[WREM_W-1];
+        wrem_q[r] <= wrem_diff[WREM_W-1] ? wrem_shift[WSUM_W-1:0] : wrem_diff[WSUM_W-1:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // PASS 2: ERRORS, INTEGRATORS AND TRIMS
   // ---------------------------------------------------------------------
   logic                         pass2;
@@ -328,14 +371,14 @@ module vgv_bal
     end
   end
 
-  // Normalize by the active count
+  // Normalize by the weight sum
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tag_c3_q <= '0;
       uprod_q  <= '0;
     end else begin
       tag_c3_q <= tag_c2_q;
-      uprod_q  <= err_q * $signed({1'b0, nrecip_q[tag_c2_q.rail]});
+      uprod_q  <= err_q * $signed({1'b0, wrecip_q[tag_c2_q.rail]});
     end
   end
 

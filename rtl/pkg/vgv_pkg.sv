@@ -38,7 +38,7 @@ package vgv_pkg;
   // PHASE MANAGER AND BALANCE
   localparam int unsigned PHM_FILTER_SHIFT = 2;  // rail current filter, periods
   localparam int unsigned BAL_ROUND = 256;  // cycles between balance rounds
-  localparam int unsigned BAL_LATENCY = 56;  // snapshot to new trims at the output
+  localparam int unsigned BAL_LATENCY = 72;  // snapshot to new trims at the output
 
   // ceil(2^19 / N); with rounding at bit 18 this gives round(k P / N) exactly
   // for every period and count in range, halves rounded up.

@@ -100,7 +100,7 @@ module tb_bal
         continue;
       end
       e = longint'(gcur[k]) * wsum[r] - longint'(weight[k]) * isum[r];
-      u = floor_shift(e * longint'(PHASE_RECIP[count[r]]), 19);
+      u = floor_shift(e * ((longint'(1) <<< 26) / ((wsum[r] < 64) ? 64 : wsum[r])), 19);
       acc[k] = clamp(acc[k] - mean[r] + u, -bound, bound);
       model_trim[k] = int'(clamp(-(floor_shift(acc[k], g + 8) + floor_shift(u, g)), -limit, limit));
     end
