@@ -16,7 +16,8 @@ module vgv_afe_checker
     input logic                          vt_req_chan,
     input logic                          vt_rsp_valid,
     input logic        [  NUM_RAILS-1:0] sample_valid,
-    input phase_mask_t                   phase_valid
+    input phase_mask_t                   phase_valid,
+    input phase_mask_t                   zero
 );
 
   localparam int QUEUE_DEPTH = NUM_PHASES;
@@ -36,8 +37,16 @@ module vgv_afe_checker
   ))
   else $error("Vin/temperature request withdrawn or changed before ready");
 
+  // Zeros of skipped and dropped phases may join a result in one cycle.
+  phase_mask_t zero_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) zero_q <= '0;
+    else zero_q <= zero;
+  end
+
   a_phase_valid_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(phase_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(phase_valid & ~zero_q))
   else $error("more than one phase result in a cycle");
 
   // ONE REQUEST PER PULSE PER PHASE
@@ -137,5 +146,6 @@ bind vgv_afe vgv_afe_checker u_afe_checker (
     .vt_req_chan   (vt_req_chan),
     .vt_rsp_valid  (vt_rsp_valid),
     .sample_valid  (sample.valid),
-    .phase_valid   (meas.phase_valid)
+    .phase_valid   (meas.phase_valid),
+    .zero          (u_iadc.zero)
 );
