@@ -206,6 +206,7 @@ module tb_top
   int min_off[NUM_PHASES];
   phase_mask_t exempt = '0;
   phase_mask_t [NUM_RAILS-1:0] active_mask = '0;
+  phase_mask_t [NUM_RAILS-1:0] loop_mask = '0;  // phases the loop monitor times
   phase_mask_t [NUM_RAILS-1:0] rail_field_mask = {16'h0000, 16'hffff};
   int order_period[NUM_RAILS];
   logic [NUM_RAILS-1:0] order_enable = '0;
@@ -238,7 +239,7 @@ module tb_top
       .rst_n,
       .err_valid,
       .edge_q(edge_probe),
-      .rail_mask(active_mask),
+      .rail_mask(loop_mask),
       .written_mask(rail_field_mask),
       .rail_timed,
       .strict_changes
@@ -457,6 +458,7 @@ module tb_top
     if (rail_used[1]) rail_field_mask = {setup[1].phases, ~setup[1].phases};
     for (int r = 0; r < NUM_RAILS; r++) begin
       active_mask[r]  = rail_used[r] ? expected_mask(r) : '0;
+      loop_mask[r]    = active_mask[r];
       order_period[r] = setup[r].period;
     end
   endtask
@@ -718,6 +720,7 @@ module tb_top
   end
 
   `include "tb_top_tests.svh"
+  `include "tb_top_phm_directed.svh"
 
   initial begin
     for (int r = 0; r < NUM_RAILS; r++) begin
