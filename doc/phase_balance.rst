@@ -219,8 +219,9 @@ Dropped phases
 A phase that leaves the mask of its rail at a table apply in cycle w gets
 ``phase_cur`` = 0 with ``phase_valid`` at w+1, by the same rule as a skipped
 pulse, so the rail sum no longer counts a current that has stopped. The phase
-is then parked, and a matched result of a parked phase is discarded without
-being counted, until a table apply brings the phase back into a mask. Without
+is then parked from w+1, and a result of a parked phase, including one that
+was matched before the drop and is still in the trim pipeline, is discarded
+without being counted, until a table apply brings the phase back into a mask. Without
 a table apply (a unit bench that never acknowledges one) no phase is ever
 parked.
 

@@ -204,6 +204,7 @@ module vgv_afe_iadc
   prod_t prod_q;
   prod_t scaled;
   cur_t scaled_sat;
+  logic prod_write;
 
   assign gain_scaled = phase_cfg[rsp_chan_q].iadc_gain * scale_q[rsp_chan_q];
 
@@ -235,6 +236,10 @@ module vgv_afe_iadc
     end
   end
 
+  // A result already in the pipeline when its phase is parked must not
+  // overwrite the zero written at the drop.
+  assign prod_write = prod_valid_q && !parked_q[prod_chan_q];
+
   // Shift and saturate
   assign scaled = prod_q >>> 10;
 
@@ -249,10 +254,10 @@ module vgv_afe_iadc
       phase_valid <= '0;
       phase_cur   <= '0;
     end else begin
-      phase_valid <= (prod_valid_q ? (phase_mask_t'(1) << prod_chan_q) : '0) | zero;
+      phase_valid <= (prod_write ? (phase_mask_t'(1) << prod_chan_q) : '0) | zero;
       for (int p = 0; p < NUM_PHASES; p++) begin
         if (zero[p]) phase_cur[p] <= '0;
-        else if (prod_valid_q && prod_chan_q == PHASE_IDX_W'(p)) phase_cur[p] <= scaled_sat;
+        else if (prod_write && prod_chan_q == PHASE_IDX_W'(p)) phase_cur[p] <= scaled_sat;
       end
     end
   end
