@@ -24,9 +24,11 @@ written" is planned and belongs to a unit or a check that has not landed.
        came back (about 10% against 4%).
      - The error is I_k Sum(w) - w_k Sum(I), which sums to zero over the active
        phases. The trims are kept zero-mean per rail.
-     - Current-balance target run with a uniform derate and with one unequal base
-       weight, and an assertion that the active errors sum to zero. Not yet written,
-       because balance is not built.
+     - ``top_phm_balance_derate`` and ``top_phm_balance_weight`` (the target run
+       with a uniform derate and with one phase at half weight), ``bal_unit``, and
+       the assertion in the bound checker of vgv_bal that the active errors sum to
+       zero, which runs in every test. The error is also normalized by the weight
+       sum, so a uniform derate does not weaken the loop either.
    * - DR-2
      - high
      - A period change from 1067 to 160 reached the compensator at once but the

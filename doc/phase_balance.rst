@@ -355,3 +355,52 @@ Checks and figures
    * - Every phase current within 4% of the mean 400 us after start, 12 phases
        at 600 A with plus and minus 10% DCR
      - top-level balance target test, printed as a MEASURE line
+
+Verification status
+-------------------
+
+We ran the tests below on the RTL described here. The balance unit bench
+compares every trim of every round with an integer model written from this
+note. The top-level tests run against the plant, with the bound checkers of
+vgv_phm, vgv_bal and vgv_afe on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Builds
+     - Result
+   * - ``bal_unit``
+     - default, min
+     - pass, 343 rounds without a trim mismatch
+   * - ``afe_smoke``
+     - default
+     - pass, late results against the model of the rule above
+   * - ``phm_offsets``
+     - default, min
+     - pass
+   * - ``top_phm_balance``
+     - default, min
+     - pass, worst phase 1.72% from the mean at 400 us (bound 4%)
+   * - ``top_phm_balance_derate``
+     - default
+     - pass, 1.72%, the same as without the derate
+   * - ``top_phm_balance_weight``
+     - default
+     - pass, 2.82% from the weighted share
+   * - ``top_phm_two_rails``
+     - default, min
+     - pass
+   * - ``top_phm_freq_add``
+     - default, min
+     - the period and the add arrive in one table; the regulation check at
+       three phases fails (known failure)
+   * - ``top_phm_light_load``
+     - default, min
+     - entry, diode emulation, skipped periods and exit as specified; the
+       regulation checks at one and two phases fail (known failure)
+
+The balance runs use ``gain_shift`` 7 and ``trim_limit`` 64. The regulation
+failures come from the compensator, whose coefficients suit eight phases and
+ring at one to three. Not run here: a phase drop during an unload transient,
+which needs the transient engine, and synthesis of the new logic.

@@ -118,10 +118,42 @@ Tests
    * - ``top_regs``
      - both
      - The register map at the top level.
+   * - ``bal_unit``
+     - both
+     - Balance rounds against an integer model of the phase manager note: spread
+       currents on both rails, drop and add, transient holds, uniform derate,
+       unequal weights, the integrator bound and the trim limit, balance off.
+   * - ``top_phm_balance``
+     - both
+     - The current-balance target: 12 phases at 600 A with a DCR spread of plus
+       and minus 10%, every phase within 4% of its share 400 us after reset.
+   * - ``top_phm_balance_derate``, ``top_phm_balance_weight``
+     - default
+     - The same run with a uniform derate above the temperature knee, and with
+       one phase at half weight.
+   * - ``top_phm_add_drop``
+     - both
+     - Slow and fast load ramps over the full range from one phase to 16 on one
+       rail, with the count after each ramp against the add and drop rule.
+   * - ``top_phm_two_rails``
+     - default (min returns at once)
+     - Eight and eight phases across two rails ramped in opposite directions.
+   * - ``top_phm_freq_add``
+     - both
+     - A period commit that lands on the wrap of an add decision, which must
+       apply as one table.
+   * - ``top_phm_light_load``
+     - both
+     - Light-load entry at 2 A, diode emulation and skipped periods at the pins,
+       exit on a step to 40 A. Without ``LIGHT_LOAD_EN`` the rail must stay out.
 
 Every top-level test runs the pin checker (dead time, command encoding, off states,
 min on and min off at the stage, one current request per pulse, phase order and
 spacing), the loop monitor (linear latency) and the slew monitor (reference step).
+The phase manager tests turn the order and spacing check off at each table apply
+and on again two periods later, which is the settled rule of the phase manager
+note. The balance runs time the loop on one phase per rail, because a new trim
+can leave the edge of a phase unchanged while the others move.
 
 Invariants
 ----------
@@ -180,7 +212,7 @@ worst case is printed as a ``MEASURE`` line by ``make test``.
    * - Current balance within 4% after 400 us.
      - 12 phases at 600 A with a DCR spread of plus and minus 10% in the plant. Every
        phase current within 4% of the mean at 400 us of simulated time.
-     - Planned, balance not built.
+     - ``top_phm_balance``.
 
 Corner cases
 ------------
@@ -218,7 +250,7 @@ Corner cases
        both, every pulse after the wrap must match the new period, and the phase
        order must hold.
      - Period change alone in ``comp_unit``, ``dpwm_unit`` and
-       ``top_freq_change``. With an add planned.
+       ``top_freq_change``. With an add in ``top_phm_freq_add``.
 
 Reset
 -----
@@ -266,9 +298,9 @@ fails when one is missed.
 Not yet tested
 --------------
 
-- ``vgv_atr``, ``vgv_bal``, ``vgv_prot`` and ``vgv_tlm``, the phase add and drop and
-  light load of ``vgv_phm``, and the I2C and fast-VID ports of ``vgv_host``. These
-  are not built.
+- ``vgv_atr``, ``vgv_prot`` and ``vgv_tlm``, and the I2C and fast-VID ports of
+  ``vgv_host``. These are not built.
+- A phase drop during an unload transient, which needs the transient engine.
 - Coverage, formal proofs, mutants, synthesis and layout. These are not set up yet.
 
 The results of the present landing are given in the README.
