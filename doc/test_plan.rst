@@ -181,7 +181,9 @@ Invariants
    * - After any add or drop, phases fire in order with spacing within one coarse
        count of 360/N once settled.
      - Phase order and spacing in the pin checker, against round(kP/N).
-     - In place at a fixed phase count. After add and drop planned.
+     - In place at a fixed phase count, and in the phase manager tests across
+       every applied table, off for two periods after an apply or a skipped
+       pulse. The verifier's own checker of the settled rule is separate.
 
 Targets
 -------
