@@ -30,8 +30,9 @@ module vgv_plant
   longint cycle = 0;
   int illegal_commands = 0;
 
-  // Switch-node volt-seconds, for averaging by tests
+  // Switch-node volt-seconds and inductor charge, for averaging by tests
   real switch_volt_seconds[NUM_PHASES] = '{default: 0.0};
+  real phase_charge[NUM_PHASES] = '{default: 0.0};
   real measured_seconds = 0.0;
 
   // COMMAND QUEUE PER PHASE
@@ -61,6 +62,7 @@ module vgv_plant
       event_head[p] = 0;
       event_count[p] = 0;
       switch_volt_seconds[p] = 0.0;
+      phase_charge[p] = 0.0;
     end
     for (int r = 0; r < NUM_RAILS; r++) begin
       cap_voltage[r] = 0.0;
@@ -152,9 +154,36 @@ module vgv_plant
     return (measured_seconds > 0.0) ? switch_volt_seconds[phase] / measured_seconds : 0.0;
   endfunction
 
+  function automatic real average_current(int phase);
+    return (measured_seconds > 0.0) ? phase_charge[phase] / measured_seconds : 0.0;
+  endfunction
+
   task automatic restart_averages();
-    for (int p = 0; p < NUM_PHASES; p++) switch_volt_seconds[p] = 0.0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      switch_volt_seconds[p] = 0.0;
+      phase_charge[p] = 0.0;
+    end
     measured_seconds = 0.0;
+  endtask
+
+  // COMPONENT MISMATCH
+  // Spreads DCR and inductance of the phases of a rail evenly from -spread
+  // to +spread around the nominal values, in ascending phase order. The
+  // sign pattern alternates so that neighbours differ the most.
+  task automatic set_mismatch(int rail, real dcr_nominal, real dcr_spread, real l_nominal,
+                              real l_spread);
+    int phases = 0;
+    int index = 0;
+    for (int p = 0; p < NUM_PHASES; p++) if (rail_of[p] == rail) phases++;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      automatic real position;
+      if (rail_of[p] != rail) continue;
+      position = (phases > 1) ? 2.0 * real'(index) / real'(phases - 1) - 1.0 : 0.0;
+      if (index % 2 == 1) position = -position;
+      dcr[p] = dcr_nominal * (1.0 + dcr_spread * position);
+      inductance[p] = l_nominal * (1.0 - l_spread * position);
+      index++;
+    end
   endtask
 
   // INDUCTOR STEP
@@ -250,6 +279,7 @@ module vgv_plant
         event_count[p]--;
       end
       charge += advance(p, real'(stop - now) * FINE_STEP_S, volts);
+      phase_charge[p] += charge;
       if (r >= 0) rail_charge[r] += charge;
     end
 
