@@ -54,6 +54,30 @@ module vgv_pin_checker
   int last_leader[NUM_RAILS];
   longint last_lead_time[NUM_RAILS];
 
+  // Learned firing set per rail. With learn set, order_mask holds every
+  // phase the rail may fire, and the active set and period are taken from
+  // the rounds seen at the pins, so adds, drops and period changes need no
+  // notice from the test. A round starts at each return to a lower index.
+  bit learn[NUM_RAILS] = '{default: 1'b0};
+  bit allow_skips[NUM_RAILS] = '{default: 1'b0};  // pulse skipping may start a round late
+  longint hold_until[NUM_RAILS] = '{default: 0};  // order unchecked before this cycle
+  phase_mask_t live_mask[NUM_RAILS];
+  phase_mask_t round_set[NUM_RAILS];
+  longint round_start[NUM_RAILS];
+  longint round_length[NUM_RAILS];
+  int stable_rounds[NUM_RAILS];
+  longint set_changes[NUM_RAILS];
+  longint checked_spacings[NUM_RAILS];
+  longint held_edges[NUM_RAILS];
+
+  // Completed rounds of a learning rail, oldest first
+  typedef struct {
+    phase_mask_t set;
+    longint      length;  // fine steps from its first leading edge to the next round's
+    longint      ended;   // cycle of the next round's first leading edge
+  } round_t;
+  round_t round_log[NUM_RAILS][$];
+
   function automatic void flag(string rule, string message);
     if (!violations.exists(rule)) violations[rule] = 0;
     violations[rule]++;
@@ -93,8 +117,31 @@ module vgv_pin_checker
     for (int r = 0; r < NUM_RAILS; r++) begin
       last_leader[r] = -1;
       last_lead_time[r] = 0;
+      forget_rounds(r);
     end
   endtask
+
+  function automatic void forget_rounds(int rail);
+    live_mask[rail] = '0;
+    round_set[rail] = '0;
+    round_start[rail] = 0;
+    round_length[rail] = 0;
+    stable_rounds[rail] = 0;
+  endfunction
+
+  // Transient events fire every phase at once; the order restarts after them.
+  function automatic void hold_order(int rail, int hold_cycles);
+    if (cycle + hold_cycles > hold_until[rail]) hold_until[rail] = cycle + hold_cycles;
+  endfunction
+
+  function automatic int lowest(phase_mask_t mask);
+    for (int p = 0; p < NUM_PHASES; p++) if (mask[p]) return p;
+    return -1;
+  endfunction
+
+  function automatic int live_count(int rail);
+    return popcount(live_mask[rail]);
+  endfunction
 
   initial begin
     cycle = 0;
@@ -107,6 +154,9 @@ module vgv_pin_checker
     for (int r = 0; r < NUM_RAILS; r++) begin
       max_spacing_error[r] = 0;
       skipped_slots[r] = 0;
+      set_changes[r] = 0;
+      checked_spacings[r] = 0;
+      held_edges[r] = 0;
     end
     clear();
   end
@@ -180,6 +230,70 @@ module vgv_pin_checker
     last_change[phase] = at;
   endtask
 
+  // LEARNED ORDER AND SPACING
+  task automatic learned_edge(int rail, int phase, longint at);
+    bit wrapped = last_leader[rail] >= 0 && phase <= last_leader[rail];
+    if (last_leader[rail] < 0) begin
+      round_set[rail] = '0;
+      round_start[rail] = at;
+    end else if (wrapped) begin
+      automatic longint length = at - round_start[rail];
+      if (order_enable[rail] && !allow_skips[rail] && phase != lowest(order_mask[rail]))
+        flag("PHASE-ORDER", $sformatf(
+             "rail %0d round starts at phase %0d after phase %0d, lowest is %0d",
+             rail,
+             phase,
+             last_leader[rail],
+             lowest(order_mask[rail])
+             ));
+      if (round_set[rail] == live_mask[rail] && length >= round_length[rail] - 32 &&
+          length <= round_length[rail] + 32)
+        stable_rounds[rail]++;
+      else begin
+        if (live_mask[rail] != '0 && round_set[rail] != live_mask[rail]) set_changes[rail]++;
+        stable_rounds[rail] = 0;
+      end
+      round_log[rail].push_back('{round_set[rail], length, cycle});
+      if (round_log[rail].size() > 4096) void'(round_log[rail].pop_front());
+      live_mask[rail] = round_set[rail];
+      round_length[rail] = length;
+      round_set[rail] = '0;
+      round_start[rail] = at;
+    end
+
+    // spacing once two whole rounds agree on the set and the period
+    if (order_enable[rail] && last_leader[rail] >= 0 && stable_rounds[rail] >= 2 &&
+        live_mask[rail][phase] && live_mask[rail][last_leader[rail]]) begin
+      automatic int slots = slots_between(live_mask[rail], last_leader[rail], phase);
+      automatic
+      real
+      ideal = real'(round_length[rail]) * real'(slots) / real'(popcount(
+          live_mask[rail]
+      ));
+      automatic real spacing = real'(at - last_lead_time[rail]);
+      automatic int error = int'((spacing > ideal) ? spacing - ideal : ideal - spacing);
+      checked_spacings[rail]++;
+      if (slots > 1) skipped_slots[rail] += slots - 1;
+      if (error > max_spacing_error[rail]) max_spacing_error[rail] = error;
+      if (error > 32)
+        flag("PHASE-ORDER", $sformatf(
+             "rail %0d phase %0d %0.0f fine steps after phase %0d, %0d of %0d slots in %0d expected",
+             rail,
+             phase,
+             spacing,
+             last_leader[rail],
+             slots,
+             popcount(
+                 live_mask[rail]
+             ),
+             round_length[rail]
+             ));
+    end
+    round_set[rail][phase] = 1'b1;
+    last_leader[rail] = phase;
+    last_lead_time[rail] = at;
+  endtask
+
   // LEADING EDGE: ORDER, SPACING AND REQUEST WINDOW
   task automatic leading_edge(int phase, longint at);
     if (window_open[phase]) close_window(phase);
@@ -199,6 +313,16 @@ module vgv_pin_checker
     // skipped, and then the spacing spans the skipped slots too.
     for (int r = 0; r < NUM_RAILS; r++) begin
       if (!order_mask[r][phase]) continue;
+      if (cycle < hold_until[r]) begin
+        held_edges[r]++;
+        last_leader[r] = -1;
+        forget_rounds(r);
+        continue;
+      end
+      if (learn[r]) begin
+        learned_edge(r, phase, at);
+        continue;
+      end
       if (order_enable[r] && last_leader[r] >= 0) begin
         automatic int slots = slots_between(order_mask[r], last_leader[r], phase);
         automatic
@@ -286,6 +410,13 @@ module vgv_pin_checker
              total_pulses, total_requests, max_spacing_error[0], max_spacing_error[1]);
     $display("pin checker: %0d/%0d skipped slots in the firing order", skipped_slots[0],
              skipped_slots[1]);
+    for (int r = 0; r < NUM_RAILS; r++)
+    if (learn[r])
+      $display("pin checker: rail %0d learned %0d phases, %0d set changes, %0d spacings checked",
+               r, live_count(r), set_changes[r], checked_spacings[r]);
+    for (int r = 0; r < NUM_RAILS; r++)
+    if (held_edges[r] > 0)
+      $display("pin checker: rail %0d %0d leading edges inside transient holds", r, held_edges[r]);
     foreach (violations[rule]) $display("pin checker: %0d %s violations", violations[rule], rule);
   endfunction
 
