@@ -365,4 +365,7 @@ package vgv_model_pkg;
     return cause == FAULT_OVP && ovp_low;
   endfunction
 
+  `include "model/vgv_model_atr.svh"
+  `include "model/vgv_model_phm.svh"
+
 endpackage

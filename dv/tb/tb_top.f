@@ -8,6 +8,7 @@ dv/tb/vgv_stage_model.sv
 dv/tb/vgv_apb_bfm.sv
 dv/tb/vgv_loop_monitor.sv
 dv/tb/vgv_slew_monitor.sv
+dv/tb/vgv_atr_monitor.sv
 dv/tb/vgv_edge_checker.sv
 dv/check/vgv_pin_checker.sv
 +incdir+dv/tb

@@ -251,13 +251,33 @@ module tb_top
       .slew_code
   );
 
+  logic [NUM_RAILS-1:0] atr_frozen;
+  logic [NUM_RAILS-1:0] atr_in_event;
+
+  vgv_atr_monitor atr_mon (
+      .clk,
+      .rst_n,
+      .err_valid,
+      .err_data,
+      .pwm_cmd,
+      .pwm_fine,
+      .frozen(atr_frozen),
+      .in_event(atr_in_event)
+  );
+
   vgv_edge_checker edges (
       .clk,
       .rst_n,
       .err_valid,
       .err_data,
+      .frozen(atr_frozen),
       .edge_q(edge_probe)
   );
+
+  // The firing order restarts one period after a transient event.
+  always @(posedge clk)
+    for (int r = 0; r < NUM_RAILS; r++)
+    if (atr_in_event[r]) pins.hold_order(r, order_period[r] + 64);
 
   // RAIL SETTINGS USED BY THE TESTS
   typedef struct {
@@ -718,6 +738,8 @@ module tb_top
   end
 
   `include "tb_top_tests.svh"
+  `include "tb_top_atr_tests.svh"
+  `include "tb_top_phm_tests.svh"
 
   initial begin
     for (int r = 0; r < NUM_RAILS; r++) begin
@@ -745,6 +767,7 @@ module tb_top
     loop.report();
     slew.report();
     edges.report();
+    atr_mon.report();
     if (plant.queue_overflows != 0 || plant.illegal_commands != 0)
       tb_error($sformatf(
                "plant saw %0d queue overflows and %0d illegal commands",

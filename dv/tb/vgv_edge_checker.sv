@@ -7,6 +7,7 @@ module vgv_edge_checker
     input logic                   rst_n,
     input logic  [ NUM_RAILS-1:0] err_valid,
     input err_t  [ NUM_RAILS-1:0] err_data,
+    input logic  [ NUM_RAILS-1:0] frozen,     // the sample falls in a transient event
     input time_t [NUM_PHASES-1:0] edge_q
 );
 
@@ -22,6 +23,7 @@ module vgv_edge_checker
     bit          running;
     bit          changed;   // the pending configuration has taken effect
     bit          fresh;     // run rose at the latest sample
+    bit          preloaded; // the expected preload has been taken
     comp_state_t state;
     time_t       prior;     // edge value before the latest sample
     time_t       expected;  // edge value after the latest sample
@@ -37,6 +39,7 @@ module vgv_edge_checker
   bit          stop_open      [NUM_RAILS] = '{default: 1'b0};
   longint      start_deadline [NUM_RAILS];  // last port cycle at which run may rise
   longint      change_latest  [NUM_RAILS];  // first port cycle that must see the change
+  bit          preload_open   [NUM_RAILS] = '{default: 1'b0};  // a KEEP preload may come
 
   // STATE
   typedef candidate_t reading_queue_t[$];
@@ -46,6 +49,7 @@ module vgv_edge_checker
   // RECORD
   longint         checked         [NUM_RAILS] = '{default: 0};
   longint         changes_seen    [NUM_RAILS] = '{default: 0};
+  longint         frozen_checked  [NUM_RAILS] = '{default: 0};
   longint         mismatches = 0;
   int             largest_set = 0;
 
@@ -55,6 +59,7 @@ module vgv_edge_checker
     int     rail;
     err_t   err;
     longint port_cycle;
+    bit     frozen;
   } pending_t;
   pending_t pending[$];
 
@@ -64,6 +69,7 @@ module vgv_edge_checker
     idle.running = 1'b0;
     idle.changed = 1'b0;
     idle.fresh = 1'b0;
+    idle.preloaded = 1'b0;
     idle.state = '0;
     idle.prior = '0;
     idle.expected = '0;
@@ -121,11 +127,33 @@ module vgv_edge_checker
     change_open[rail] = 1'b0;
   endfunction
 
+  // A phase-count or mode change preloads the compensator (KEEP) at a frame
+  // the tables decide, so every sample until preload_done may be the one.
+  function automatic void expect_preload(int rail);
+    preload_open[rail] = 1'b1;
+  endfunction
+
+  function automatic void preload_done(int rail);
+    candidate_t kept[$];
+    if (!preload_open[rail]) return;
+    foreach (candidates[rail][k]) begin
+      if (!candidates[rail][k].running || candidates[rail][k].preloaded) begin
+        kept.push_back(candidates[rail][k]);
+        kept[$].preloaded = 1'b0;
+      end
+    end
+    if (kept.size() == 0 && candidates[rail].size() != 0)
+      tb_error($sformatf("edge check rail %0d: no reading took the preload", rail));
+    candidates[rail] = kept;
+    preload_open[rail] = 1'b0;
+  endfunction
+
   function automatic void forget(int rail);
     candidates[rail].delete();
     start_open[rail]  = 1'b0;
     stop_open[rail]   = 1'b0;
     change_open[rail] = 1'b0;
+    preload_open[rail] = 1'b0;
   endfunction
 
   // MODEL STEP
@@ -138,30 +166,41 @@ module vgv_edge_checker
   endfunction
 
   // On-time and frame of one sample; returns the new edge value
-  function automatic candidate_t advance(int rail, candidate_t c, err_t raw);
+  function automatic candidate_t advance(int rail, candidate_t c, err_t raw,
+                                        frame_mode_e mode = FRAME_NORMAL);
     rail_cfg_t   cfg = config_of(rail, c);
     coef_bank_t  bank = cfg.bank[cfg.bank_sel];
     err_t        err = trimmed(raw, cfg.err_offset);
     comp_fast_t  fast;
     comp_frame_t frame;
     fast = comp_fast(c.state, err, bank, cfg.pwm.period, cfg.pwm);
-    frame =
-        comp_frame(c.state, err, bank, FRAME_NORMAL, fast.flag_hi, fast.flag_lo, '0, cfg.limits);
+    frame = comp_frame(c.state, err, bank, mode, fast.flag_hi, fast.flag_lo, '0, cfg.limits);
     c.prior = c.expected;
     c.expected = edge_value(fast.ontime, '0, fast.max_on, edge_min(cfg.pwm));
     c.state = frame.next;
     return c;
   endfunction
 
+  // A frozen frame sends no on-time: the edges hold and the PD history is seeded
+  function automatic candidate_t freeze(int rail, candidate_t c, err_t raw);
+    rail_cfg_t   cfg = config_of(rail, c);
+    comp_frame_t frame;
+    frame = comp_frame(c.state, trimmed(raw, cfg.err_offset), cfg.bank[cfg.bank_sel],
+                       FRAME_FROZEN, 1'b0, 1'b0, '0, cfg.limits);
+    c.prior = c.expected;
+    c.state = frame.next;
+    return c;
+  endfunction
+
   function automatic bit same(candidate_t a, candidate_t b);
     return a.running == b.running && a.changed == b.changed && a.state == b.state &&
-        a.expected == b.expected;
+        a.expected == b.expected && a.preloaded == b.preloaded;
   endfunction
 
   // Every reading the sample can lead to, before the edges are compared
   candidate_t options[$];
 
-  function automatic void branch(int rail, longint port_cycle, err_t raw);
+  function automatic void branch(int rail, longint port_cycle, err_t raw, bit frozen_frame);
     candidate_t grown[$];
     options.delete();
     foreach (candidates[rail][k]) begin
@@ -176,7 +215,12 @@ module vgv_edge_checker
     foreach (grown[k]) begin
       automatic candidate_t c = grown[k];
       if (c.running) begin
-        options.push_back(advance(rail, c, raw));
+        options.push_back(frozen_frame ? freeze(rail, c, raw) : advance(rail, c, raw));
+        if (preload_open[rail] && !c.preloaded && !frozen_frame) begin
+          automatic candidate_t keep = advance(rail, c, raw, FRAME_KEEP);
+          keep.preloaded = 1'b1;
+          options.push_back(keep);
+        end
         if (stop_open[rail]) begin
           c.running = 1'b0;
           c.state   = '0;
@@ -207,7 +251,8 @@ module vgv_edge_checker
     if (candidates[rail].size() == 0 || phases[rail] == '0) return;
     if (change_open[rail] && change_latest[rail] >= 0 && sample.port_cycle >= change_latest[rail])
       close_change(rail);
-    branch(rail, sample.port_cycle, sample.err);
+    branch(rail, sample.port_cycle, sample.err, sample.frozen);
+    if (sample.frozen) frozen_checked[rail]++;
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (!phases[rail][p]) continue;
       if (!found) begin
@@ -308,6 +353,7 @@ module vgv_edge_checker
         sample.rail = r;
         sample.err = err_data[r];
         sample.port_cycle = cycle;
+        sample.frozen = frozen[r];
         pending.push_back(sample);
       end
     end
@@ -320,6 +366,8 @@ module vgv_edge_checker
              mismatches);
     $display("edge check: writes that moved an edge %0d/%0d, most readings open %0d",
              changes_seen[0], changes_seen[1], largest_set);
+    if (frozen_checked[0] + frozen_checked[1] > 0)
+      $display("edge check: frozen samples %0d/%0d", frozen_checked[0], frozen_checked[1]);
   endfunction
 
 endmodule

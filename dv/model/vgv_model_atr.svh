@@ -1,0 +1,97 @@
+  // ---------------------------------------------------------------------
+  // TRANSIENT ENGINE
+  // One call per cycle and rail. Detection runs on the sample at the port,
+  // so an entry returned for cycle n is the n of the latency target.
+  // ---------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    ATR_NONE   = 2'd0,
+    ATR_INSERT = 2'd1,
+    ATR_UNLOAD = 2'd2
+  } atr_kind_e;
+
+  typedef struct packed {
+    atr_kind_e   kind;       // event in progress in this cycle
+    logic        have_last;  // previous sample p exists
+    err_t        last;
+    logic [11:0] age;        // cycles the event has been high, this one included
+    logic [11:0] lockout;    // lockout count of this cycle
+  } atr_state_t;
+
+  typedef struct packed {
+    atr_state_t next;   // state of the following cycle
+    atr_kind_e  entry;  // event that is high from the following cycle
+    logic       exit;   // outputs low from the following cycle
+  } atr_step_t;
+
+  function automatic atr_state_t atr_idle();
+    atr_state_t s;
+    s.kind = ATR_NONE;
+    s.have_last = 1'b0;
+    s.last = '0;
+    s.age = '0;
+    s.lockout = '0;
+    return s;
+  endfunction
+
+  // Level before slope; at most one kind holds
+  function automatic atr_kind_e atr_detect(err_t err, err_t last, logic have_last, atr_cfg_t cfg);
+    int  slope = int'(err) - int'(last);
+    bit  level_ins = int'(err) > int'(cfg.ins_level);
+    bit  level_unl = int'(err) < -int'(cfg.unl_level);
+    if (level_ins) return ATR_INSERT;
+    if (level_unl) return ATR_UNLOAD;
+    if (have_last && slope > int'(cfg.ins_slope)) return ATR_INSERT;
+    if (have_last && slope < -int'(cfg.unl_slope)) return ATR_UNLOAD;
+    return ATR_NONE;
+  endfunction
+
+  function automatic logic atr_in_band(atr_kind_e kind, err_t err, atr_cfg_t cfg);
+    if (kind == ATR_INSERT) return int'(err) <= int'(cfg.exit_band);
+    return int'(err) >= -int'(cfg.exit_band);
+  endfunction
+
+  // One cycle of the sample register (cycle n+1 for a port sample at n)
+  function automatic atr_step_t atr_step(atr_state_t state, atr_cfg_t cfg, logic armed, logic valid,
+                                         err_t err, logic stale);
+    atr_step_t out;
+    int        longest;
+    out.next  = state;
+    out.entry = ATR_NONE;
+    out.exit  = 1'b0;
+
+    // disarmed: no event, no lockout, no previous sample
+    if (!armed) begin
+      out.exit = state.kind != ATR_NONE;
+      out.next = atr_idle();
+      return out;
+    end
+
+    longest = (cfg.max_time == 0) ? 1 : int'(cfg.max_time);
+    if (state.kind != ATR_NONE) begin
+      if ((valid && atr_in_band(state.kind, err, cfg)) || stale || int'(state.age) >= longest) begin
+        out.exit = 1'b1;
+        out.next.kind = ATR_NONE;
+        out.next.age = '0;
+        out.next.lockout = cfg.lockout;
+      end else begin
+        out.next.age = state.age + 1;
+      end
+    end else begin
+      if (state.lockout != 0) out.next.lockout = state.lockout - 1;
+      if (valid && state.lockout == 0) begin
+        out.entry = atr_detect(err, state.last, state.have_last, cfg);
+        if (out.entry != ATR_NONE) begin
+          out.next.kind = out.entry;
+          out.next.age  = 12'd1;
+        end
+      end
+    end
+
+    if (stale) out.next.have_last = 1'b0;
+    else if (valid) begin
+      out.next.last = err;
+      out.next.have_last = 1'b1;
+    end
+    return out;
+  endfunction
