@@ -1,0 +1,532 @@
+// PHASE MANAGER SET-UP
+typedef struct {
+  bit auto_en;
+  int n_min;
+  int dwell;
+  int add_level;   // 0.125 A per phase
+  int drop_level;  // 0.125 A per phase
+  bit light_en;
+  int de_ratio;
+  int light_entry; // 0.125 A
+  int light_exit;  // 0.125 A
+} phm_setup_t;
+
+phm_setup_t phm_settings[NUM_RAILS];
+
+function automatic phm_setup_t default_phm_setup();
+  phm_setup_t s;
+  s.auto_en = 1'b1;
+  s.n_min = 1;
+  s.dwell = 4;
+  s.add_level = 240;
+  s.drop_level = 160;
+  s.light_en = 1'b0;
+  s.de_ratio = 8;
+  s.light_entry = 80;
+  s.light_exit = 160;
+  return s;
+endfunction
+
+task automatic write_phm(int rail);
+  phm_setup_t s = phm_settings[rail];
+  wr(rail_reg(rail, R_PHM_CTRL), 32'(s.auto_en) | (32'(setup[rail].n_max) << 8) |
+     (32'(s.n_min) << 16) | (32'(s.dwell) << 24));
+  wr(rail_reg(rail, R_PHM_LEVEL), 32'(s.add_level) | (32'(s.drop_level) << 16));
+  wr(rail_reg(rail, R_PHM_LIGHT), 32'(s.light_en) | (32'(s.de_ratio) << 8));
+  wr(rail_reg(rail, R_PHM_LIGHT_LEVEL), 32'(s.light_entry) | (32'(s.light_exit) << 16));
+endtask
+
+// The edge checker cannot place the preload of an automatic count change,
+// and the firing set is learned at the pins from then on.
+task automatic start_auto(int rail);
+  edges.forget(rail);
+  rail_timed[rail] = 1'b0;
+  strict_changes = 1'b0;
+  active_mask[rail] = setup[rail].phases;
+  pins.learn[rail] = 1'b1;
+  order_enable[rail] = 1'b1;
+  write_phm(rail);
+  commit(rail);
+endtask
+
+typedef struct {
+  int count;
+  bit light;
+  int adds;
+  int drops;
+} phm_status_t;
+
+task automatic read_phm(int rail, output phm_status_t status);
+  logic [31:0] data;
+  rd(rail_reg(rail, R_PHM_STAT), data);
+  status.count = int'(data[4:0]);
+  status.light = data[8];
+  status.adds  = int'(data[23:16]);
+  status.drops = int'(data[31:24]);
+endtask
+
+function automatic int member_count(int rail);
+  int count = 0;
+  for (int p = 0; p < NUM_PHASES; p++) count += int'(setup[rail].phases[p]);
+  return count;
+endfunction
+
+// Counts the model allows as steady for a load, with the ADC trim residue
+// covered by 3% either way
+function automatic bit count_allowed(int rail, int count, real amps);
+  vgv_model_pkg::phm_limits_t limits = vgv_model_pkg::phm_limits(setup[rail].n_max, phm_settings[rail].n_min,
+                                   member_count(rail));
+  for (int k = -1; k <= 1; k++) begin
+    automatic int filtered = int'(amps * (1.0 + 0.03 * real'(k)) / 0.125);
+    if (vgv_model_pkg::phm_count_stable(filtered, count, phm_settings[rail].add_level,
+                         phm_settings[rail].drop_level, limits))
+      return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// Count after settling, against the model and against the pins
+task automatic check_count(int rail, real amps, string what);
+  phm_status_t status;
+  read_phm(rail, status);
+  $display("%s: rail %0d at %.0f A runs %0d phases (pins %0d), %0d adds, %0d drops", what, rail,
+           amps, status.count, pins.live_count(rail), status.adds, status.drops);
+  if (!count_allowed(rail, status.count, amps))
+    tb_error($sformatf("%s: rail %0d runs %0d phases at %.0f A", what, rail, status.count, amps));
+  if (pins.stable_rounds[rail] < 2)
+    tb_error($sformatf("%s: rail %0d firing set not settled at the pins", what, rail));
+  else if (pins.live_count(rail) != status.count)
+    tb_error($sformatf(
+             "%s: rail %0d fires %0d phases, PHM_STAT.COUNT %0d",
+             what,
+             rail,
+             pins.live_count(rail),
+             status.count
+             ));
+  if (pins.live_mask[rail] != lowest_members(rail, status.count))
+    tb_error($sformatf("%s: rail %0d fires %04x, not the lowest %0d members", what, rail,
+                       pins.live_mask[rail], status.count));
+endtask
+
+function automatic phase_mask_t lowest_members(int rail, int count);
+  phase_mask_t mask = '0;
+  int taken = 0;
+  for (int p = 0; p < NUM_PHASES; p++)
+  if (setup[rail].phases[p] && taken < count) begin
+    mask[p] = 1'b1;
+    taken++;
+  end
+  return mask;
+endfunction
+
+// Applied tables move the count by one each: adds - drops = change
+task automatic check_count_events(int rail, phm_status_t first, phm_status_t last);
+  if (last.count - first.count != (last.adds - first.adds) - (last.drops - first.drops))
+    tb_error($sformatf(
+             "rail %0d count %0d to %0d with %0d adds and %0d drops",
+             rail,
+             first.count,
+             last.count,
+             last.adds - first.adds,
+             last.drops - first.drops
+             ));
+endtask
+
+// ADD AND DROP UNDER LOAD RAMPS
+task automatic ramp_case(real ramp_us);
+  real levels[4] = '{230.0, 100.0, 10.0, 160.0};
+  phm_status_t first;
+  phm_status_t last;
+  phm_settings[0] = default_phm_setup();
+  bring_up();
+  plant.set_load(0, 10.0, 1.0);
+  start_auto(0);
+  run_us(80.0);
+  read_phm(0, first);
+  check_count(0, 10.0, "light start");
+  foreach (levels[k]) begin
+    plant.set_load(0, levels[k], ramp_us);
+    run_us(ramp_us + 100.0);
+    check_count(0, levels[k], $sformatf("after the ramp to %.0f A", levels[k]));
+    check_regulation(2'b01, 10.0, 8.0, $sformatf("%.0f A", levels[k]));
+  end
+  read_phm(0, last);
+  check_count_events(0, first, last);
+  if (last.adds - first.adds < 7 || last.drops - first.drops < 7)
+    tb_error("the ramps did not cover the full count range");
+endtask
+
+task automatic test_phm_slow_ramp();
+  ramp_case(150.0);
+endtask
+
+task automatic test_phm_fast_ramp();
+  ramp_case(3.0);
+endtask
+
+// FULL RANGE: 16 PHASES ON RAIL 0, THEN 8 AND 8
+task automatic test_phm_range16();
+  phm_status_t status;
+  rail_used = 2'b01;
+  setup[0].phases = 16'hffff;
+  setup[0].n_max = 16;
+  phm_settings[0] = default_phm_setup();
+  phm_settings[0].dwell = 2;
+  bring_up();
+  plant.set_load(0, 5.0, 1.0);
+  start_auto(0);
+  run_us(60.0);
+  check_count(0, 5.0, "16 members at 5 A");
+  plant.set_load(0, 520.0, 60.0);
+  run_us(180.0);
+  check_count(0, 520.0, "16 members at 520 A");
+  read_phm(0, status);
+  if (status.count != 16) tb_error($sformatf("rail 0 reached %0d phases, not 16", status.count));
+  check_regulation(2'b01, 10.0, 8.0, "16 phases");
+  plant.set_load(0, 5.0, 60.0);
+  run_us(180.0);
+  check_count(0, 5.0, "16 members back at 5 A");
+  read_phm(0, status);
+  if (status.count != 1) tb_error($sformatf("rail 0 fell to %0d phases, not 1", status.count));
+endtask
+
+task automatic test_phm_range8x2();
+  phm_status_t status;
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    phm_settings[r] = default_phm_setup();
+    phm_settings[r].dwell = 2;
+  end
+  bring_up();
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    if (!rail_used[r]) continue;
+    plant.set_load(r, 5.0, 1.0);
+    start_auto(r);
+  end
+  run_us(60.0);
+  for (int r = 0; r < NUM_RAILS; r++) if (rail_used[r]) check_count(r, 5.0, "8 members at 5 A");
+  for (int r = 0; r < NUM_RAILS; r++) if (rail_used[r]) plant.set_load(r, 260.0, 40.0 + 20.0 * r);
+  run_us(160.0);
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    if (!rail_used[r]) continue;
+    check_count(r, 260.0, "8 members at 260 A");
+    read_phm(r, status);
+    if (status.count != 8) tb_error($sformatf("rail %0d reached %0d phases, not 8", r, status.count));
+  end
+  check_regulation(rail_used, 10.0, 8.0, "8 and 8");
+  for (int r = 0; r < NUM_RAILS; r++) if (rail_used[r]) plant.set_load(r, 5.0, 30.0);
+  run_us(160.0);
+  for (int r = 0; r < NUM_RAILS; r++) if (rail_used[r]) check_count(r, 5.0, "8 members back at 5 A");
+endtask
+
+// DROP DURING AN UNLOAD, FULL COUNT ON AN INSERTION
+// A long unload event spans several wraps with the drop condition true; at
+// most the table offered before the entry may apply while it lasts.
+task automatic test_phm_drop_unload();
+  phm_status_t status;
+  phm_status_t entry_status;
+  int changes_inside;
+  phm_settings[0] = default_phm_setup();
+  phm_settings[0].dwell = 1;
+  atr_settings[0] = default_atr_setup();
+  atr_settings[0].max_time = 4000;
+  atr_settings[0].lockout = 320;
+  atr_settings[0].exit_band = 2;
+  bring_up();
+  plant.set_load(0, 230.0, 2.0);
+  start_auto(0);
+  arm_atr(0);
+  run_us(80.0);
+  check_count(0, 230.0, "before the release");
+
+  for (int round = 0; round < 2; round++) begin
+    plant.set_load(0, 10.0);
+    changes_inside = 0;
+    repeat (320 * 20) begin
+      if (atr_in_event[0] || !ATR_EN) break;
+      @(posedge clk);
+    end
+    if (ATR_EN && (!atr_in_event[0] || atr_mon.last_kind[0] != vgv_model_pkg::ATR_UNLOAD))
+      tb_error("the release did not start an unload event");
+    read_phm(0, entry_status);
+    while (atr_in_event[0]) begin
+      read_phm(0, status);
+      if (status.count != entry_status.count) begin
+        changes_inside++;
+        entry_status = status;
+      end
+    end
+    $display("unload %0d: event %0d to %0d, %0d count changes inside", round,
+             atr_mon.last_entry[0], atr_mon.last_exit[0], changes_inside);
+    if (changes_inside > 1)
+      tb_error($sformatf("%0d drops applied during the unload event", changes_inside));
+    run_us(80.0);
+    check_count(0, 10.0, "after the unload");
+
+    // a step back up fires an insertion, which returns the rail to all 8
+    phm_settings[0].dwell = 200;
+    write_phm(0);
+    commit(0);
+    plant.set_load(0, 230.0);
+    run_us(12.0);
+    read_phm(0, status);
+    if (ATR_EN && atr_mon.insertions[0] > 0 && status.count != 8)
+      tb_error($sformatf("%0d phases 12 us after an insertion, not 8", status.count));
+    phm_settings[0].dwell = 1;
+    write_phm(0);
+    commit(0);
+    run_us(60.0);
+  end
+  check_atr_counters();
+endtask
+
+// PERIOD AND COUNT CHANGED TOGETHER
+// One commit carries a new period and a new phase count, which must reach
+// the pins through one table at one wrap: no round may show the new set at
+// the old period or the old set at the new period.
+task automatic period_and_count(int period, int count);
+  int old_period = setup[0].period;
+  phase_mask_t old_set = pins.live_mask[0];
+  phase_mask_t new_set;
+  int mixed = 0;
+  int first = pins.round_log[0].size();
+  bit reached = 1'b0;
+  setup[0].period = period;
+  setup[0].n_max = count;
+  new_set = lowest_members(0, count);
+  wr(rail_reg(0, R_PWM_PERIOD), pwm_period_word(0));
+  wr(rail_reg(0, R_PHM_CTRL), (32'(count) << 8) | (32'd1 << 16) | (32'd16 << 24));
+  if (count != pins.live_count(0)) edges.expect_preload(0);
+  commit_tracked(0, 1'b0);
+  run_us(30.0);
+  edges.change_done(0);
+  edges.preload_done(0);
+  for (int k = first; k < pins.round_log[0].size(); k++) begin
+    automatic phase_mask_t set = pins.round_log[0][k].set;
+    automatic longint length = pins.round_log[0][k].length;
+    automatic bit old_length = length >= 32 * old_period - 32 && length <= 32 * old_period + 32;
+    automatic bit new_length = length >= 32 * period - 32 && length <= 32 * period + 32;
+    if ((set == new_set && old_length && !new_length) || (set == old_set && new_length && !old_length))
+      mixed++;
+    if (set == new_set && new_length) reached = 1'b1;
+  end
+  $display("period %0d with %0d phases: %0d rounds after the commit, %0d mixed", period, count,
+           pins.round_log[0].size() - first, mixed);
+  if (mixed != 0) tb_error($sformatf("%0d rounds ran one change without the other", mixed));
+  if (!reached) tb_error($sformatf("no round with %0d phases at period %0d", count, period));
+  check_regulation(2'b01, 10.0, 6.0, $sformatf("period %0d, %0d phases", period, count));
+endtask
+
+task automatic test_phm_freq_add();
+  setup[0].n_max = 4;
+  bring_up();
+  use_backpressure();
+  active_mask[0] = setup[0].phases;
+  pins.learn[0] = 1'b1;
+  order_enable = rail_used;
+  plant.set_load(0, 80.0, 1.0);
+  run_us(40.0);
+  period_and_count(1067, 6);
+  period_and_count(160, 8);
+  period_and_count(640, 5);
+  if (edges.mismatches != 0) tb_error("edge registers off the model across the table");
+endtask
+
+// LIGHT LOAD
+// Counts the LOW to TRI rests of a rail's phases, which only diode emulation
+// makes in regulation, and the periods in which a phase fired no pulse.
+longint tri_rests = 0;
+pwm_cmd_e rest_last[NUM_PHASES];
+bit rest_watch = 1'b0;
+bit rest_pending[NUM_PHASES];
+int rest_age[NUM_PHASES];
+
+always @(posedge clk)
+  for (int p = 0; p < NUM_PHASES; p++) begin
+    if (rest_watch && setup[0].phases[p] && rest_last[p] == PWM_LOW && pwm_cmd[p] == PWM_TRI)
+      rest_pending[p] = 1'b1;
+    if (pwm_cmd[p] == PWM_HIGH) rest_pending[p] = 1'b0;
+    else if (rest_pending[p] && pwm_cmd[p] == PWM_TRI && rest_age[p]++ == 4) begin
+      tri_rests++;
+      rest_pending[p] = 1'b0;
+    end
+    if (!rest_pending[p]) rest_age[p] = 0;
+    rest_last[p] = pwm_cmd[p];
+  end
+
+task automatic test_phm_light();
+  phm_status_t status;
+  longint pulses_start;
+  longint periods;
+  longint port_cycle;
+  phm_settings[0] = default_phm_setup();
+  phm_settings[0].dwell = 2;
+  phm_settings[0].light_en = 1'b1;
+  atr_settings[0] = default_atr_setup();
+  bring_up();
+  plant.set_load(0, 2.0, 1.0);
+  start_auto(0);
+  pins.allow_skips[0] = 1'b1;
+  run_us(120.0);
+  read_phm(0, status);
+  $display("at 2 A: %0d phases, light %0d", status.count, status.light);
+  if (status.light != LIGHT_LOAD_EN) tb_error($sformatf("light flag %0d at 2 A", status.light));
+
+  // diode emulation: low intervals within the DE limit and rests in TRI
+  watch_rail = 0;
+  de_ratio_limit = phm_settings[0].de_ratio;
+  for (int p = 0; p < NUM_PHASES; p++) trail_at[p] = -1;
+  de_watch = LIGHT_LOAD_EN;
+  rest_watch = 1'b1;
+  tri_rests = 0;
+  run_us(40.0);
+  $display("light load: %0d DE intervals, %0d TRI rests", de_intervals, tri_rests);
+  if (LIGHT_LOAD_EN && tri_rests == 0) tb_error("no TRI rest in light load");
+  if (!LIGHT_LOAD_EN && tri_rests != 0) tb_error("TRI rests without light load");
+
+  // skipping: nearly no load, fewer pulses than periods
+  plant.set_load(0, 0.05, 1.0);
+  run_us(20.0);
+  pulses_start = pins.pulses[0];
+  run_us(60.0);
+  periods = longint'(60.0 * CYCLES_PER_US) / setup[0].period;
+  $display("at 0.05 A: phase 0 fired %0d pulses in %0d periods", pins.pulses[0] - pulses_start,
+           periods);
+  if (pins.pulses[0] - pulses_start >= periods) tb_error("no pulse skipped at 0.05 A");
+  de_watch   = 1'b0;
+  rest_watch = 1'b0;
+
+  // exit on current
+  plant.set_load(0, 40.0, 2.0);
+  run_us(60.0);
+  read_phm(0, status);
+  if (status.light) tb_error("light flag still set at 40 A");
+  check_count(0, 40.0, "after the light-load exit");
+  tri_rests  = 0;
+  rest_watch = 1'b1;
+  run_us(20.0);
+  rest_watch = 1'b0;
+  if (tri_rests != 0) tb_error($sformatf("%0d TRI rests after the exit", tri_rests));
+
+  // exit on a transient event
+  plant.set_load(0, 2.0, 1.0);
+  arm_atr(0);
+  run_us(120.0);
+  read_phm(0, status);
+  if (LIGHT_LOAD_EN && !status.light) tb_error("light load not entered the second time");
+  inject_sample(0, 70.0, port_cycle);
+  cycles(8);
+  read_phm(0, status);
+  if (ATR_EN && status.light) tb_error("light flag still set after an insertion");
+  run_us(40.0);
+  check_regulation(2'b01, 10.0, 8.0, "after the insertion in light load");
+endtask
+
+// CURRENT BALANCE
+// Thirteen members with twelve active leave phase 12 outside the mask, so
+// its edge register carries no trim and shows the bare on-time.
+real balance_start_us = 400.0;
+real balance_window_us = 4.0;  // two periods
+
+task automatic balance_case(string what, real temperature, int low_weight_phase);
+  int unsigned weight[NUM_PHASES];
+  int unsigned gain[NUM_PHASES];
+  int measured[NUM_PHASES];
+  longint errors[NUM_PHASES];
+  longint error_sum = 0;
+  real mean = 0.0;
+  real share;
+  real weight_total = 0.0;
+  real worst = 0.0;
+  real amps[NUM_PHASES];
+  phase_mask_t active = 16'h0fff;
+  int trim_sum = 0;
+  int derate;
+  int trim;
+  rail_used = 2'b01;
+  setup[0].phases = 16'h1fff;
+  setup[0].n_max = 12;
+  bring_up();
+  plant.set_mismatch(0, 0.2e-3, 0.10, 100.0e-9, 0.05);
+  edges.forget(0);
+  rail_timed[0] = 1'b0;
+  strict_changes = 1'b0;
+  vt_value[1] = temperature;
+  derate = (temperature > 100.0) ? 16 : 0;
+  wr(REG_BAL_TEMP, 32'd800 | (32'(derate) << 16));
+  for (int p = 0; p < NUM_PHASES; p++) begin
+    weight[p] = (p == low_weight_phase) ? 96 : 128;
+    gain[p]   = 512;
+    if (p == low_weight_phase) wr(phase_reg(p, P_BAL), 32'(weight[p]) | (32'd512 << 16));
+  end
+  wr(REG_BAL_CTRL, 32'b1 | (32'd4 << 4) | (32'd64 << 16));
+  plant.set_load(0, 600.0, 5.0);
+
+  // averages over whole periods at 400 us after the end of reset
+  while (ended_cycle() - reset_end_cycle < longint'((balance_start_us - balance_window_us) *
+                                                    CYCLES_PER_US))
+    @(posedge clk);
+  plant.restart_averages();
+  run_us(balance_window_us);
+  for (int p = 0; p < NUM_PHASES; p++) begin
+    amps[p] = plant.average_current(p);
+    measured[p] = int'(amps[p] / 0.125);
+    if (!active[p]) continue;
+    mean += amps[p] / 12.0;
+  end
+  for (int p = 0; p < NUM_PHASES; p++) if (active[p]) weight_total += real'(weight[p]);
+  for (int p = 0; p < NUM_PHASES; p++) begin
+    automatic real deviation;
+    if (!active[p]) continue;
+    share = 12.0 * mean * real'(weight[p]) / weight_total;
+    deviation = 100.0 * (amps[p] - share) / share;
+    $display("%s: phase %0d %.2f A, share %.2f A, %.2f %%, DCR %.4f mOhm", what, p, amps[p], share,
+             deviation, plant.dcr[p] * 1.0e3);
+    if (deviation < 0.0) deviation = -deviation;
+    if (deviation > worst) worst = deviation;
+  end
+  if (amps[12] > 0.5 || amps[12] < -0.5)
+    tb_error($sformatf("inactive phase 12 carries %.2f A", amps[12]));
+
+  // errors from the measured currents sum to zero for any weights
+  for (int p = 0; p < NUM_PHASES; p++)
+  weight[p] = vgv_model_pkg::bal_weight(weight[p], vgv_model_pkg::bal_derate(int'(temperature * 8.0), 800, derate));
+  vgv_model_pkg::bal_errors(measured, gain, weight, active, errors);
+  for (int p = 0; p < NUM_PHASES; p++) error_sum += errors[p];
+  if (error_sum != 0) tb_error($sformatf("balance errors sum to %0d", error_sum));
+
+  // trims seen in the edge registers: within the limit, near zero mean
+  for (int p = 0; p < 12; p++) begin
+    trim = int'(edge_probe[p]) - int'(edge_probe[12]);
+    trim_sum += trim;
+    if (trim > 64 || trim < -64) tb_error($sformatf("phase %0d trim %0d beyond 64", p, trim));
+  end
+  $display("%s: trims sum to %0d fine steps", what, trim_sum);
+  if (trim_sum > 2 * 12 + 2 || trim_sum < -(2 * 12 + 2))
+    tb_error($sformatf("trims sum to %0d fine steps", trim_sum));
+  $display("MEASURE balance_spread %.2f %% bound 4", worst);
+  if (worst > 4.0) tb_error($sformatf("%s: phase current %.2f %% off its share", what, worst));
+endtask
+
+task automatic test_bal_target();
+  balance_case("balance", 40.0, -1);
+endtask
+
+task automatic test_bal_derate();
+  balance_case("balance derated", 110.0, -1);
+endtask
+
+task automatic test_bal_weight();
+  balance_case("balance with phase 5 at 0.75", 40.0, 5);
+endtask
+
+// REGISTRATION
+`VGV_TEST(phm_slow_ramp)
+`VGV_TEST(phm_fast_ramp)
+`VGV_TEST(phm_range16)
+`VGV_TEST(phm_range8x2)
+`VGV_TEST(phm_drop_unload)
+`VGV_TEST(phm_freq_add)
+`VGV_TEST(phm_light)
+`VGV_TEST(bal_target)
+`VGV_TEST(bal_derate)
+`VGV_TEST(bal_weight)
