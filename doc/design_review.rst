@@ -24,9 +24,10 @@ written" is planned and belongs to a unit or a check that has not landed.
        came back (about 10% against 4%).
      - The error is I_k Sum(w) - w_k Sum(I), which sums to zero over the active
        phases. The trims are kept zero-mean per rail.
-     - Current-balance target run with a uniform derate and with one unequal base
-       weight, and an assertion that the active errors sum to zero. Not yet written,
-       because balance is not built.
+     - ``top_bal_target``, ``top_bal_derate`` (every weight derated above the
+       knee) and ``top_bal_weight`` (one base weight at 0.75), each with the model's
+       errors from the measured currents summed to zero and the trims read from the
+       edge registers, and the assertion in the bound checker of ``vgv_bal``.
    * - DR-2
      - high
      - A period change from 1067 to 160 reached the compensator at once but the
@@ -40,8 +41,9 @@ written" is planned and belongs to a unit or a check that has not landed.
      - ``comp_unit`` (period change in both directions through the table
        handshake), ``dpwm_unit`` (table apply with edge reload) and
        ``top_freq_change`` (160, 1067 and 640 cycles under load, with the duty
-       of every pulse after the wrap checked). The same change during a phase add is
-       not yet written.
+       of every pulse after the wrap checked). ``top_phm_freq_add`` changes the period
+       and the phase count in one commit, with the edges checked bit for bit across the
+       table and no round at the pins running one change without the other.
    * - DR-3
      - high
      - In soft start from 0 V an on-time near 0 was raised to min on, so every phase
@@ -49,9 +51,10 @@ written" is planned and belongs to a unit or a check that has not landed.
        and unload or OVP tripped.
      - An on-time below the minimum pulse is skipped in every mode and build, and
        the compensator treats the skip as a clamp at zero.
-     - ``comp_unit`` and ``dpwm_unit`` (skip cases) and ``top_closed_loop``
-       (soft start of both rails in both builds). A rail held near zero duty is not
-       yet written.
+     - ``comp_unit`` and ``dpwm_unit`` (skip cases), ``top_closed_loop``
+       (soft start of both rails in both builds) and ``top_phm_light`` (a rail at
+       0.05 A in light load, where on-times fall below the minimum pulse and are
+       skipped).
    * - DR-4
      - high
      - The protection override acted at the output mux only. On hiccup release the
@@ -102,8 +105,9 @@ written" is planned and belongs to a unit or a check that has not landed.
        gained tens of amperes.
      - A stale flag during an event ends it at once, and the phases return to their
        held edges.
-     - Lost samples during load insertion and unload. Not yet written, because the
-       transient engine is not built. ``top_lost_sample`` covers the loop
+     - ``top_atr_lost_sample`` (samples lost after the entry of an insertion, an
+       unload and an unload with the low side on, with only the stale flag allowed
+       to end the event and the edges held). ``top_lost_sample`` covers the loop
        alone.
    * - DR-9
      - medium
@@ -162,8 +166,9 @@ written" is planned and belongs to a unit or a check that has not landed.
      - The handback restores the integrator saved at entry and seeds the PD history
        from the present error. Phase-count and mode preloads keep the present output
        and seed the PD history in the same way.
-     - ``comp_unit`` (handback and preload). Handback after a real transient event
-       at the top level is not yet written.
+     - ``comp_unit`` (handback and preload), and at the top level every transient
+       test, where the edge checker runs the frozen frames and checks the first
+       on-time after each exit bit for bit (``top_atr_bank_swap`` on a new bank).
    * - DR-15
      - medium
      - A write to a shadow between a commit and the wrap that applied it reached the
@@ -191,5 +196,5 @@ written" is planned and belongs to a unit or a check that has not landed.
      - Min on is timed in each phase from the actual high-side turn-on, whatever
        caused it, and only blanking and protection cut it short. A requested on-time
        below min on plus dead time is skipped.
-     - ``dpwm_unit`` (min on at the pins). A forced pulse at the top level is not
-       yet written, because the transient engine is not built.
+     - ``dpwm_unit`` (min on at the pins) and ``top_atr_short_force`` (events of
+       one cycle, min on checked at the pins).

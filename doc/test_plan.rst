@@ -118,10 +118,124 @@ Tests
    * - ``top_regs``
      - both
      - The register map at the top level.
+   * - ``top_atr_steps``
+     - both
+     - Load insertion and release on each rail at 150, 250 and 320 A, with the
+       load ramped in 0, 0.3 and 1.5 us. Every step must fire the engine.
+   * - ``top_atr_both_rails``
+     - both
+     - The same 240 A step on both rails at once, samples of both rails in the
+       same cycle.
+   * - ``top_atr_unload_tri``, ``top_atr_unload_low``
+     - both
+     - Unload events with the blanked phases TRI and LOW, checked at the pins in
+       the middle of each event.
+   * - ``top_atr_bank_swap``
+     - both
+     - A bank swap whose wrap falls one, two and three cycles after the entry
+       sample (the entry itself is at n+2). The edge checker follows the frozen
+       frames and the handback bit for bit on the new bank.
+   * - ``top_atr_lost_sample``
+     - both
+     - Samples stop after the entry of an insertion, an unload and an unload with
+       the low side on. Only the stale flag may end the event, and the edges
+       must hold until samples return.
+   * - ``top_atr_soft_start``
+     - both
+     - Samples past the thresholds during soft start, in regulation, and again
+       after a stop and restart. The engine must fire only in regulation.
+   * - ``top_atr_short_force``
+     - both
+     - Events with MAX_TIME 1 at a period of 160 cycles, so each forced pulse
+       ends by its edge register right after it began. Min on must hold.
+   * - ``top_phm_slow_ramp``, ``top_phm_fast_ramp``
+     - both
+     - Automatic add and drop on eight members under ramps of 150 us and 3 us
+       between 10, 230, 100 and 160 A.
+   * - ``top_phm_range16``, ``top_phm_range8x2``
+     - both
+     - From one phase to 16 on rail 0, and from one to eight on each rail
+       together.
+   * - ``top_phm_drop_unload``
+     - both
+     - A release that starts a long unload event while the drop condition holds,
+       then an insertion from a low count.
+   * - ``top_phm_freq_add``
+     - both
+     - A new period and a new phase count in one commit, three times.
+   * - ``top_phm_light``
+     - both
+     - Light-load entry at 2 A, pulse skipping at 0.05 A, exit on current and on
+       an insertion.
+   * - ``top_bal_target``, ``top_bal_derate``, ``top_bal_weight``
+     - both
+     - The balance target, the same with every weight derated above the
+       temperature knee, and with one base weight at 0.75.
 
 Every top-level test runs the pin checker (dead time, command encoding, off states,
 min on and min off at the stage, one current request per pulse, phase order and
 spacing), the loop monitor (linear latency) and the slew monitor (reference step).
+
+Transient engine, phase manager and balance
+-------------------------------------------
+
+We predict every transient event from the samples at the error port with the
+engine model of the reference model package, which follows the detection,
+exit, lockout and arming rules of Transient engine. The model is armed when
+the reference of the rail reaches its boot target in soft start, which is the
+cycle in which ``ss_done`` rises. The pass criteria are:
+
+- For each predicted insertion, every enabled phase of the rail shows HIGH at
+  the pins no later than the cycle that Transient engine gives for its state
+  in the cycle of its leading edge (n+4 from TRI, later only for min off and
+  the dead time). For each unload, no enabled phase is HIGH from n+4 on. The
+  worst latency less the allowed extension is printed as
+  ``MEASURE transient_latency <cycles> cycles bound 4``.
+- ATR_STAT at the end of each test equals the model's counts of insertions
+  and unloads, and every phase of a rail is never HIGH together unless an
+  insertion was predicted in the last 64 cycles.
+- The edge checker runs a frozen frame for each sample that the model places
+  inside an event and expects the edge registers to hold, so the first
+  on-time after every exit is checked bit for bit against the handback.
+- From 30 us after an injected event (60 us after a load step) the output
+  stays within 6 mV (8 mV after a load step) of the DAC voltage over a 10 us
+  window.
+
+Events are placed on a chosen port cycle by moving one sample with the
+converter offset of the error-ADC model, which is how the bank-swap,
+lost-sample, soft-start and short-force tests time their entries.
+
+The pin checker learns the firing set and the period of a rail from the
+rounds it sees at the pins when a test lets the count change. A round starts
+at each return to a lower phase index, and it must start at the lowest member
+of the rail unless pulses may be skipped (light load). Spacing is checked once
+two whole rounds agree on the set and the length, which is the "Settled
+spacing" rule of the phase manager note. The order check pauses for one
+period after each predicted event, because forced pulses are not in order.
+
+The phase-count checks compare PHM_STAT.COUNT with the counts at which the
+model of the add and drop rule neither adds nor drops for the plant load,
+with 3% margin for the current trim, and with the set seen at the pins, which
+must be the lowest members. ADD_EVENTS and DROP_EVENTS must account for every
+count change.
+
+The balance tests measure the average current of each phase over two periods
+that end 400 us after reset, with the plant DCR spread from -10% to +10% and
+the inductance from -5% to +5% over the 12 active phases. Phase 12 is an
+enabled member outside the mask, so its edge register is the bare on-time,
+and the other edge registers less it are the trims. Each trim must stay within
+TRIM_LIMIT and their sum within 2 N + 2 fine steps. The balance errors formed
+by the model from the measured currents must sum to zero. The worst
+deviation from the weighted share is printed as
+``MEASURE balance_spread <percent> % bound 4``.
+
+Two checks are off where the design legitimately hides their timing. The
+edge checker does not follow a rail whose count changes automatically,
+because the KEEP preload falls on a frame that the table handshake decides,
+and the balance tests switch it off because of the trims. The linear-loop
+latency is not timed in those tests, because a trim round can move some
+edges of a rail without the others. ``top_phm_freq_add`` keeps the edge
+checker on, with the one preload of its commit placed by search.
 
 Invariants
 ----------

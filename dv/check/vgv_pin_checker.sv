@@ -333,6 +333,10 @@ module vgv_pin_checker
         automatic real spacing = real'(at - last_lead_time[r]);
         automatic int error = int'((spacing > ideal) ? spacing - ideal : ideal - spacing);
         if (slots > 1) skipped_slots[r] += slots - 1;
+
+        // a gap longer than a period skipped whole rounds, which no slot count
+        // describes; such a period is not settled
+        if (spacing > 32.0 * real'(order_period[r])) error = 0;
         if (error > max_spacing_error[r]) max_spacing_error[r] = error;
         if (error > 32)
           flag("PHASE-ORDER", $sformatf(

@@ -27,7 +27,7 @@ module vgv_atr_monitor
   // MODEL STATE PER RAIL
   atr_state_t  state       [NUM_RAILS];
   longint      last_accept [NUM_RAILS] = '{default: -1_000_000};  // port cycle
-  longint      cycle = 0;
+  longint      cycle = -1;  // counts as the testbench's ended_cycle()
 
   // RECORD
   int          worst = 0;
