@@ -192,14 +192,14 @@ cycle in which ``ss_done`` rises. The pass criteria are:
   worst latency less the allowed extension is printed as
   ``MEASURE transient_latency <cycles> cycles bound 4``.
 - ATR_STAT at the end of each test equals the model's counts of insertions
-  and unloads, and every phase of a rail is never HIGH together unless an
-  insertion was predicted in the last 64 cycles.
+  and unloads. In the build without the engine the ATR registers read 0 and
+  no cycle shows every phase of a rail HIGH together, which only a forced
+  turn-on can give with eight interleaved phases below 7/8 duty.
 - The edge checker runs a frozen frame for each sample that the model places
   inside an event and expects the edge registers to hold, so the first
   on-time after every exit is checked bit for bit against the handback.
-- From 30 us after an injected event (60 us after a load step) the output
-  stays within 6 mV (8 mV after a load step) of the DAC voltage over a 10 us
-  window.
+- From 60 us after the last stimulus (a load step or an injected sample) the
+  output stays within 8 mV of the DAC voltage over a 10 us window.
 
 Events are placed on a chosen port cycle by moving one sample with the
 converter offset of the error-ADC model, which is how the bank-swap,

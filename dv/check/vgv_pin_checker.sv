@@ -69,6 +69,9 @@ module vgv_pin_checker
   longint set_changes[NUM_RAILS];
   longint checked_spacings[NUM_RAILS];
   longint held_edges[NUM_RAILS];
+  longint round_times[NUM_RAILS][NUM_PHASES];  // leading edges of the open round
+  int round_phases[NUM_RAILS][NUM_PHASES];
+  int round_edges[NUM_RAILS];
 
   // Completed rounds of a learning rail, oldest first
   typedef struct {
@@ -124,6 +127,7 @@ module vgv_pin_checker
   function automatic void forget_rounds(int rail);
     live_mask[rail] = '0;
     round_set[rail] = '0;
+    round_edges[rail] = 0;
     round_start[rail] = 0;
     round_length[rail] = 0;
     stable_rounds[rail] = 0;
@@ -231,11 +235,37 @@ module vgv_pin_checker
   endtask
 
   // LEARNED ORDER AND SPACING
+  // A round is judged when it closes, so a table applied inside it is seen
+  // before any of its spacings is. It is settled when it and the two rounds
+  // before it have the same set and length.
+
+  task automatic check_round(int rail, longint length, longint next_start);
+    int count = round_edges[rail];
+    real ideal = real'(length) / real'(count);
+    for (int k = 0; k < count; k++) begin
+      automatic longint next_time = (k + 1 < count) ? round_times[rail][k+1] : next_start;
+      automatic real spacing = real'(next_time - round_times[rail][k]);
+      automatic int error = int'((spacing > ideal) ? spacing - ideal : ideal - spacing);
+      checked_spacings[rail]++;
+      if (error > max_spacing_error[rail]) max_spacing_error[rail] = error;
+      if (error > 32)
+        flag("PHASE-ORDER", $sformatf(
+             "rail %0d phase %0d leads %0.0f fine steps before the next, %0.1f expected for %0d phases",
+             rail,
+             round_phases[rail][k],
+             spacing,
+             ideal,
+             count
+             ));
+    end
+  endtask
+
   task automatic learned_edge(int rail, int phase, longint at);
     bit wrapped = last_leader[rail] >= 0 && phase <= last_leader[rail];
     if (last_leader[rail] < 0) begin
       round_set[rail] = '0;
       round_start[rail] = at;
+      round_edges[rail] = 0;
     end else if (wrapped) begin
       automatic longint length = at - round_start[rail];
       if (order_enable[rail] && !allow_skips[rail] && phase != lowest(order_mask[rail]))
@@ -253,41 +283,19 @@ module vgv_pin_checker
         if (live_mask[rail] != '0 && round_set[rail] != live_mask[rail]) set_changes[rail]++;
         stable_rounds[rail] = 0;
       end
+      if (order_enable[rail] && stable_rounds[rail] >= 2) check_round(rail, length, at);
       round_log[rail].push_back('{round_set[rail], length, cycle});
       if (round_log[rail].size() > 4096) void'(round_log[rail].pop_front());
       live_mask[rail] = round_set[rail];
       round_length[rail] = length;
       round_set[rail] = '0;
       round_start[rail] = at;
+      round_edges[rail] = 0;
     end
-
-    // spacing once two whole rounds agree on the set and the period
-    if (order_enable[rail] && last_leader[rail] >= 0 && stable_rounds[rail] >= 2 &&
-        live_mask[rail][phase] && live_mask[rail][last_leader[rail]]) begin
-      automatic int slots = slots_between(live_mask[rail], last_leader[rail], phase);
-      automatic
-      real
-      ideal = real'(round_length[rail]) * real'(slots) / real'(popcount(
-          live_mask[rail]
-      ));
-      automatic real spacing = real'(at - last_lead_time[rail]);
-      automatic int error = int'((spacing > ideal) ? spacing - ideal : ideal - spacing);
-      checked_spacings[rail]++;
-      if (slots > 1) skipped_slots[rail] += slots - 1;
-      if (error > max_spacing_error[rail]) max_spacing_error[rail] = error;
-      if (error > 32)
-        flag("PHASE-ORDER", $sformatf(
-             "rail %0d phase %0d %0.0f fine steps after phase %0d, %0d of %0d slots in %0d expected",
-             rail,
-             phase,
-             spacing,
-             last_leader[rail],
-             slots,
-             popcount(
-                 live_mask[rail]
-             ),
-             round_length[rail]
-             ));
+    if (round_edges[rail] < NUM_PHASES) begin
+      round_times[rail][round_edges[rail]]  = at;
+      round_phases[rail][round_edges[rail]] = phase;
+      round_edges[rail]++;
     end
     round_set[rail][phase] = 1'b1;
     last_leader[rail] = phase;

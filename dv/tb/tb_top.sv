@@ -226,7 +226,7 @@ module tb_top
       .dead_fall,
       .min_on,
       .min_off,
-      .exempt,
+      .exempt(exempt | blank_exempt),
       .order_mask(active_mask),
       .order_period,
       .order_enable,
@@ -274,10 +274,21 @@ module tb_top
       .edge_q(edge_probe)
   );
 
+  // Blanking cuts pulses regardless of min on, so pulses cut by an unload are
+  // not held to it.
+  phase_mask_t blank_exempt = '0;
+
   // The firing order restarts one period after a transient event.
   always @(posedge clk)
     for (int r = 0; r < NUM_RAILS; r++)
     if (atr_in_event[r]) pins.hold_order(r, order_period[r] + 64);
+
+  always @(posedge clk)
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      automatic bit cutting = atr_mon.last_kind[r] == vgv_model_pkg::ATR_UNLOAD &&
+          atr_mon.last_entry[r] >= 0 && atr_mon.cycle - atr_mon.last_entry[r] <= 8;
+      for (int p = 0; p < NUM_PHASES; p++) if (atr_mon.phases[r][p]) blank_exempt[p] = cutting;
+    end
 
   // RAIL SETTINGS USED BY THE TESTS
   typedef struct {

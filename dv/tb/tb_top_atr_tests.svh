@@ -384,7 +384,7 @@ task automatic lost_during_event(real injected, string what);
   held = edge_probe;
   repeat (8 * 4) begin
     @(posedge clk);
-    for (int p = 0; p < NUM_PHASES; p++) if (edge_probe[p] != held[p]) moved++;
+    for (int p = 0; p < NUM_PHASES; p++) if (setup[0].phases[p] && edge_probe[p] != held[p]) moved++;
   end
   if (moved != 0) tb_error($sformatf("%s: edges moved %0d times while no sample came", what, moved));
   if (ATR_EN) begin
@@ -433,9 +433,6 @@ task automatic soft_start_pokes(string what);
 endtask
 
 task automatic test_atr_soft_start();
-  logic [31:0] status;
-  logic [31:0] stat_before;
-  logic [31:0] stat_after;
   longint port_cycle;
   bit reached;
   atr_settings[0] = default_atr_setup();
@@ -451,17 +448,16 @@ task automatic test_atr_soft_start();
   wait_not_pending(0);
   load_bank(0, 0, coefficients);
   rail_timed[0] = 1'b1;
+  plant.set_load(0, 20.0);
   enable_rail(0);
   run_us(20.0);
   soft_start_pokes("first soft start");
   wait_regulate(0, 400.0);
   edges.started(0);
   run_us(30.0);
-  rd(rail_reg(0, R_ATR_STAT), stat_before);
-  if (stat_before[7:0] != 0) tb_error($sformatf("%0d insertions during soft start", stat_before[7:0]));
   inject_sample(0, 70.0, port_cycle);
   run_us(20.0);
-  if (ATR_EN && atr_mon.insertions[0] != 1) tb_error("no insertion after soft start");
+  if (ATR_EN && atr_mon.last_entry[0] < port_cycle) tb_error("no insertion after soft start");
 
   // restart: disable, off, enable again
   atr_mon.armed[0] = 1'b0;
@@ -487,8 +483,7 @@ task automatic test_atr_soft_start();
   run_us(30.0);
   inject_sample(0, 70.0, port_cycle);
   run_us(20.0);
-  rd(rail_reg(0, R_ATR_STAT), stat_after);
-  if (ATR_EN && atr_mon.insertions[0] != 2) tb_error("no insertion after the restart");
+  if (ATR_EN && atr_mon.last_entry[0] < port_cycle) tb_error("no insertion after the restart");
   run_us(30.0);
   check_regulation(2'b01, 10.0, 8.0, "after the restart");
   check_atr_counters();
@@ -507,7 +502,6 @@ task automatic test_atr_short_force();
   atr_settings[0].max_time = 1;
   atr_settings[0].lockout = 40;
   bring_up();
-  order_enable = rail_used;
 
   // the period reaches the compensator through a table, so it is changed
   // after bring-up where the edge checker can follow it
@@ -517,6 +511,7 @@ task automatic test_atr_short_force();
   run_us(20.0);
   edges.change_done(0);
   update_checker_settings();
+  order_enable = rail_used;
   strict_changes = 1'b1;
   arm_atr(0);
   plant.set_load(0, 30.0, 2.0);

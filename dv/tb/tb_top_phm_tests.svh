@@ -169,11 +169,11 @@ task automatic test_phm_range16();
   phm_status_t status;
   rail_used = 2'b01;
   setup[0].phases = 16'hffff;
-  setup[0].n_max = 16;
   phm_settings[0] = default_phm_setup();
   phm_settings[0].dwell = 2;
   bring_up();
   plant.set_load(0, 5.0, 1.0);
+  setup[0].n_max = 16;
   start_auto(0);
   run_us(60.0);
   check_count(0, 5.0, "16 members at 5 A");
@@ -444,12 +444,18 @@ task automatic balance_case(string what, real temperature, int low_weight_phase)
   int trim;
   rail_used = 2'b01;
   setup[0].phases = 16'h1fff;
-  setup[0].n_max = 12;
   bring_up();
   plant.set_mismatch(0, 0.2e-3, 0.10, 100.0e-9, 0.05);
   edges.forget(0);
   rail_timed[0] = 1'b0;
   strict_changes = 1'b0;
+
+  // twelve of the thirteen members; a count change after bring-up preloads
+  // the compensator, which the edge checker no longer follows here
+  setup[0].n_max = 12;
+  update_checker_settings();
+  wr(rail_reg(0, R_PHM_CTRL), (32'd12 << 8) | (32'd1 << 16) | (32'd16 << 24));
+  commit(0);
   vt_value[1] = temperature;
   derate = (temperature > 100.0) ? 16 : 0;
   wr(REG_BAL_TEMP, 32'd800 | (32'(derate) << 16));
