@@ -53,7 +53,7 @@ written" is planned and belongs to a unit or a check that has not landed.
        the compensator treats the skip as a clamp at zero.
      - ``comp_unit`` and ``dpwm_unit`` (skip cases), ``top_closed_loop``
        (soft start of both rails in both builds) and ``top_phm_light`` (a rail at
-       0.05 A in light load, where on-times fall below the minimum pulse and are
+       no load in light load, where on-times fall below the minimum pulse and are
        skipped).
    * - DR-4
      - high

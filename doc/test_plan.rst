@@ -165,7 +165,7 @@ Tests
      - A new period and a new phase count in one commit, three times.
    * - ``top_phm_light``
      - both
-     - Light-load entry at 2 A, pulse skipping at 0.05 A, exit on current and on
+     - Light-load entry at 2 A, pulse skipping at no load, exit on current and on
        an insertion.
    * - ``top_bal_target``, ``top_bal_derate``, ``top_bal_weight``
      - both
@@ -262,8 +262,9 @@ Invariants
      - In place.
    * - After any add or drop, phases fire in order with spacing within one coarse
        count of 360/N once settled.
-     - Phase order and spacing in the pin checker, against round(kP/N).
-     - In place at a fixed phase count. After add and drop planned.
+     - Phase order and spacing in the pin checker, against round(kP/N) at a fixed
+       count and, where the count changes, on every settled round it learns.
+     - In place.
 
 Targets
 -------
@@ -286,7 +287,7 @@ worst case is printed as a ``MEASURE`` line by ``make test``.
    * - Transient engine, at most 4 cycles plus min off and dead time.
      - From the sample past threshold to HIGH on every enabled phase of the rail, or
        blanked on unload, with only the two stated extensions allowed.
-     - Planned, transient engine not built.
+     - In place, every transient test.
    * - Protection, at most 3 cycles.
      - From the fault pin or over-voltage sample to the safe state on every affected
        gate, under traffic.
@@ -294,7 +295,7 @@ worst case is printed as a ``MEASURE`` line by ``make test``.
    * - Current balance within 4% after 400 us.
      - 12 phases at 600 A with a DCR spread of plus and minus 10% in the plant. Every
        phase current within 4% of the mean at 400 us of simulated time.
-     - Planned, balance not built.
+     - ``top_bal_target``.
 
 Corner cases
 ------------
@@ -310,7 +311,7 @@ Corner cases
      - Unload blanks the rail while the current falls below the drop level. The drop
        must wait for the end of the event and then apply at a wrap, and the phase
        order must stay clean.
-     - Planned, transient engine and phase drop not built.
+     - ``top_phm_drop_unload``.
    * - VID reversal mid-ramp with the load line active.
      - A target write reverses a ramp in progress under load. The reference must
        reverse from its present value within one slew step, and the DAC code must
@@ -320,19 +321,22 @@ Corner cases
      - The swap is timed so that its wrap falls in the cycle of the entry. Both must
        happen, and after the handback the compensator must follow the new bank bit
        for bit.
-     - ``comp_unit``, with the event flag driven by the testbench. Top level
-       planned.
+     - ``comp_unit``, with the event flag driven by the testbench, and
+       ``top_atr_bank_swap`` at the top level.
    * - A lost error sample.
      - Samples of one rail stop for longer than the stale window. The loop and the
        reference must hold, and the rail must resume on the next sample. The same
        during a transient event must end the event.
-     - ``top_lost_sample`` without a transient event. With one planned.
+     - ``top_lost_sample`` without a transient event, ``top_atr_lost_sample``
+       during insertion and unload events.
    * - A frequency change while a phase is added.
      - A period change and a phase-count change in one commit. One table must carry
        both, every pulse after the wrap must match the new period, and the phase
        order must hold.
      - Period change alone in ``comp_unit``, ``dpwm_unit`` and
-       ``top_freq_change``. With an add planned.
+       ``top_freq_change``. With a count change in ``top_phm_freq_add``. A period
+       committed inside the 21 cycles of an automatic add's build is not placed
+       by any test.
 
 Reset
 -----
@@ -380,9 +384,10 @@ fails when one is missed.
 Not yet tested
 --------------
 
-- ``vgv_atr``, ``vgv_bal``, ``vgv_prot`` and ``vgv_tlm``, the phase add and drop and
-  light load of ``vgv_phm``, and the I2C and fast-VID ports of ``vgv_host``. These
-  are not built.
+- ``vgv_prot`` and ``vgv_tlm``, and the I2C and fast-VID ports of ``vgv_host``.
+  These are not built.
+- The light-load current scaling and the late-result counter of ``vgv_afe`` are
+  reached by ``top_phm_light`` but not compared with a model.
 - Coverage, formal proofs, mutants, synthesis and layout. These are not set up yet.
 
 The results of the present landing are given in the README.

@@ -349,6 +349,7 @@ task automatic test_atr_bank_swap();
     edges.expect_change(0, edge_config(0), write_cycle);
     while (ended_cycle() < wrap - offset - 9) @(posedge clk);
     inject_sample(0, 70.0, port_cycle);
+    cycles(2);
     if (port_cycle != wrap - offset)
       tb_error($sformatf("entry sample at %0d, wanted %0d", port_cycle, wrap - offset));
     if (ATR_EN && atr_mon.last_entry[0] != port_cycle)

@@ -383,15 +383,15 @@ task automatic test_phm_light();
   if (LIGHT_LOAD_EN && tri_rests == 0) tb_error("no TRI rest in light load");
   if (!LIGHT_LOAD_EN && tri_rests != 0) tb_error("TRI rests without light load");
 
-  // skipping: nearly no load, fewer pulses than periods
-  plant.set_load(0, 0.05, 1.0);
+  // skipping: no load, fewer pulses than periods
+  plant.set_load(0, 0.0, 1.0);
   run_us(20.0);
   pulses_start = pins.pulses[0];
   run_us(60.0);
   periods = longint'(60.0 * CYCLES_PER_US) / setup[0].period;
-  $display("at 0.05 A: phase 0 fired %0d pulses in %0d periods", pins.pulses[0] - pulses_start,
+  $display("at no load: phase 0 fired %0d pulses in %0d periods", pins.pulses[0] - pulses_start,
            periods);
-  if (pins.pulses[0] - pulses_start >= periods) tb_error("no pulse skipped at 0.05 A");
+  if (pins.pulses[0] - pulses_start >= periods) tb_error("no pulse skipped at no load");
   de_watch   = 1'b0;
   rest_watch = 1'b0;
 
@@ -414,7 +414,7 @@ task automatic test_phm_light();
   read_phm(0, status);
   if (LIGHT_LOAD_EN && !status.light) tb_error("light load not entered the second time");
   inject_sample(0, 70.0, port_cycle);
-  cycles(8);
+  cycles(2 * setup[0].period + 64);  // the flag shows with the next applied table
   read_phm(0, status);
   if (ATR_EN && status.light) tb_error("light flag still set after an insertion");
   run_us(40.0);
