@@ -65,6 +65,12 @@ Tests
      - default
      - Fixed point against floating point over random coefficients and inputs,
        including clamped runs. Prints the largest error.
+   * - ``atr_unit``
+     - default
+     - Transient engine alone against its rules, stepped in the testbench, over 250,000
+       cycles of random samples, stale gaps, arming changes and settings, with a reset
+       in traffic. It fails unless every entry kind, every exit cause, a held lockout,
+       a maximum time of 0, blanking low and a saturated counter are seen.
    * - ``dpwm_smoke``
      - default
      - Modulator and gate bring-up.
@@ -171,6 +177,15 @@ Tests
      - both
      - The balance target, the same with every weight derated above the
        temperature knee, and with one base weight at 0.75.
+   * - ``top_atr_directed``
+     - both
+     - Transient engine bring-up. The engine rules, stepped on the engine's inputs,
+       are compared every cycle with its outputs while both rails are armed on low
+       levels through a restart, then on insertion and release steps, unload with the
+       low side off and on, exit by maximum time and by a stale window, both rails
+       together and a restart of rail 0. Every enabled phase of the rail is checked at
+       n+4 with the dead-time and min-off extensions counted apart, and the event
+       counters are read back. In the reduced build the ATR registers read 0.
 
 Every top-level test runs the pin checker (dead time, command encoding, off states,
 min on and min off at the stage, one current request per pulse, phase order and

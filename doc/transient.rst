@@ -322,3 +322,24 @@ The bound checker vgv_atr_checker asserts for each rail:
 - a new event starts no earlier than LOCKOUT cycles after the last exit,
 - each counter moves by at most one per cycle and only at an entry of its
   kind.
+
+Verification status
+-------------------
+
+We brought the engine up with two tests. Both step the rules of this note on the
+engine's inputs and compare the engine outputs and counters with them in every
+cycle.
+
+- ``atr_unit`` (default build) drives vgv_atr alone with random samples, stale
+  gaps, arming changes and settings, including a maximum time and a lockout of 0
+  and counters past 255.
+- ``top_atr_directed`` (both builds) runs the whole block against the plant. It
+  also checks the pins of every enabled phase at n+4 on each event, with the
+  dead-time and min-off extensions counted apart, and reads the counters back.
+
+The checker above is bound in both. The results of the runs are given in the
+README.
+
+The handback against the reference model, the bank swap in the cycle of an entry,
+a forced pulse that ends just after its turn-on and the transient latency over the
+full set of steps are left to the transient tests written from this note.

@@ -751,6 +751,7 @@ module tb_top
   `include "tb_top_tests.svh"
   `include "tb_top_atr_tests.svh"
   `include "tb_top_phm_tests.svh"
+  `include "tb_top_atr_directed.svh"
 
   initial begin
     for (int r = 0; r < NUM_RAILS; r++) begin
