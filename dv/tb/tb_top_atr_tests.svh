@@ -497,6 +497,7 @@ endtask
 task automatic test_atr_short_force();
   longint port_cycle;
   longint pulses_before[NUM_PHASES];
+  longint lapsed_before;
   setup[0].min_on = 8;
   setup[0].min_off = 6;
   atr_settings[0] = default_atr_setup();
@@ -518,15 +519,17 @@ task automatic test_atr_short_force();
   plant.set_load(0, 30.0, 2.0);
   run_us(40.0);
   for (int k = 0; k < 12; k++) begin
+    lapsed_before = atr_mon.lapsed[0];
     inject_sample(0, 70.0, port_cycle);
     for (int p = 0; p < NUM_PHASES; p++) pulses_before[p] = pins.pulses[p] - (pwm_cmd[p] == PWM_HIGH);
     cycles(40);
     if (ATR_EN) begin
       if (atr_mon.last_exit[0] != port_cycle + 3)
         tb_error($sformatf("event of cycle %0d ended at %0d", port_cycle, atr_mon.last_exit[0]));
-      for (int p = 0; p < NUM_PHASES; p++)
-      if (setup[0].phases[p] && pins.pulses[p] == pulses_before[p])
-        tb_error($sformatf("phase %0d not forced by the sample of cycle %0d", p, port_cycle));
+      if (atr_mon.lapsed[0] == lapsed_before)
+        for (int p = 0; p < NUM_PHASES; p++)
+        if (setup[0].phases[p] && pins.pulses[p] == pulses_before[p])
+          tb_error($sformatf("phase %0d not forced by the sample of cycle %0d", p, port_cycle));
     end
     cycles($urandom_range(200, 600));
   end

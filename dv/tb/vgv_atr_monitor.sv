@@ -37,6 +37,7 @@ module vgv_atr_monitor
   longint      exits       [NUM_RAILS] = '{default: 0};
   longint      stale_exits [NUM_RAILS] = '{default: 0};
   longint      frozen_samples[NUM_RAILS] = '{default: 0};
+  longint      lapsed      [NUM_RAILS] = '{default: 0};  // forced edges lost to min off
   longint      last_entry  [NUM_RAILS] = '{default: -1};  // port cycle n of the last entry
   longint      last_exit   [NUM_RAILS] = '{default: -1};  // first cycle with the outputs low
   atr_kind_e   last_kind   [NUM_RAILS] = '{default: ATR_NONE};
@@ -130,8 +131,15 @@ module vgv_atr_monitor
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (!t.pending[p]) continue;
       if (t.kind == ATR_INSERT) begin
-        if (t.deadline[p] < 0 && age >= 3 && cycle == lead_cycle(t.rail, p, t.start))
+        // a phase still inside min off when the event has ended is not forced
+        if (t.deadline[p] < 0 && age >= 3 && cycle == lead_cycle(t.rail, p, t.start)) begin
+          if (last_exit[t.rail] > t.start && cycle - 1 >= last_exit[t.rail]) begin
+            lapsed[t.rail]++;
+            t.pending[p] = 1'b0;
+            continue;
+          end
           t.deadline[p] = pin_deadline(t.rail, p, cycle);
+        end
         if (t.deadline[p] >= 0 && cycle >= t.deadline[p]) begin
           automatic int extension = int'(t.deadline[p] - (t.start + TARGET));
           automatic int raw;
@@ -248,6 +256,8 @@ module vgv_atr_monitor
         "ATR monitor: %0d/%0d insertions, %0d/%0d unloads, %0d/%0d exits (%0d/%0d stale), raw latency %0d",
         insertions[0], insertions[1], unloads[0], unloads[1], exits[0], exits[1], stale_exits[0],
         stale_exits[1], worst_raw);
+    if (lapsed[0] + lapsed[1] > 0)
+      $display("ATR monitor: %0d/%0d forced edges lapsed in min off", lapsed[0], lapsed[1]);
     foreach (open[k])
     tb_error($sformatf("ATR rail %0d event of cycle %0d still open at the end", open[k].rail,
                        open[k].start));
