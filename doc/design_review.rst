@@ -43,7 +43,8 @@ written" is planned and belongs to a unit or a check that has not landed.
        ``top_freq_change`` (160, 1067 and 640 cycles under load, with the duty
        of every pulse after the wrap checked). ``top_phm_freq_add`` changes the period
        and the phase count in one commit, with the edges checked bit for bit across the
-       table and no round at the pins running one change without the other.
+       table and no round at the pins running one change without the other (failing
+       today on a front-end assertion, see the known failures).
    * - DR-3
      - high
      - In soft start from 0 V an on-time near 0 was raised to min on, so every phase

@@ -252,6 +252,65 @@ latency is not timed in those tests, because a trim round can move some
 edges of a rail without the others. ``top_phm_freq_add`` keeps the edge
 checker on, with the one preload of its commit placed by search.
 
+The last run of these tests on our branch used the transient engine as of
+its unit bench and the phase manager as of "decisions and preloads in regulate
+only". Later fixes on those branches were not rerun here. Failing tests are in
+the known-failure list with their reasons.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - Test
+     - Default
+     - Reduced
+     - Figure
+   * - ``top_atr_steps``, ``top_atr_both_rails``, ``top_atr_unload_tri``
+     - fail
+     - pass
+     - latency 4 cycles
+   * - ``top_atr_unload_low``, ``top_atr_lost_sample``, ``top_atr_soft_start``
+     - pass
+     - pass
+     - latency 4 cycles
+   * - ``top_atr_bank_swap``
+     - fail
+     - fail
+     - latency 4 cycles
+   * - ``top_atr_short_force``
+     - fail
+     - pass
+     - latency 4 cycles, not rerun after the min-off rule
+   * - ``top_phm_range16``
+     - pass
+     - pass
+     -
+   * - ``top_phm_range8x2``
+     - fail
+     - pass
+     -
+   * - ``top_phm_drop_unload``
+     - pass
+     - fail
+     - latency 4 cycles
+   * - ``top_phm_slow_ramp``, ``top_phm_fast_ramp``, ``top_phm_freq_add``,
+       ``top_phm_light``
+     - fail
+     - fail
+     -
+   * - ``top_bal_target``
+     - pass
+     - pass
+     - balance_spread 1.17 %
+   * - ``top_bal_derate``
+     - pass
+     - pass
+     - balance_spread 1.78 %
+   * - ``top_bal_weight``
+     - pass
+     - pass
+     - balance_spread 0.64 %
+
 Invariants
 ----------
 
