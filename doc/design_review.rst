@@ -55,7 +55,7 @@ written" is planned and belongs to a unit or a check that has not landed.
      - ``comp_unit`` and ``dpwm_unit`` (skip cases), ``top_closed_loop``
        (soft start of both rails in both builds) and ``top_phm_light`` (a rail at
        no load in light load, where on-times fall below the minimum pulse and are
-       skipped).
+       skipped, failing today, see the known failures).
    * - DR-4
      - high
      - The protection override acted at the output mux only. On hiccup release the
