@@ -278,9 +278,9 @@ the known-failure list with their reasons.
      - fail
      - latency 4 cycles
    * - ``top_atr_short_force``
-     - fail
      - pass
-     - latency 4 cycles, not rerun after the min-off rule
+     - pass
+     - latency 4 cycles
    * - ``top_phm_range16``
      - pass
      - pass
