@@ -157,6 +157,59 @@ Tests
    * - ``top_tlm_energy``
      - both
      - The energy count over 400 us against the plant's output energy.
+   * - ``top_atr_steps``
+     - both
+     - Load insertion and release on each rail at 150, 250 and 320 A, with the
+       load ramped in 0, 0.3 and 1.5 us. Every step must fire the engine.
+   * - ``top_atr_both_rails``
+     - both
+     - The same 240 A step on both rails at once, samples of both rails in the
+       same cycle.
+   * - ``top_atr_unload_tri``, ``top_atr_unload_low``
+     - both
+     - Unload events with the blanked phases TRI and LOW, checked at the pins in
+       the middle of each event.
+   * - ``top_atr_bank_swap``
+     - both
+     - A bank swap whose wrap falls one, two and three cycles after the entry
+       sample (the entry itself is at n+2). The edge checker follows the frozen
+       frames and the handback bit for bit on the new bank.
+   * - ``top_atr_lost_sample``
+     - both
+     - Samples stop after the entry of an insertion, an unload and an unload with
+       the low side on. Only the stale flag may end the event, and the edges
+       must hold until samples return.
+   * - ``top_atr_soft_start``
+     - both
+     - Samples past the thresholds during soft start, in regulation, and again
+       after a stop and restart. The engine must fire only in regulation.
+   * - ``top_atr_short_force``
+     - both
+     - Events with MAX_TIME 1 at a period of 160 cycles, so each forced pulse
+       ends by its edge register right after it began. Min on must hold.
+   * - ``top_phm_slow_ramp``, ``top_phm_fast_ramp``
+     - both
+     - Automatic add and drop on eight members under ramps of 150 us and 3 us
+       between 10, 230, 100 and 160 A.
+   * - ``top_phm_range16``, ``top_phm_range8x2``
+     - both
+     - From one phase to 16 on rail 0, and from one to eight on each rail
+       together.
+   * - ``top_phm_drop_unload``
+     - both
+     - A release that starts a long unload event while the drop condition holds,
+       then an insertion from a low count.
+   * - ``top_phm_freq_add``
+     - both
+     - A new period and a new phase count in one commit, three times.
+   * - ``top_phm_light``
+     - both
+     - Light-load entry at 2 A, pulse skipping at no load, exit on current and on
+       an insertion.
+   * - ``top_bal_target``, ``top_bal_derate``, ``top_bal_weight``
+     - both
+     - The balance target, the same with every weight derated above the
+       temperature knee, and with one base weight at 0.75.
    * - ``top_atr_directed``
      - both
      - Transient engine bring-up. The engine rules, stepped on the engine's inputs,
@@ -203,6 +256,126 @@ and on again two periods later, which is the settled rule of the phase manager
 note. The balance runs time the loop on one phase per rail, because a new trim
 can leave the edge of a phase unchanged while the others move.
 
+Transient engine, phase manager and balance
+-------------------------------------------
+
+We predict every transient event from the samples at the error port with the
+engine model of the reference model package, which follows the detection,
+exit, lockout and arming rules of Transient engine. The model is armed when
+the reference of the rail reaches its boot target in soft start, which is the
+cycle in which ``ss_done`` rises. The pass criteria are:
+
+- For each predicted insertion, every enabled phase of the rail shows HIGH at
+  the pins no later than the cycle that Transient engine gives for its state
+  in the cycle of its leading edge (n+4 from TRI, later only for min off and
+  the dead time). For each unload, no enabled phase is HIGH from n+4 on. The
+  worst latency less the allowed extension is printed as
+  ``MEASURE transient_latency <cycles> cycles bound 4``.
+- ATR_STAT at the end of each test equals the model's counts of insertions
+  and unloads. In the build without the engine the ATR registers read 0 and
+  no cycle shows every phase of a rail HIGH together, which only a forced
+  turn-on can give with eight interleaved phases below 7/8 duty.
+- The edge checker runs a frozen frame for each sample that the model places
+  inside an event and expects the edge registers to hold, so the first
+  on-time after every exit is checked bit for bit against the handback.
+- From 60 us after the last stimulus (a load step or an injected sample) the
+  output stays within 8 mV of the DAC voltage over a 10 us window.
+
+Events are placed on a chosen port cycle by moving one sample with the
+converter offset of the error-ADC model, which is how the bank-swap,
+lost-sample, soft-start and short-force tests time their entries.
+
+The pin checker learns the firing set and the period of a rail from the
+rounds it sees at the pins when a test lets the count change. A round starts
+at each return to a lower phase index, and it must start at the lowest member
+of the rail unless pulses may be skipped (light load). Spacing is checked once
+two whole rounds agree on the set and the length, which is the "Settled
+spacing" rule of the phase manager note. The order check pauses for one
+period after each predicted event, because forced pulses are not in order.
+
+The phase-count checks compare PHM_STAT.COUNT with the counts at which the
+model of the add and drop rule neither adds nor drops for the plant load,
+with 3% margin for the current trim, and with the set seen at the pins, which
+must be the lowest members. ADD_EVENTS and DROP_EVENTS must account for every
+count change.
+
+The balance tests measure the average current of each phase over two periods
+that end 400 us after reset, with the plant DCR spread from -10% to +10% and
+the inductance from -5% to +5% over the 12 active phases. Phase 12 is an
+enabled member outside the mask, so its edge register is the bare on-time,
+and the other edge registers less it are the trims. Each trim must stay within
+TRIM_LIMIT and their sum within 2 N + 2 fine steps. The balance errors formed
+by the model from the measured currents must sum to zero. The worst
+deviation from the weighted share is printed as
+``MEASURE balance_spread <percent> % bound 4``.
+
+Two checks are off where the design legitimately hides their timing. The
+edge checker does not follow a rail whose count changes automatically,
+because the KEEP preload falls on a frame that the table handshake decides,
+and the balance tests switch it off because of the trims. The linear-loop
+latency is not timed in those tests, because a trim round can move some
+edges of a rail without the others. ``top_phm_freq_add`` keeps the edge
+checker on, with the one preload of its commit placed by search.
+
+The last run of these tests on our branch used the transient engine as of
+its unit bench and the phase manager as of "decisions and preloads in regulate
+only". Later fixes on those branches were not rerun here. Failing tests are in
+the known-failure list with their reasons.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - Test
+     - Default
+     - Reduced
+     - Figure
+   * - ``top_atr_steps``, ``top_atr_both_rails``, ``top_atr_unload_tri``
+     - fail
+     - pass
+     - latency 4 cycles
+   * - ``top_atr_unload_low``, ``top_atr_lost_sample``, ``top_atr_soft_start``
+     - pass
+     - pass
+     - latency 4 cycles
+   * - ``top_atr_bank_swap``
+     - fail
+     - fail
+     - latency 4 cycles
+   * - ``top_atr_short_force``
+     - pass
+     - pass
+     - latency 4 cycles
+   * - ``top_phm_range16``
+     - pass
+     - pass
+     -
+   * - ``top_phm_range8x2``
+     - fail
+     - pass
+     -
+   * - ``top_phm_drop_unload``
+     - pass
+     - fail
+     - latency 4 cycles
+   * - ``top_phm_slow_ramp``, ``top_phm_fast_ramp``, ``top_phm_freq_add``,
+       ``top_phm_light``
+     - fail
+     - fail
+     -
+   * - ``top_bal_target``
+     - pass
+     - pass
+     - balance_spread 1.17 %
+   * - ``top_bal_derate``
+     - pass
+     - pass
+     - balance_spread 1.78 %
+   * - ``top_bal_weight``
+     - pass
+     - pass
+     - balance_spread 0.64 %
+
 Invariants
 ----------
 
@@ -232,6 +405,9 @@ Invariants
      - In place at a fixed phase count, and in the phase manager tests across
        every applied table, off for two periods after an apply or a skipped
        pulse. The verifier's own checker of the settled rule is separate.
+     - Phase order and spacing in the pin checker, against round(kP/N) at a fixed
+       count and, where the count changes, on every settled round it learns.
+     - In place.
 
 Targets
 -------
@@ -254,7 +430,7 @@ worst case is printed as a ``MEASURE`` line by ``make test``.
    * - Transient engine, at most 4 cycles plus min off and dead time.
      - From the sample past threshold to HIGH on every enabled phase of the rail, or
        blanked on unload, with only the two stated extensions allowed.
-     - Planned, transient engine not built.
+     - In place, every transient test.
    * - Protection, at most 3 cycles.
      - From the fault pin or over-voltage sample to the safe state on every affected
        gate, under traffic.
@@ -263,6 +439,7 @@ worst case is printed as a ``MEASURE`` line by ``make test``.
      - 12 phases at 600 A with a DCR spread of plus and minus 10% in the plant. Every
        phase current within 4% of the mean at 400 us of simulated time.
      - ``top_phm_balance``.
+     - ``top_bal_target``.
 
 Corner cases
 ------------
@@ -278,7 +455,7 @@ Corner cases
      - Unload blanks the rail while the current falls below the drop level. The drop
        must wait for the end of the event and then apply at a wrap, and the phase
        order must stay clean.
-     - Planned, transient engine and phase drop not built.
+     - ``top_phm_drop_unload``.
    * - VID reversal mid-ramp with the load line active.
      - A target write reverses a ramp in progress under load. The reference must
        reverse from its present value within one slew step, and the DAC code must
@@ -288,19 +465,23 @@ Corner cases
      - The swap is timed so that its wrap falls in the cycle of the entry. Both must
        happen, and after the handback the compensator must follow the new bank bit
        for bit.
-     - ``comp_unit``, with the event flag driven by the testbench. Top level
-       planned.
+     - ``comp_unit``, with the event flag driven by the testbench, and
+       ``top_atr_bank_swap`` at the top level.
    * - A lost error sample.
      - Samples of one rail stop for longer than the stale window. The loop and the
        reference must hold, and the rail must resume on the next sample. The same
        during a transient event must end the event.
-     - ``top_lost_sample`` without a transient event. With one planned.
+     - ``top_lost_sample`` without a transient event, ``top_atr_lost_sample``
+       during insertion and unload events.
    * - A frequency change while a phase is added.
      - A period change and a phase-count change in one commit. One table must carry
        both, every pulse after the wrap must match the new period, and the phase
        order must hold.
      - Period change alone in ``comp_unit``, ``dpwm_unit`` and
        ``top_freq_change``. With an add in ``top_phm_freq_add``.
+       ``top_freq_change``. With a count change in ``top_phm_freq_add``. A period
+       committed inside the 21 cycles of an automatic add's build is not placed
+       by any test.
 
 Reset
 -----
@@ -377,6 +558,10 @@ draws the rest of a unit's share with ``shuf`` and only adds rows.
 - ``vgv_atr``, ``vgv_prot`` and ``vgv_tlm``, and the I2C and fast-VID ports of
   ``vgv_host``. These are not built.
 - A phase drop during an unload transient, which needs the transient engine.
+- ``vgv_prot`` and ``vgv_tlm``, and the I2C and fast-VID ports of ``vgv_host``.
+  These are not built.
+- The light-load current scaling and the late-result counter of ``vgv_afe`` are
+  reached by ``top_phm_light`` but not compared with a model.
 - Coverage, formal proofs, mutants, synthesis and layout. These are not set up yet.
 
 The results of the present landing are given in the README.

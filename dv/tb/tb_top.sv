@@ -227,7 +227,7 @@ module tb_top
       .dead_fall,
       .min_on,
       .min_off,
-      .exempt,
+      .exempt(exempt | blank_exempt),
       .order_mask(active_mask),
       .order_period,
       .order_enable,
@@ -252,13 +252,44 @@ module tb_top
       .slew_code
   );
 
+  logic [NUM_RAILS-1:0] atr_frozen;
+  logic [NUM_RAILS-1:0] atr_in_event;
+
+  vgv_atr_monitor atr_mon (
+      .clk,
+      .rst_n,
+      .err_valid,
+      .err_data,
+      .pwm_cmd,
+      .pwm_fine,
+      .frozen(atr_frozen),
+      .in_event(atr_in_event)
+  );
+
   vgv_edge_checker edges (
       .clk,
       .rst_n,
       .err_valid,
       .err_data,
+      .frozen(atr_frozen),
       .edge_q(edge_probe)
   );
+
+  // Blanking cuts pulses regardless of min on, so pulses cut by an unload are
+  // not held to it.
+  phase_mask_t blank_exempt = '0;
+
+  // The firing order restarts one period after a transient event.
+  always @(posedge clk)
+    for (int r = 0; r < NUM_RAILS; r++)
+    if (atr_in_event[r]) pins.hold_order(r, order_period[r] + 64);
+
+  always @(posedge clk)
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      automatic bit cutting = atr_mon.last_kind[r] == vgv_model_pkg::ATR_UNLOAD &&
+          atr_mon.last_entry[r] >= 0 && atr_mon.cycle - atr_mon.last_entry[r] <= 8;
+      for (int p = 0; p < NUM_PHASES; p++) if (atr_mon.phases[r][p]) blank_exempt[p] = cutting;
+    end
 
   // RAIL SETTINGS USED BY THE TESTS
   typedef struct {
@@ -723,6 +754,8 @@ module tb_top
   `include "tb_top_loop_tests.svh"
   `include "tb_top_tlm_tests.svh"
   `include "tb_top_prot_directed.svh"
+  `include "tb_top_atr_tests.svh"
+  `include "tb_top_phm_tests.svh"
   `include "tb_top_atr_directed.svh"
   `include "tb_top_phm_directed.svh"
 
@@ -752,6 +785,7 @@ module tb_top
     loop.report();
     slew.report();
     edges.report();
+    atr_mon.report();
     if (plant.queue_overflows != 0 || plant.illegal_commands != 0)
       tb_error($sformatf(
                "plant saw %0d queue overflows and %0d illegal commands",
