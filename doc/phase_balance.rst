@@ -391,7 +391,7 @@ vgv_phm, vgv_bal and vgv_afe on.
    * - ``top_phm_two_rails``
      - default, min
      - pass
-   * - ``top_phm_freq_add``
+   * - ``top_phm_add_period``
      - default, min
      - the period and the add arrive in one table; the regulation check at
        three phases fails (known failure)

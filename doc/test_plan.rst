@@ -239,7 +239,7 @@ Tests
    * - ``top_phm_two_rails``
      - default (min returns at once)
      - Eight and eight phases across two rails ramped in opposite directions.
-   * - ``top_phm_freq_add``
+   * - ``top_phm_add_period``
      - both
      - A period commit that lands on the wrap of an add decision, which must
        apply as one table.
@@ -478,7 +478,7 @@ Corner cases
        both, every pulse after the wrap must match the new period, and the phase
        order must hold.
      - Period change alone in ``comp_unit``, ``dpwm_unit`` and
-       ``top_freq_change``. With an add in ``top_phm_freq_add``.
+       ``top_freq_change``. With an add in ``top_phm_add_period``.
        ``top_freq_change``. With a count change in ``top_phm_freq_add``. A period
        committed inside the 21 cycles of an automatic add's build is not placed
        by any test.

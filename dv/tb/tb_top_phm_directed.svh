@@ -308,7 +308,7 @@ endtask
 // A period change committed so that it lands on the wrap at which the rail
 // decides to add a phase: both must arrive in one table at one wrap. The
 // commit is timed from the dwell counter, one wrap before the decision.
-task automatic test_phm_freq_add();
+task automatic test_phm_add_period();
   phase_mask_t phases[NUM_RAILS] = '{16'h00ff, 16'h0000};
   bit seen = 1'b0;
   setup[1].phases = '0;
@@ -345,7 +345,7 @@ task automatic test_phm_freq_add();
   wait_count(0, 3, 200.0, "at 70 A");
   check_regulation(2'b01, 20.0, 30.0, "after the period change");
 endtask
-`VGV_TEST(phm_freq_add)
+`VGV_TEST(phm_add_period)
 
 // Light load: entry at one phase below the entry level, diode emulation and
 // skipped pulses at the pins, exit on a load step. Without LIGHT_LOAD_EN the
