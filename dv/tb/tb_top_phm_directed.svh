@@ -107,7 +107,7 @@ bit follow_tables = 1'b0;
 int tables_applied[NUM_RAILS];
 longint settle_until[NUM_RAILS];
 
-function automatic phase_mask_t lowest_members(int rail, int count);
+function automatic phase_mask_t first_members(int rail, int count);
   phase_mask_t mask = '0;
   int taken = 0;
   for (int p = 0; p < NUM_PHASES; p++) begin
@@ -131,7 +131,7 @@ for (genvar r = 0; r < NUM_RAILS; r++) begin : g_follow
         automatic int count = int'(dut.table_if.count[r]);
         automatic int period = int'(dut.table_if.period[r]);
         tables_applied[r]++;
-        if (mask != lowest_members(r, count))
+        if (mask != first_members(r, count))
           tb_error($sformatf("rail %0d: table mask %04h is not the lowest %0d members", r, mask,
                              count));
         order_enable[r] = 1'b0;
@@ -161,7 +161,7 @@ task automatic program_light(int rail, bit light_en, int de_ratio, int entry, in
   wr(rail_reg(rail, R_PHM_LIGHT_LEVEL), 32'(entry) | (32'(exit_level) << 16));
 endtask
 
-task automatic read_phm(int rail, output int count, output bit light, output int adds,
+task automatic read_phm_fields(int rail, output int count, output bit light, output int adds,
                         output int drops);
   logic [31:0] word;
   rd(rail_reg(rail, R_PHM_STAT), word);
@@ -281,7 +281,7 @@ task automatic test_phm_add_drop();
   ramp_and_check(0, 400.0, 5.0, 16, "fast ramp to 400 A");
   ramp_and_check(0, 10.0, 5.0, 16, "fast ramp to 10 A");
   check_regulation(2'b01, 20.0, 30.0, "after the ramps");
-  read_phm(0, count, light, adds, drops);
+  read_phm_fields(0, count, light, adds, drops);
   $display("add and drop: %0d adds, %0d drops, %0d tables", adds, drops, tables_applied[0]);
   if (adds < 28 || drops < 28)
     tb_error($sformatf("only %0d adds and %0d drops over the full range", adds, drops));
