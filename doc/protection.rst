@@ -408,3 +408,68 @@ The bound checkers (vgv_prot_checker and vgv_prot_log_checker) assert that:
 - the log never holds more than 16 entries, its fill level matches its pointers,
   a pop of an empty log and a write to a full log move no pointer, and a new
   shutdown always finds the pending slot of its rail free.
+
+Verification
+------------
+
+The reference model of the protection decisions, the unit testbench and the
+latency monitor over every top-level test are written from this chapter
+separately. We brought the unit up with four directed top-level tests, which take
+their expected values from this chapter. Each ran in the default build and in the
+build with every option at 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 10 10
+
+   * - Test
+     - Checks
+     - Default
+     - Min
+   * - ``top_prot_stage_cut``
+     - A stage flag of three cycles in mid on-time puts the phase in TRI by n+3, the
+       cut pulse is not restarted before the next leading edge, and one flagged
+       period neither stops the rail nor raises the alert or a log entry.
+     - pass
+     - pass
+   * - ``top_prot_cbc_latch``
+     - A flag held on phase 3 latches rail 0 off with cause CBC and phase 3, the
+       rail stays off after the flag clears, the log entry reads back and pops,
+       and a fault clear brings the rail back to power good.
+     - pass
+     - pass
+   * - ``top_prot_hiccup``
+     - A full-scale sample puts every phase of rail 0 out of HIGH by n+3, the rail
+       restarts after the off time and clears its retry count at power good, and
+       a fault that stays takes two retries and latches with three log entries.
+     - pass
+     - pass
+   * - ``top_prot_global``
+     - Rail 1 with ``seq_after`` enters soft start exactly ``seq_delay`` x 256 + 1
+       cycles after power good of rail 0, OTP and UVLO take both rails down with
+       one log entry each and bring them back in that order, and an ordered stop
+       keeps rail 0 in regulation until rail 1 is off.
+     - pass
+     - pass
+
+Measured with these tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Path
+     - Measured
+     - Bound
+   * - Stage-fault pin to TRI at the pins
+     - n+3 (checked every cycle)
+     - n+3
+   * - Over-voltage sample to no phase HIGH
+     - 3 cycles
+     - 3 cycles
+
+The top-level tests that existed before the unit was built (closed loop, load
+step, reset, lost sample, coincident samples, registers) pass with it in place.
+The random fault set and release under traffic, faults during a transient event,
+a phase add and a bank swap, and the two review cases are left to the separate
+top-level tests.
