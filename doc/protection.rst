@@ -278,7 +278,8 @@ release, and the first turn-on passes through TRI for ``dead_rise``.
 cause, its flags and its cycle-by-cycle counts. ``shutdown`` of a latched or
 hiccuping rail is low from the cycle after ``fault_clear``, unless a global fault
 holds it. A decision or a set global state shown in the cycle of ``fault_clear``
-starts a new shutdown, and its flag stays set.
+starts a new shutdown, and its flag stays set. The clear acts first, so the
+response of that shutdown sees a retry count of 0.
 
 OTP and UVLO hold both rails down for as long as either state is set. They take
 no part in the retry count and need no ``fault_clear``. When both states have
