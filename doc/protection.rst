@@ -345,7 +345,10 @@ d+1, and from cycle d+3 it counts in ``LOG_COUNT`` and can be read, when
 same cycle, the entry of rail 1 follows one cycle later. When the log already holds 16
 entries, including one written but not yet counted, the new entry is dropped and
 the dropped count goes up by one (saturating at 65535). The log keeps the oldest
-entries, because the first fault is the one that explains a shutdown.
+entries, because the first fault is the one that explains a shutdown. Each rail
+has one slot for an entry waiting to be written. A ``fault_clear`` can start a
+new shutdown of a rail while the entry of its previous start still waits, and the
+new entry is then dropped and counted in the same way.
 
 Software reads the head entry through LOG_LO, which also captures bits 63:32 into
 LOG_HI, and removes it by writing 1 to CMD.LOG_POP. The pop reaches vgv_prot in the

@@ -27,13 +27,6 @@ module vgv_prot_log_checker
   a_write_full :
   assert property (@(posedge clk) disable iff (!rst_n) any_pend && full |=> $stable(wr_ptr_q));
 
-  // A start must find the slot of its rail free, or leaving it this cycle.
-  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_slot
-    a_slot_free :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        start[r] |-> !pend_q[r] || (pick == 1'(r)));
-  end
-
 endmodule
 
 bind vgv_prot_log vgv_prot_log_checker u_log_checker (

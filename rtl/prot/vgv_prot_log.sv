@@ -31,9 +31,12 @@ module vgv_prot_log
   // ---------------------------------------------------------------------
   // ONE PENDING ENTRY PER RAIL
   // ---------------------------------------------------------------------
-  // Starts of one rail are at least one off time apart, so one slot per rail
-  // is enough. Rail 0 is written first when both are waiting.
+  // Starts of one rail are normally an off time apart. A fault clear can start
+  // a rail again one cycle after its last start, so a start that finds its slot
+  // still waiting is dropped and counted. Rail 0 is written first.
   logic       [NUM_RAILS-1:0] pend_q;
+  logic       [NUM_RAILS-1:0] accept;
+  logic       [NUM_RAILS-1:0] lost;
   log_entry_t [NUM_RAILS-1:0] pend_entry_q;
   logic                       pick;  // rail written this cycle
   logic                       any_pend;
@@ -42,10 +45,13 @@ module vgv_prot_log
   assign pick = !pend_q[0];
 
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_pend
+    assign accept[r] = start[r] && (!pend_q[r] || (pick == 1'(r)));
+    assign lost[r]   = start[r] && !accept[r];
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         pend_q[r] <= 1'b0;
-      end else if (start[r]) begin
+      end else if (accept[r]) begin
         pend_q[r] <= 1'b1;
       end else if (pend_q[r] && (pick == 1'(r))) begin
         pend_q[r] <= 1'b0;
@@ -53,7 +59,7 @@ module vgv_prot_log
     end
 
     always_ff @(posedge clk) begin
-      if (start[r]) begin
+      if (accept[r]) begin
         pend_entry_q[r] <= '{
             time_stamp: time_q,
             reserved: '0,
@@ -74,6 +80,7 @@ module vgv_prot_log
   logic                         written_q;
   logic                         valid_q;
   logic       [           15:0] dropped_q;
+  logic       [            1:0] drop_now;
   logic                         full;
   logic                         write;
   logic                         pop_ok;
@@ -81,6 +88,7 @@ module vgv_prot_log
   log_entry_t                   rd_data;
 
   assign full = (fill_q == LOG_COUNT_W'(LOG_DEPTH));
+  assign drop_now = 2'(any_pend && full) + 2'(lost[0]) + 2'(lost[1]);
   assign write = any_pend && !full;
   assign count = fill_q - LOG_COUNT_W'(written_q);
   assign pop_ok = pop && (count != '0);
@@ -100,7 +108,8 @@ module vgv_prot_log
       fill_q    <= fill_q + LOG_COUNT_W'(write) - LOG_COUNT_W'(pop_ok);
       written_q <= write;
       valid_q   <= written_q;
-      if (any_pend && full && (dropped_q != '1)) dropped_q <= dropped_q + 1'b1;
+      if ({1'b0, dropped_q} + 17'(drop_now) > 17'h0FFFF) dropped_q <= '1;
+      else dropped_q <= dropped_q + 16'(drop_now);
     end
   end
 
