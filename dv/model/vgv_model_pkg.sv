@@ -365,4 +365,6 @@ package vgv_model_pkg;
     return cause == FAULT_OVP && ovp_low;
   endfunction
 
+  `include "model/vgv_model_prot.svh"
+
 endpackage

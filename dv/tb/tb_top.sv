@@ -55,11 +55,11 @@ module tb_top
   logic pready;
   logic [31:0] prdata;
   logic pslverr;
-  logic scl = 1'b1;
-  logic sda_in = 1'b1;
+  logic scl;
+  logic sda_in;
   logic sda_oe;
-  logic fvid_clk = 1'b0;
-  logic fvid_data_in = 1'b1;
+  logic fvid_clk;
+  logic fvid_data_in;
   logic fvid_data_oe;
   logic fvid_alert_oe;
   logic [NUM_RAILS-1:0] pgood;
@@ -199,6 +199,22 @@ module tb_top
       .pslverr
   );
 
+  logic fvid_alert;
+
+  vgv_i2c_bfm i2c (
+      .scl,
+      .sda(sda_in),
+      .sda_oe
+  );
+
+  vgv_fvid_bfm fvid (
+      .fvid_clk,
+      .data(fvid_data_in),
+      .data_oe(fvid_data_oe),
+      .alert_oe(fvid_alert_oe),
+      .alert(fvid_alert)
+  );
+
   // CHECKER SETTINGS
   int dead_rise[NUM_PHASES];
   int dead_fall[NUM_PHASES];
@@ -257,6 +273,23 @@ module tb_top
       .err_valid,
       .err_data,
       .edge_q(edge_probe)
+  );
+
+  phase_mask_t [NUM_RAILS-1:0] prot_phases = '0;
+  int ovp_level[NUM_RAILS] = '{default: 2000};
+  logic [NUM_RAILS-1:0] ovp_low = '0;
+
+  vgv_prot_monitor protection (
+      .clk,
+      .rst_n,
+      .stage_fault,
+      .err_valid,
+      .err_data,
+      .dac_code,
+      .pwm_cmd,
+      .rail_phases(prot_phases),
+      .ovp_level,
+      .ovp_low
   );
 
   // RAIL SETTINGS USED BY THE TESTS
@@ -457,6 +490,7 @@ module tb_top
     if (rail_used[1]) rail_field_mask = {setup[1].phases, ~setup[1].phases};
     for (int r = 0; r < NUM_RAILS; r++) begin
       active_mask[r]  = rail_used[r] ? expected_mask(r) : '0;
+      prot_phases[r]  = rail_used[r] ? setup[r].phases : '0;
       order_period[r] = setup[r].period;
     end
   endtask
@@ -718,6 +752,7 @@ module tb_top
   end
 
   `include "tb_top_tests.svh"
+  `include "tb_top_prot_tests.svh"
 
   initial begin
     for (int r = 0; r < NUM_RAILS; r++) begin
@@ -745,6 +780,7 @@ module tb_top
     loop.report();
     slew.report();
     edges.report();
+    protection.report();
     if (plant.queue_overflows != 0 || plant.illegal_commands != 0)
       tb_error($sformatf(
                "plant saw %0d queue overflows and %0d illegal commands",

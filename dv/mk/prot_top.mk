@@ -1,0 +1,7 @@
+# PROTECTION AT THE TOP LEVEL
+PROT_TOP_TESTS := prot_stage_each prot_ovp prot_sequence
+TESTS += $(addprefix top_,$(PROT_TOP_TESTS))
+$(foreach t,$(PROT_TOP_TESTS),$(eval top_$(t).top := tb_top))
+$(foreach t,$(PROT_TOP_TESTS),$(eval top_$(t).f := dv/tb/tb_top.f))
+$(foreach t,$(PROT_TOP_TESTS),$(eval top_$(t).args := +test=$(t)))
+top_prot_sequence.builds := default

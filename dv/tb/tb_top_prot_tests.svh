@@ -1,0 +1,403 @@
+// PROTECTION SETTINGS
+typedef struct {
+  int ovp_level;
+  int uvp_level;
+  int ocp_level;
+  int cbc_count;
+  int tocp_level;
+  int pgood_band;
+  bit latch_off;
+  bit ovp_low;
+  int retries;
+  int hiccup_time;
+} prot_setup_t;
+
+prot_setup_t prot_setup[NUM_RAILS];
+int pgood_band[NUM_RAILS] = '{default: 50};
+bit faults_expected = 1'b0;  // a test that injects faults sets it
+longint alert_seen = 0;
+
+function automatic prot_setup_t default_prot_setup();
+  prot_setup_t s;
+  s.ovp_level = 2000;
+  s.uvp_level = 1200;
+  s.ocp_level = 480;
+  s.cbc_count = 4;
+  s.tocp_level = 6400;
+  s.pgood_band = 50;
+  s.latch_off = 1'b0;
+  s.ovp_low = 1'b0;
+  s.retries = 3;
+  s.hiccup_time = 1250;
+  return s;
+endfunction
+
+initial for (int r = 0; r < NUM_RAILS; r++) prot_setup[r] = default_prot_setup();
+
+// Writes the shadows and commits them; the monitors take the new levels
+// only once the commit has been applied.
+task automatic program_prot(int rail);
+  prot_setup_t s = prot_setup[rail];
+  wr(rail_reg(rail, R_PROT_VOLT), 32'(s.ovp_level) | (32'(s.uvp_level) << 16));
+  wr(rail_reg(rail, R_PROT_OCP), 32'(s.ocp_level) | (32'(s.cbc_count) << 16));
+  wr(rail_reg(rail, R_PROT_TOCP), 32'(s.tocp_level) | (32'(s.pgood_band) << 16));
+  wr(rail_reg(rail, R_PROT_RESP),
+     32'(s.latch_off) | (32'(s.ovp_low) << 1) | (32'(s.retries) << 4) |
+     (32'(s.hiccup_time) << 16));
+  commit(rail);
+  ovp_level[rail]  = s.ovp_level;
+  ovp_low[rail]    = s.ovp_low;
+  pgood_band[rail] = s.pgood_band;
+endtask
+
+// POWER GOOD AND ALERT AT THE PINS
+// pgood of a rail is updated by each accepted sample, which reaches the
+// register at n+2: a sample outside the band clears it, and it can rise
+// only after a sample inside the band.
+logic [NUM_RAILS-1:0] pgood_last = '0;
+logic [NUM_RAILS-1:0] valid_delay[2] = '{default: '0};
+err_t [NUM_RAILS-1:0] error_delay[2];
+longint pgood_errors = 0;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    valid_delay = '{default: '0};
+    pgood_last  = '0;
+  end else begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      automatic bit in_band = valid_delay[1][r] &&
+          int'(error_delay[1][r]) >= -pgood_band[r] && int'(error_delay[1][r]) <= pgood_band[r];
+      if (valid_delay[1][r] && !in_band && pgood[r]) begin
+        pgood_errors++;
+        tb_error($sformatf("pgood[%0d] high two cycles after a sample of %0d mV outside %0d mV", r,
+                           error_delay[1][r], pgood_band[r]));
+      end
+      if (pgood[r] && !pgood_last[r] && !in_band) begin
+        pgood_errors++;
+        tb_error($sformatf("pgood[%0d] rose without a sample in the band two cycles before", r));
+      end
+    end
+    if (alert_oe && !faults_expected && alert_seen == 0)
+      tb_error("alert_oe asserted in a test that injects no fault");
+    if (alert_oe) alert_seen++;
+    pgood_last = pgood;
+    valid_delay[1] = valid_delay[0];
+    error_delay[1] = error_delay[0];
+    valid_delay[0] = err_valid;
+    error_delay[0] = err_data;
+  end
+end
+
+// CUT PULSES
+// A pulse cut by a stage flag must not start again before the next leading
+// edge of its period, one period after the cut pulse began.
+longint lead_time[NUM_PHASES] = '{default: -1};
+longint flag_cycle[NUM_PHASES] = '{default: -100};  // last cycle with the pin high
+longint cut_lead[NUM_PHASES] = '{default: -1};
+pwm_cmd_e cut_last[NUM_PHASES] = '{default: PWM_TRI};
+int cut_period[NUM_PHASES] = '{default: 640};
+longint cuts_checked = 0;
+
+always @(posedge clk) begin
+  automatic longint now = ended_cycle() * 32;
+  for (int p = 0; p < NUM_PHASES; p++) begin
+    if (!rst_n) begin
+      lead_time[p] = -1;
+      cut_lead[p]  = -1;
+    end else if (pwm_cmd[p] != cut_last[p]) begin
+      automatic longint at = now + longint'(pwm_fine[p]);
+      if (cut_last[p] == PWM_HIGH && ended_cycle() - flag_cycle[p] <= 4) cut_lead[p] = lead_time[p];
+      if (pwm_cmd[p] == PWM_HIGH) begin
+        if (cut_lead[p] >= 0) begin
+          cuts_checked++;
+          if (at < cut_lead[p] + 32 * longint'(cut_period[p]) - 64)
+            tb_error($sformatf(
+                     "phase %0d turned on again %0d fine steps after its cut pulse began",
+                     p,
+                     at - cut_lead[p]
+                     ));
+          cut_lead[p] = -1;
+        end
+        lead_time[p] = at;
+      end
+    end
+    if (stage_fault[p]) flag_cycle[p] = ended_cycle();
+    cut_last[p] = pwm_cmd[p];
+  end
+end
+
+// HELPERS
+task automatic wait_command(int phase, pwm_cmd_e command, int limit_cycles, output bit seen);
+  seen = 1'b0;
+  repeat (limit_cycles) begin
+    @(posedge clk);
+    if (pwm_cmd[phase] == command) begin
+      seen = 1'b1;
+      return;
+    end
+  end
+endtask
+
+task automatic wait_pgood(int rail, real timeout_us, output bit seen);
+  longint limit = ended_cycle() + longint'(timeout_us * CYCLES_PER_US);
+  seen = 1'b0;
+  while (ended_cycle() < limit) begin
+    @(posedge clk);
+    if (pgood[rail]) begin
+      seen = 1'b1;
+      return;
+    end
+  end
+endtask
+
+task automatic read_prot_stat(int rail, output logic [31:0] stat);
+  rd(rail_reg(rail, R_PROT_STAT), stat);
+endtask
+
+task automatic expect_prot_stat(int rail, int cause, bit latched, int flag_code, string what);
+  logic [31:0] stat;
+  read_prot_stat(rail, stat);
+  if (int'(stat[3:0]) != cause || stat[4] != latched ||
+      (flag_code > 0 && !stat[16+flag_code-1]))
+    tb_error($sformatf(
+             "%s: rail %0d PROT_STAT 0x%08x, expected cause %0d latched %0d flag %0d",
+             what,
+             rail,
+             stat,
+             cause,
+             latched,
+             flag_code
+             ));
+endtask
+
+// Takes the loop checkers off a rail whose run is about to be cut.
+task automatic release_loop_checks(int rail);
+  edges.forget(rail);
+  rail_timed[rail] = 1'b0;
+  strict_changes = 1'b0;
+  order_enable[rail] = 1'b0;
+endtask
+
+task automatic clear_faults(int rail);
+  wr(rail_reg(rail, R_CMD), 32'b1 << CMD_FAULT_CLEAR);
+endtask
+
+// Pops the log and compares every entry with the expected cause and rail.
+task automatic expect_log(int causes[$], int rails[$], string what);
+  logic [31:0] count, low, high;
+  rd(REG_LOG_COUNT, count);
+  if (int'(count[4:0]) != causes.size())
+    tb_error($sformatf("%s: LOG_COUNT %0d, expected %0d entries", what, count[4:0], causes.size()));
+  foreach (causes[k]) begin
+    rd(REG_LOG_LO, low);
+    rd(REG_LOG_HI, high);
+    if (int'(low[3:0]) != causes[k] || int'(low[8]) != rails[k])
+      tb_error($sformatf(
+               "%s: log entry %0d cause %0d rail %0d, expected cause %0d rail %0d",
+               what,
+               k,
+               low[3:0],
+               low[8],
+               causes[k],
+               rails[k]
+               ));
+    if ({high, low[31:16]} == 48'd0) tb_error($sformatf("%s: log entry %0d has no time stamp", what, k));
+    wr(REG_CMD, 32'b10);
+  end
+  rd(REG_LOG_COUNT, count);
+  if (count[4:0] != 5'd0) tb_error($sformatf("%s: %0d log entries left after the pops", what, count[4:0]));
+endtask
+
+// STAGE FLAG ON EVERY PHASE IN MID ON-TIME
+task automatic test_prot_stage_each();
+  bit seen;
+  logic [31:0] data;
+  faults_expected = 1'b0;
+  bring_up();
+  strict_changes = 1'b1;
+  order_enable   = rail_used;
+  for (int r = 0; r < NUM_RAILS; r++) plant.set_load(r, rail_used[r] ? 60.0 : 0.0, 1.0);
+  run_us(40.0);
+  wr(REG_STAGE_SEEN, 32'hffff);
+  for (int p = 0; p < NUM_PHASES; p++) cut_period[p] = setup[(setup[1].phases[p] && rail_used[1]) ? 1 : 0].period;
+
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    if (!rail_used[r]) continue;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (!active_mask[r][p]) continue;
+      exempt[p] = 1'b1;
+      wait_command(p, PWM_HIGH, 2 * setup[r].period, seen);
+      if (!seen) begin
+        tb_error($sformatf("phase %0d never went high", p));
+        continue;
+      end
+      cycles(3);
+      stage.pulse_fault(p, 3);
+      cycles(3 * setup[r].period);
+      exempt[p] = 1'b0;
+    end
+  end
+  if (cuts_checked == 0) tb_error("no cut pulse was followed to its next leading edge");
+  rd(REG_STAGE_SEEN, data);
+  if (data[15:0] != (active_mask[0] | active_mask[1]))
+    tb_error($sformatf("STAGE_SEEN 0x%04x, expected 0x%04x", data[15:0], active_mask[0] | active_mask[1]));
+  if (alert_oe) tb_error("single cut pulses raised the alert");
+  check_regulation(rail_used, 10.0, 6.0, "after the cut pulses");
+  for (int r = 0; r < NUM_RAILS; r++)
+    if (rail_used[r] && !pgood[r]) tb_error($sformatf("pgood[%0d] low in regulation", r));
+
+  // every flag at once, and one on a phase that no rail uses
+  exempt = '1;
+  for (int p = 0; p < NUM_PHASES; p++) stage.set_fault(p, 1'b1);
+  cycles(6);
+  for (int p = 0; p < NUM_PHASES; p++) stage.set_fault(p, 1'b0);
+  cycles(2 * setup[0].period);
+  exempt = '0;
+  $display("cut pulses followed to their next leading edge: %0d", cuts_checked);
+endtask
+
+// OVER-VOLTAGE ON EACH RAIL, BOTH SAFE STATES
+task automatic ovp_event(int rail, bit full_scale, bit low_side);
+  bit seen;
+  logic [31:0] stat;
+  int low_phases = 0;
+  prot_setup[rail].ovp_level = 1800;
+  prot_setup[rail].ovp_low = low_side;
+  prot_setup[rail].retries = 3;
+  release_loop_checks(rail);
+  faults_expected = 1'b1;
+
+  prot_setup[rail].hiccup_time = low_side ? 8 : 40;
+  program_prot(rail);
+  if (full_scale) err_adc.offset_mv[rail] = -400.0;
+  else plant.cap_voltage[rail] = real'(dac_code[rail]) * 0.5e-3 + 0.150;
+  cycles(16);
+  err_adc.offset_mv[rail] = 0.0;
+  if (pgood[rail]) tb_error($sformatf("pgood[%0d] high after an over-voltage", rail));
+  if (!alert_oe) tb_error("alert_oe not asserted after an over-voltage");
+  for (int p = 0; p < NUM_PHASES; p++) begin
+    if (!setup[rail].phases[p]) continue;
+    if (pwm_cmd[p] == PWM_HIGH) tb_error($sformatf("phase %0d high after an over-voltage", p));
+    if (pwm_cmd[p] == PWM_LOW) low_phases++;
+  end
+  if (low_side && low_phases == 0) tb_error("no phase on the low side with OVP_LOW set");
+  if (!low_side && low_phases != 0) tb_error($sformatf("%0d phases LOW with OVP_LOW clear", low_phases));
+  expect_prot_stat(rail, int'(FAULT_OVP), 1'b0, int'(FAULT_OVP), "over-voltage");
+
+  // hiccup, then a normal restart
+  wait_pgood(rail, 300.0, seen);
+  if (!seen) tb_error($sformatf("rail %0d did not come back after the hiccup", rail));
+  read_prot_stat(rail, stat);
+  if (stat[11:8] != 4'd0) tb_error($sformatf("retry count %0d after pgood rose", stat[11:8]));
+  clear_faults(rail);
+  cycles(4);
+  if (alert_oe) tb_error("alert_oe still asserted after the fault clear");
+  expect_prot_stat(rail, 0, 1'b0, 0, "after the fault clear");
+  expect_log('{int'(FAULT_OVP)}, '{rail}, "over-voltage");
+endtask
+
+task automatic test_prot_ovp();
+  bring_up();
+  order_enable = rail_used;
+  for (int r = 0; r < NUM_RAILS; r++) plant.set_load(r, rail_used[r] ? 30.0 : 0.0, 1.0);
+  run_us(30.0);
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    if (!rail_used[r]) continue;
+    ovp_event(r, 1'b0, 1'b0);
+    run_us(20.0);
+    ovp_event(r, 1'b1, 1'b0);
+    run_us(20.0);
+    ovp_event(r, 1'b1, 1'b1);
+    run_us(20.0);
+  end
+  check_regulation(rail_used, 10.0, 6.0, "after the over-voltage restarts");
+endtask
+
+// RAIL ORDERING END TO END
+task automatic test_prot_sequence();
+  int state;
+  logic [31:0] status;
+  longint pgood_rise = -1;
+  longint start_cycle;
+  longint first_move = -1;
+  int delay = 2;  // 512 cycles
+  bit seen;
+  if (!RAIL1_EN) begin
+    tb_error("rail ordering needs rail 1");
+    return;
+  end
+  configure_plant();
+  update_checker_settings();
+  apply_reset(20);
+  assign_phases();
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    program_rail(r);
+    load_bank(r, 1, coefficients);
+    wr(rail_reg(r, R_CMD), (32'b1 << CMD_COMMIT) | (32'b1 << CMD_SWAP));
+    bank_active[r] = 1'b1;
+  end
+  wr(rail_reg(1, R_REF_SEQ), 32'(delay) | (32'b1 << 16));
+  for (int r = 0; r < NUM_RAILS; r++) wait_not_pending(r);
+
+  // rail 1 alone waits, and a disable takes it back to off
+  wr(rail_reg(1, R_CTRL), 32'b1);
+  for (int k = 0; k < 8; k++) begin
+    cycles(100);
+    read_state(1, state, status);
+    if (state != int'(RAIL_WAIT)) tb_error($sformatf("rail 1 in state %0d, expected wait", state));
+  end
+  wr(rail_reg(1, R_CTRL), 32'b0);
+  cycles(8);
+  read_state(1, state, status);
+  if (state != int'(RAIL_OFF)) tb_error($sformatf("rail 1 in state %0d after the disable in wait", state));
+
+  // both enabled: rail 1 starts the delay after rail 0 power good
+  wr(rail_reg(1, R_CTRL), 32'b1);
+  for (int r = 0; r < NUM_RAILS; r++) slew_code[r] = SLEW_MAX;
+  wr(rail_reg(0, R_CTRL), 32'b1);
+  fork
+    begin
+      wait_pgood(0, 300.0, seen);
+      pgood_rise = ended_cycle();
+    end
+    begin
+      automatic ref_t start_value = vref_probe[1];
+      while (first_move < 0 && ended_cycle() < 400 * 320) begin
+        @(posedge clk);
+        if (vref_probe[1] != start_value) first_move = ended_cycle();
+        for (int p = 0; p < NUM_PHASES; p++)
+          if (setup[1].phases[p] && pwm_cmd[p] != PWM_TRI && pgood_rise < 0)
+            tb_error($sformatf("rail 1 phase %0d switches before rail 0 power good", p));
+      end
+    end
+  join
+  if (pgood_rise < 0) tb_error("rail 0 power good never rose");
+  else begin
+    start_cycle = pgood_rise + 256 * delay + 1;
+    $display("rail 0 pgood at %0d, rail 1 reference moves at %0d, soft start due at %0d",
+             pgood_rise, first_move, start_cycle);
+    if (first_move < start_cycle || first_move > start_cycle + 2 * SAMPLE_DIV)
+      tb_error($sformatf("rail 1 reference first moved at %0d, soft start due at %0d", first_move,
+                         start_cycle));
+  end
+  wait_regulate(1, 300.0);
+
+  // stop: rail 1 ramps down to off before rail 0 leaves regulation
+  begin
+    automatic ref_t rail0_held = vref_probe[0];
+    automatic bit rail1_off = 1'b0;
+    wr(rail_reg(0, R_CTRL), 32'b0);
+    for (int k = 0; k < 200 * 320 && !(rail1_off && vref_probe[0] == '0); k++) begin
+      @(posedge clk);
+      if (vref_probe[1] == '0) rail1_off = 1'b1;
+      if (!rail1_off && vref_probe[0] != rail0_held)
+        tb_error("rail 0 reference moved before rail 1 had stopped");
+    end
+    if (!rail1_off) tb_error("rail 1 did not stop after rail 0 was disabled");
+    if (vref_probe[0] != '0) tb_error("rail 0 did not stop after rail 1");
+  end
+endtask
+
+`VGV_TEST(prot_stage_each)
+`VGV_TEST(prot_ovp)
+`VGV_TEST(prot_sequence)

@@ -1,0 +1,214 @@
+module vgv_i2c_bfm
+  import vgv_tb_pkg::*;
+(
+    output logic scl,
+    output logic sda,  // wire level, pulled up, low while either side pulls it
+    input  logic sda_oe
+);
+
+  // KNOBS
+  int half_period_ns = 500;  // 1 MHz
+  logic [6:0] target_address = 7'h60;
+  bit data_msb_first = 1'b1;  // data bytes from bit 31 down
+  bit address_msb_first = 1'b1;  // register address high byte first
+
+  // RECORD
+  int transactions = 0;
+  int nacks = 0;
+  bit last_pec_acked = 1'b0;
+
+  logic master_low = 1'b0;
+  assign sda = !(master_low || sda_oe);
+
+  initial scl = 1'b1;
+
+  // CRC-8, x^8 + x^2 + x + 1, bit by bit, initial value 0, no reflection
+  function automatic logic [7:0] crc8_byte(logic [7:0] crc, logic [7:0] data);
+    logic [7:0] value = crc ^ data;
+    for (int bit_index = 0; bit_index < 8; bit_index++)
+      value = value[7] ? ((value << 1) ^ 8'h07) : (value << 1);
+    return value;
+  endfunction
+
+  function automatic logic [7:0] crc8(logic [7:0] bytes[$]);
+    logic [7:0] crc = 8'h00;
+    foreach (bytes[k]) crc = crc8_byte(crc, bytes[k]);
+    return crc;
+  endfunction
+
+  // BUS TIMING
+  task automatic quarter();
+    #(half_period_ns * 500ps);
+  endtask
+
+  task automatic release_bus();
+    master_low = 1'b0;
+    scl = 1'b1;
+  endtask
+
+  task automatic start();
+    master_low = 1'b0;
+    quarter();
+    scl = 1'b1;
+    quarter();
+    master_low = 1'b1;
+    quarter();
+    scl = 1'b0;
+    quarter();
+  endtask
+
+  // Repeated start from the low phase of SCL after an acknowledge
+  task automatic repeated_start();
+    master_low = 1'b0;
+    quarter();
+    scl = 1'b1;
+    quarter();
+    master_low = 1'b1;
+    quarter();
+    scl = 1'b0;
+    quarter();
+  endtask
+
+  task automatic stop();
+    master_low = 1'b1;
+    quarter();
+    scl = 1'b1;
+    quarter();
+    master_low = 1'b0;
+    quarter();
+    quarter();
+  endtask
+
+  // One bit: data set in the low phase, sampled in the middle of the high phase
+  task automatic clock_bit(input bit value, output bit seen);
+    master_low = !value;
+    quarter();
+    scl = 1'b1;
+    quarter();
+    seen = sda;
+    quarter();
+    scl = 1'b0;
+    quarter();
+  endtask
+
+  task automatic write_byte(input logic [7:0] data, output bit acked);
+    bit seen;
+    for (int k = 7; k >= 0; k--) begin
+      clock_bit(data[k], seen);
+      if (seen != data[k]) tb_error($sformatf("I2C: SDA pulled low while the master sent bit %0d", k));
+    end
+    clock_bit(1'b1, seen);
+    acked = !seen;
+    if (!acked) nacks++;
+  endtask
+
+  task automatic read_byte(input bit send_ack, output logic [7:0] data);
+    bit seen;
+    for (int k = 7; k >= 0; k--) begin
+      clock_bit(1'b1, seen);
+      data[k] = seen;
+    end
+    clock_bit(!send_ack, seen);
+  endtask
+
+  // Glitch shorter than the filter on one wire while the bus idles
+  task automatic glitch(bit on_clock, int width_ns);
+    if (on_clock) begin
+      scl = 1'b0;
+      #(width_ns * 1ns);
+      scl = 1'b1;
+    end else begin
+      master_low = 1'b1;
+      #(width_ns * 1ns);
+      master_low = 1'b0;
+    end
+  endtask
+
+  // TRANSACTIONS
+  function automatic void address_bytes(logic [11:0] address, output logic [7:0] first,
+                                        output logic [7:0] second);
+    logic [15:0] word = 16'(address);
+    first  = address_msb_first ? word[15:8] : word[7:0];
+    second = address_msb_first ? word[7:0] : word[15:8];
+  endfunction
+
+  function automatic logic [7:0] data_byte(logic [31:0] data, int index);
+    return data_msb_first ? data[31-8*index-:8] : data[8*index+:8];
+  endfunction
+
+  // Register write; acks[k] is the acknowledge of byte k (target address,
+  // two address bytes, four data bytes, PEC). A PEC of -1 sends the right one.
+  task automatic write_register(input logic [11:0] address, input logic [31:0] data,
+                                output bit [7:0] acks, input int pec = -1,
+                                input logic [6:0] device = 'x);
+    logic [7:0] bytes[$];
+    logic [7:0] first, second;
+    logic [6:0] chosen = $isunknown(device) ? target_address : device;
+    bit acked;
+    address_bytes(address, first, second);
+    bytes.push_back({chosen, 1'b0});
+    bytes.push_back(first);
+    bytes.push_back(second);
+    for (int k = 0; k < 4; k++) bytes.push_back(data_byte(data, k));
+    bytes.push_back((pec < 0) ? crc8(bytes) : 8'(pec));
+    acks = '0;
+    start();
+    foreach (bytes[k]) begin
+      write_byte(bytes[k], acked);
+      acks[k] = acked;
+      if (!acked) break;
+    end
+    stop();
+    last_pec_acked = acks[7];
+    transactions++;
+  endtask
+
+  // Register read; pec_ok compares the target's PEC with our own CRC.
+  task automatic read_register(input logic [11:0] address, output logic [31:0] data,
+                               output bit [3:0] acks, output bit pec_ok,
+                               input logic [6:0] device = 'x);
+    logic [7:0] bytes[$];
+    logic [7:0] first, second;
+    logic [7:0] received;
+    logic [7:0] pec;
+    logic [6:0] chosen = $isunknown(device) ? target_address : device;
+    bit acked;
+    address_bytes(address, first, second);
+    bytes.push_back({chosen, 1'b0});
+    bytes.push_back(first);
+    bytes.push_back(second);
+    acks = '0;
+    data = '0;
+    pec_ok = 1'b0;
+    start();
+    for (int k = 0; k < 3; k++) begin
+      write_byte(bytes[k], acked);
+      acks[k] = acked;
+      if (!acked) begin
+        stop();
+        transactions++;
+        return;
+      end
+    end
+    repeated_start();
+    bytes.push_back({chosen, 1'b1});
+    write_byte(bytes[3], acked);
+    acks[3] = acked;
+    if (!acked) begin
+      stop();
+      transactions++;
+      return;
+    end
+    for (int k = 0; k < 4; k++) begin
+      read_byte(1'b1, received);
+      bytes.push_back(received);
+      if (data_msb_first) data[31-8*k-:8] = received;
+      else data[8*k+:8] = received;
+    end
+    read_byte(1'b0, pec);
+    pec_ok = (pec == crc8(bytes));
+    stop();
+    transactions++;
+  endtask
+
+endmodule
