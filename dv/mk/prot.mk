@@ -1,0 +1,8 @@
+# PROTECTION AGAINST THE MODEL, TWO SEEDS
+TESTS += prot_unit prot_unit_b
+prot_unit.top := tb_prot
+prot_unit.f := dv/unit/prot/tb_prot.f
+prot_unit.args := +seed=1 +cycles=200000
+prot_unit_b.top := tb_prot
+prot_unit_b.f := dv/unit/prot/tb_prot.f
+prot_unit_b.args := +seed=77 +cycles=200000
