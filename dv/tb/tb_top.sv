@@ -753,6 +753,7 @@ module tb_top
 
   `include "tb_top_tests.svh"
   `include "tb_top_prot_tests.svh"
+  `include "tb_top_host_tests.svh"
 
   initial begin
     for (int r = 0; r < NUM_RAILS; r++) begin

@@ -10,6 +10,7 @@ module vgv_fvid_bfm
 
   // KNOBS
   int half_period_ps = 20000;  // 25 MHz
+  bit abort = 1'b0;  // a reset cut the frame: every step returns at once
 
   // RECORD
   int frames = 0;
@@ -29,19 +30,19 @@ module vgv_fvid_bfm
   // at the rising edge.
   task automatic send_bit(bit value);
     master_low = !value;
-    #(half_period_ps * 1ps);
+    if (!abort) #(half_period_ps * 1ps);
     fvid_clk = 1'b1;
-    #(half_period_ps * 1ps);
+    if (!abort) #(half_period_ps * 1ps);
     fvid_clk = 1'b0;
   endtask
 
   // Reads one bit that the target drives, sampled just before the rising edge
   task automatic receive_bit(output bit value);
     master_low = 1'b0;
-    #(half_period_ps * 1ps);
+    if (!abort) #(half_period_ps * 1ps);
     value = data;
     fvid_clk = 1'b1;
-    #(half_period_ps * 1ps);
+    if (!abort) #(half_period_ps * 1ps);
     fvid_clk = 1'b0;
   endtask
 
@@ -57,6 +58,41 @@ module vgv_fvid_bfm
       receive_bit(value);
       bits[k] = value;
     end
+  endtask
+
+  // One frame: start bit, rail, command, payload and even parity, the
+  // turnaround, then the answer. Bit 23 is flipped when bad_parity is set.
+  // stop_after cuts the frame after that many edges (0 sends it whole).
+  event parity_edge;  // rising edge of edge 23 at the pin
+
+  task automatic frame(input logic [1:0] rail, input logic [3:0] command,
+                       input logic [15:0] payload, input bit bad_parity,
+                       output logic [1:0] code, output logic [15:0] read_data,
+                       output bit answer_parity_ok, input int stop_after = 0);
+    logic [23:0] request;
+    logic [63:0] answer;
+    request = {1'b0, rail, command, payload, ^{rail, command, payload} ^ bad_parity};
+    for (int k = 23; k >= 0; k--) begin
+      if (stop_after > 0 && 23 - k == stop_after) begin
+        master_low = 1'b0;
+        code = 2'b11;
+        read_data = '0;
+        answer_parity_ok = 1'b0;
+        return;
+      end
+      master_low = !request[k];
+      if (!abort) #(half_period_ps * 1ps);
+      fvid_clk = 1'b1;
+      if (k == 0) ->parity_edge;
+      if (!abort) #(half_period_ps * 1ps);
+      fvid_clk = 1'b0;
+    end
+    send_bit(1'b1);  // turnaround, wire released
+    receive_bits(19, answer);
+    code = answer[18:17];
+    read_data = answer[16:1];
+    answer_parity_ok = (^answer[18:0]) == 1'b0;
+    frames++;
   endtask
 
   // Stops clocking in mid-frame, for the timeout case

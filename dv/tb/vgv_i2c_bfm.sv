@@ -9,8 +9,10 @@ module vgv_i2c_bfm
   // KNOBS
   int half_period_ns = 500;  // 1 MHz
   logic [6:0] target_address = 7'h60;
-  bit data_msb_first = 1'b1;  // data bytes from bit 31 down
+  bit data_msb_first = 1'b0;  // D0 first
   bit address_msb_first = 1'b1;  // register address high byte first
+  logic [7:0] pec_xor = 8'h00;  // corrupts the PEC that write_register sends
+  bit abort = 1'b0;  // a reset cut the transfer: every step returns at once
 
   // RECORD
   int transactions = 0;
@@ -18,6 +20,8 @@ module vgv_i2c_bfm
   bit last_pec_acked = 1'b0;
 
   logic master_low = 1'b0;
+  event last_bit_edge;  // rising SCL of the last bit of a marked byte
+  bit mark_byte = 1'b0;
   assign sda = !(master_low || sda_oe);
 
   initial scl = 1'b1;
@@ -38,7 +42,7 @@ module vgv_i2c_bfm
 
   // BUS TIMING
   task automatic quarter();
-    #(half_period_ns * 500ps);
+    if (!abort) #(half_period_ns * 500ps);
   endtask
 
   task automatic release_bus();
@@ -46,11 +50,15 @@ module vgv_i2c_bfm
     scl = 1'b1;
   endtask
 
+  bit start_at_once = 1'b0;  // the bus is known idle, pull SDA without a wait
+
   task automatic start();
-    master_low = 1'b0;
-    quarter();
-    scl = 1'b1;
-    quarter();
+    if (!start_at_once) begin
+      master_low = 1'b0;
+      quarter();
+      scl = 1'b1;
+      quarter();
+    end
     master_low = 1'b1;
     quarter();
     scl = 1'b0;
@@ -80,10 +88,11 @@ module vgv_i2c_bfm
   endtask
 
   // One bit: data set in the low phase, sampled in the middle of the high phase
-  task automatic clock_bit(input bit value, output bit seen);
+  task automatic clock_bit(input bit value, output bit seen, input bit mark = 1'b0);
     master_low = !value;
     quarter();
     scl = 1'b1;
+    if (mark) ->last_bit_edge;
     quarter();
     seen = sda;
     quarter();
@@ -94,7 +103,7 @@ module vgv_i2c_bfm
   task automatic write_byte(input logic [7:0] data, output bit acked);
     bit seen;
     for (int k = 7; k >= 0; k--) begin
-      clock_bit(data[k], seen);
+      clock_bit(data[k], seen, mark_byte && k == 0);
       if (seen != data[k]) tb_error($sformatf("I2C: SDA pulled low while the master sent bit %0d", k));
     end
     clock_bit(1'b1, seen);
@@ -125,9 +134,9 @@ module vgv_i2c_bfm
   endtask
 
   // TRANSACTIONS
-  function automatic void address_bytes(logic [11:0] address, output logic [7:0] first,
+  function automatic void address_bytes(logic [15:0] address, output logic [7:0] first,
                                         output logic [7:0] second);
-    logic [15:0] word = 16'(address);
+    logic [15:0] word = address;
     first  = address_msb_first ? word[15:8] : word[7:0];
     second = address_msb_first ? word[7:0] : word[15:8];
   endfunction
@@ -138,7 +147,7 @@ module vgv_i2c_bfm
 
   // Register write; acks[k] is the acknowledge of byte k (target address,
   // two address bytes, four data bytes, PEC). A PEC of -1 sends the right one.
-  task automatic write_register(input logic [11:0] address, input logic [31:0] data,
+  task automatic write_register(input logic [15:0] address, input logic [31:0] data,
                                 output bit [7:0] acks, input int pec = -1,
                                 input logic [6:0] device = 'x);
     logic [7:0] bytes[$];
@@ -150,11 +159,13 @@ module vgv_i2c_bfm
     bytes.push_back(first);
     bytes.push_back(second);
     for (int k = 0; k < 4; k++) bytes.push_back(data_byte(data, k));
-    bytes.push_back((pec < 0) ? crc8(bytes) : 8'(pec));
+    bytes.push_back((pec < 0) ? crc8(bytes) ^ pec_xor : 8'(pec));
     acks = '0;
     start();
     foreach (bytes[k]) begin
+      mark_byte = (k == 7);
       write_byte(bytes[k], acked);
+      mark_byte = 1'b0;
       acks[k] = acked;
       if (!acked) break;
     end
@@ -164,7 +175,7 @@ module vgv_i2c_bfm
   endtask
 
   // Register read; pec_ok compares the target's PEC with our own CRC.
-  task automatic read_register(input logic [11:0] address, output logic [31:0] data,
+  task automatic read_register(input logic [15:0] address, output logic [31:0] data,
                                output bit [3:0] acks, output bit pec_ok,
                                input logic [6:0] device = 'x);
     logic [7:0] bytes[$];
