@@ -398,6 +398,368 @@ task automatic test_prot_sequence();
   end
 endtask
 
+// SHORT ON THE OUTPUT
+// The short is a resistance, so the load follows the output voltage.
+real short_ohms[NUM_RAILS] = '{default: 0.0};
+
+always @(posedge clk)
+  for (int r = 0; r < NUM_RAILS; r++)
+    if (short_ohms[r] > 0.0) plant.set_load(r, (vout[r] > 0.0) ? vout[r] / short_ohms[r] : 0.0);
+
+task automatic short_rail(int rail, real ohms, real base_amps);
+  short_ohms[rail] = ohms;
+  if (ohms == 0.0) plant.set_load(rail, base_amps);
+endtask
+
+// Counts the shutdowns of a rail at the pins: every phase of the rail TRI
+// for a whole hiccup off time ends one attempt.
+task automatic wait_shutdown(int rail, real timeout_us, output bit seen);
+  longint limit = ended_cycle() + longint'(timeout_us * CYCLES_PER_US);
+  logic [31:0] status;
+  seen = 1'b0;
+  while (ended_cycle() < limit) begin
+    cycles(64);
+    rd(rail_reg(rail, R_STATUS), status);
+    if (status[2:0] == 3'(RAIL_FAULT)) begin
+      seen = 1'b1;
+      return;
+    end
+  end
+endtask
+
+task automatic short_case(int rail, bit clears);
+  bit seen;
+  logic [31:0] stat, status, count;
+  int attempts = 0;
+  int state;
+  prot_setup[rail].hiccup_time = 8;
+  prot_setup[rail].retries = clears ? 3 : 2;
+  program_prot(rail);
+  for (int p = 0; p < NUM_PHASES; p++) if (setup[rail].phases[p]) stage.limit_amps[p] = 90.0;
+  release_loop_checks(rail);
+  faults_expected = 1'b1;
+  protection.uvp_level[rail] = prot_setup[rail].uvp_level;
+  protection.uvp_armed[rail] = 1'b1;
+
+  // the short trips the regulating rail, and the first retry runs into it
+  short_rail(rail, 0.2e-3, 0.0);
+  wait_shutdown(rail, 20.0, seen);
+  if (!seen) tb_error($sformatf("rail %0d did not shut down into the short", rail));
+  protection.uvp_armed[rail] = 1'b0;
+  if (pgood[rail]) tb_error("pgood high on a shorted rail");
+  for (attempts = 1; attempts < 8; attempts++) begin
+    read_prot_stat(rail, stat);
+    if (stat[4]) break;
+    if (clears && stat[11:8] == 4'd1) break;
+    do begin
+      cycles(64);
+      read_state(rail, state, status);
+    end while (state == int'(RAIL_FAULT));
+    wait_shutdown(rail, 60.0, seen);
+    if (!seen) begin
+      tb_error($sformatf("rail %0d restarted into the short without a fault", rail));
+      break;
+    end
+  end
+  $display("short on rail %0d: %0d shutdowns, PROT_STAT 0x%08x", rail, attempts, stat);
+
+  if (clears) begin
+    // removed during the off time: the next retry is a normal soft start
+    short_rail(rail, 0.0, 20.0);
+    slew_code[rail] = setup[rail].ss_slew;
+    slew.largest_step[rail] = 0;
+    wait_pgood(rail, 300.0, seen);
+    if (!seen) tb_error($sformatf("rail %0d did not come back after the short cleared", rail));
+    read_prot_stat(rail, stat);
+    if (stat[11:8] != 4'd0 || stat[4]) tb_error($sformatf("PROT_STAT 0x%08x after the restart", stat));
+    if (slew.largest_step[rail] > longint'(SLEW_MAX) * SLEW_UNIT)
+      tb_error("restart ramp faster than any slew");
+    rd(REG_LOG_COUNT, count);
+    if (int'(count[4:0]) != attempts)
+      tb_error($sformatf("%0d log entries for %0d shutdowns", count[4:0], attempts));
+    check_regulation(2'b01 << rail, 10.0, 6.0, "after the short cleared");
+  end else begin
+    // the retries run out and the rail latches until the fault clear
+    if (!stat[4]) tb_error($sformatf("rail %0d not latched after %0d shutdowns", rail, attempts));
+    if (attempts != prot_setup[rail].retries + 1)
+      tb_error($sformatf("latched after %0d shutdowns, %0d retries programmed", attempts,
+                         prot_setup[rail].retries));
+    run_us(40.0);
+    for (int p = 0; p < NUM_PHASES; p++)
+      if (setup[rail].phases[p] && pwm_cmd[p] != PWM_TRI) tb_error($sformatf("phase %0d switches while latched", p));
+    short_rail(rail, 0.0, 20.0);
+    run_us(10.0);
+    read_prot_stat(rail, stat);
+    if (!stat[4]) tb_error("latch released without a fault clear");
+    clear_faults(rail);
+    wait_pgood(rail, 300.0, seen);
+    if (!seen) tb_error($sformatf("rail %0d did not restart after the fault clear", rail));
+  end
+  for (int p = 0; p < NUM_PHASES; p++) stage.limit_amps[p] = 0.0;
+  clear_faults(rail);
+  for (int k = 0; k < 16; k++) wr(REG_CMD, 32'b10);
+  slew_code[rail] = SLEW_MAX;
+endtask
+
+task automatic test_prot_short();
+  bring_up();
+  order_enable = rail_used;
+  for (int r = 0; r < NUM_RAILS; r++) plant.set_load(r, rail_used[r] ? 20.0 : 0.0, 1.0);
+  run_us(30.0);
+  short_case(0, 1'b1);
+  run_us(20.0);
+  short_case(rail_used[1] ? 1 : 0, 1'b0);
+  run_us(40.0);
+  check_regulation(rail_used, 10.0, 6.0, "after both shorts");
+endtask
+
+// OVER-TEMPERATURE AND INPUT UNDER-VOLTAGE
+// The Vin and temperature results are trimmed to the raw code here, so a
+// result at the port decides at n+5.
+bit [1:0] global_watch = '0;  // temperature, Vin
+int otp_level = 1000;
+int uvlo_off = 900;
+
+always @(posedge clk)
+  if (rst_n && vt_rsp_valid) begin
+    automatic bit temp = vt_rsp_chan;
+    automatic bit past = temp ? $signed(vt_rsp_data) >= otp_level : int'(vt_rsp_data) < uvlo_off;
+    if (global_watch[temp] && past) begin
+      protection.watch(temp ? "over-temperature" : "input under-voltage",
+                       prot_phases[0] | prot_phases[1], ended_cycle() + 5, 3);
+      global_watch[temp] = 1'b0;
+    end
+  end
+
+task automatic global_case(bit temperature);
+  bit seen;
+  logic [31:0] stat;
+  int code = temperature ? int'(FAULT_OTP) : int'(FAULT_UVLO);
+  longint pgood_rise[NUM_RAILS];
+  faults_expected = 1'b1;
+  for (int r = 0; r < NUM_RAILS; r++) if (rail_used[r]) release_loop_checks(r);
+  global_watch[temperature] = 1'b1;
+  if (temperature) vt_value[1] = 130.0;
+  else vt_value[0] = 8.5;
+  run_us(15.0);
+  if (global_watch[temperature]) tb_error("the global fault was never seen at the ADC port");
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    if (!rail_used[r]) continue;
+    if (pgood[r]) tb_error($sformatf("pgood[%0d] high during the global fault", r));
+    expect_prot_stat(r, code, 1'b0, code, temperature ? "over-temperature" : "input under-voltage");
+  end
+  if (!alert_oe) tb_error("alert_oe low during the global fault");
+  run_us(20.0);
+  for (int p = 0; p < NUM_PHASES; p++)
+    if (pwm_cmd[p] != PWM_TRI) tb_error($sformatf("phase %0d switches during the global fault", p));
+
+  // release: rail 0 first, rail 1 after its power good and the delay
+  if (temperature) vt_value[1] = 100.0;
+  else vt_value[0] = 12.0;
+  for (int r = 0; r < NUM_RAILS; r++) pgood_rise[r] = -1;
+  fork
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      automatic int rail = r;
+      if (!rail_used[rail]) continue;
+      fork
+        begin
+          wait_pgood(rail, 400.0, seen);
+          if (seen) pgood_rise[rail] = ended_cycle();
+          else tb_error($sformatf("rail %0d did not return after the global fault", rail));
+        end
+      join_none
+    end
+  join
+  wait fork;
+  if (rail_used[1] && pgood_rise[0] >= 0 && pgood_rise[1] >= 0 &&
+      pgood_rise[1] < pgood_rise[0] + 256)
+    tb_error($sformatf("rail 1 power good at %0d, rail 0 at %0d with a 256-cycle delay",
+                       pgood_rise[1], pgood_rise[0]));
+  begin
+    automatic int causes[$];
+    automatic int rails[$];
+    for (int r = 0; r < NUM_RAILS; r++)
+      if (rail_used[r]) begin
+        causes.push_back(code);
+        rails.push_back(r);
+      end
+    expect_log(causes, rails, temperature ? "over-temperature" : "input under-voltage");
+  end
+  for (int r = 0; r < NUM_RAILS; r++) if (rail_used[r]) clear_faults(r);
+  cycles(4);
+  if (alert_oe) tb_error("alert_oe still asserted after the fault clears");
+endtask
+
+task automatic test_prot_global();
+  bring_up();
+  order_enable = rail_used;
+  for (int r = 0; r < NUM_RAILS; r++) plant.set_load(r, rail_used[r] ? 30.0 : 0.0, 1.0);
+  wr(REG_AFE_VT, 32'd320);
+  if (rail_used[1]) begin
+    wr(rail_reg(1, R_REF_SEQ), 32'd1 | (32'b1 << 16));
+    commit(1);
+  end
+  run_us(30.0);
+  global_case(1'b1);
+  run_us(20.0);
+  global_case(1'b0);
+  run_us(30.0);
+  check_regulation(rail_used, 10.0, 6.0, "after the global faults");
+endtask
+
+// RANDOM FAULT SET AND RELEASE UNDER TRAFFIC
+// Stage flags come and go on random phases while loads, targets and reads
+// run, with the dead-time checker on; rail faults come from over-voltage
+// samples and shorts, and every shutdown ends in a restart.
+task automatic test_prot_random();
+  int seed;
+  int flags_set = 0;
+  int rail_faults = 0;
+  longint stop_cycle;
+  bit seen;
+  if (!$value$plusargs("seed=%d", seed)) seed = 1;
+  void'($urandom(seed));
+  bring_up();
+  use_backpressure();
+  order_enable = rail_used;
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    if (!rail_used[r]) continue;
+    prot_setup[r].hiccup_time = 4;
+    prot_setup[r].retries = 0;
+    prot_setup[r].cbc_count = 3;
+    prot_setup[r].ovp_level = 1800;
+    prot_setup[r].ovp_low = 1'($urandom_range(0, 1));
+    program_prot(r);
+    release_loop_checks(r);
+    plant.set_load(r, 40.0, 1.0);
+  end
+  faults_expected = 1'b1;
+  exempt = '1;
+  run_us(20.0);
+  stop_cycle = ended_cycle() + 320 * 250;
+  while (ended_cycle() < stop_cycle) begin
+    automatic int rail = (rail_used[1] && $urandom_range(0, 1) == 1) ? 1 : 0;
+    case ($urandom_range(0, 9))
+      0, 1, 2, 3: begin
+        automatic int phase = $urandom_range(0, NUM_PHASES - 1);
+        fork
+          stage.pulse_fault(phase, $urandom_range(1, 400));
+        join_none
+        flags_set++;
+      end
+      4: plant.set_load(rail, real'($urandom_range(0, 120)), 1.0);
+      5: wr(rail_reg(rail, R_TARGET), 32'($urandom_range(1400, 1700)));
+      6: begin
+        err_adc.offset_mv[rail] = -400.0;
+        cycles(20);
+        err_adc.offset_mv[rail] = 0.0;
+        rail_faults++;
+      end
+      7: read_random_status(rail);
+      default: cycles($urandom_range(50, 800));
+    endcase
+    cycles($urandom_range(16, 600));
+  end
+  wait fork;
+  for (int p = 0; p < NUM_PHASES; p++) stage.set_fault(p, 1'b0);
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    if (!rail_used[r]) continue;
+    plant.set_load(r, 30.0, 1.0);
+    wr(rail_reg(r, R_TARGET), 32'd1600);
+    clear_faults(r);
+  end
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    if (!rail_used[r]) continue;
+    wait_pgood(r, 400.0, seen);
+    if (!seen) tb_error($sformatf("rail %0d did not return after the random faults", r));
+  end
+  exempt = '0;
+  $display("random faults: %0d stage flags, %0d over-voltage samples", flags_set, rail_faults);
+  run_us(40.0);
+  check_regulation(rail_used, 10.0, 6.0, "after the random faults");
+endtask
+
+// FAULTS UNDER LOAD STEPS, A TRANSIENT EVENT, A PHASE ADD AND A BANK SWAP
+task automatic stage_flag_in_pulse(int phase, int length);
+  bit seen;
+  wait_command(phase, PWM_HIGH, 4 * 1067, seen);
+  if (!seen) tb_error($sformatf("phase %0d never went high", phase));
+  cycles(2);
+  stage.pulse_fault(phase, length);
+endtask
+
+task automatic test_prot_during();
+  logic [31:0] data;
+  coefficients_t spare = '{ki: 10, b0: 24000, b1: -23925, a1: 63992, a2: 0};
+  bit seen;
+  bring_up();
+  order_enable = rail_used;
+  exempt = '1;
+  faults_expected = 1'b1;
+
+  // load steps with flags on rail 0 in every pulse of the step
+  plant.set_load(0, 20.0, 1.0);
+  run_us(30.0);
+  plant.set_load(0, 140.0, 0.2);
+  for (int p = 0; p < 4; p++) stage_flag_in_pulse(p, 3);
+  plant.set_load(0, 10.0, 0.2);
+  for (int p = 4; p < 8; p++) stage_flag_in_pulse(p, 3);
+  run_us(30.0);
+
+  // a transient event: a fast insertion with a flag at its start
+  if (ATR_EN) begin
+    wr(rail_reg(0, R_ATR_CTRL), 32'h0000_0A01);
+    commit(0);
+  end
+  plant.set_load(0, 250.0, 0.05);
+  stage_flag_in_pulse(1, 6);
+  run_us(20.0);
+  if (ATR_EN) begin
+    rd(rail_reg(0, R_ATR_STAT), data);
+    if (data[7:0] == 8'd0) tb_error("no transient event happened at the insertion");
+  end
+  plant.set_load(0, 30.0, 0.05);
+  stage_flag_in_pulse(2, 6);
+  run_us(30.0);
+
+  // a phase add: automatic phase count with the load rising through the level
+  wr(rail_reg(0, R_PHM_LEVEL), 32'd160 | (32'd80 << 16));
+  wr(rail_reg(0, R_PHM_CTRL), 32'b1 | (32'd8 << 8) | (32'd2 << 16) | (32'd4 << 24));
+  commit(0);
+  plant.set_load(0, 10.0, 1.0);
+  run_us(60.0);
+  rd(rail_reg(0, R_PHM_STAT), data);
+  plant.set_load(0, 160.0, 20.0);
+  for (int k = 0; k < 6; k++) begin
+    stage_flag_in_pulse(k % 2, 4);
+    run_us(3.0);
+  end
+  run_us(30.0);
+  begin
+    logic [31:0] after;
+    rd(rail_reg(0, R_PHM_STAT), after);
+    if (after[23:16] == data[23:16]) tb_error("no phase was added while the flags ran");
+  end
+
+  // a bank swap with a flag in the pulse that straddles the wrap
+  load_bank(0, bank_active[0] ? 0 : 1, spare);
+  bank_active[0] = !bank_active[0];
+  fork
+    commit(0, 1'b1);
+    stage_flag_in_pulse(0, 4);
+  join
+  run_us(30.0);
+  exempt = '0;
+  rd(rail_reg(0, R_PROT_STAT), data);
+  $display("PROT_STAT rail 0 after the cases: 0x%08x", data);
+  check_regulation(2'b01, 10.0, 8.0, "after the faults during activity");
+  clear_faults(0);
+endtask
+
 `VGV_TEST(prot_stage_each)
 `VGV_TEST(prot_ovp)
 `VGV_TEST(prot_sequence)
+`VGV_TEST(prot_short)
+`VGV_TEST(prot_global)
+`VGV_TEST(prot_random)
+`VGV_TEST(prot_during)

@@ -24,7 +24,8 @@ module vgv_prot_monitor
     string       kind;
     string       detail;
     phase_mask_t phases;
-    longint      start;  // cycle n
+    longint      start;  // cycle n, or the decision of an averaged fault
+    int          bound;
     longint      finish;  // last cycle of the safe window
     bit          allow_low;
     int          stage_phase;  // phase whose flag extends the window, or -1
@@ -42,6 +43,8 @@ module vgv_prot_monitor
   longint cycle = 0;
   bit enable = 1'b1;
   bit checks_low_state = 1'b1;  // a stage flag needs TRI, not only the high side off
+  bit [NUM_RAILS-1:0] uvp_armed = '0;  // rail regulates: the next under-voltage sample is timed
+  int uvp_level[NUM_RAILS] = '{default: 1200};
   phase_mask_t flag_seen = '0;  // flag level sampled in the previous cycle
   bit reset_seen = 1'b1;
 
@@ -63,6 +66,7 @@ module vgv_prot_monitor
     entry.detail = detail;
     entry.phases = phases;
     entry.start = cycle;
+    entry.bound = BOUND;
     entry.finish = cycle + BOUND + ((stage_phase >= 0) ? 0 : HOLD);
     entry.allow_low = allow_low;
     entry.stage_phase = stage_phase;
@@ -70,21 +74,22 @@ module vgv_prot_monitor
     open_events.push_back(entry);
   endtask
 
-  // Starts a watch on a fault that the test decides itself (averaged faults,
-  // OTP, UVLO), with its cycle n and its own bound.
-  task automatic watch(string kind, phase_mask_t phases, longint start, int bound,
-                       bit allow_low = 1'b0);
+  // Starts a watch on a fault that the test times itself: an averaged fault,
+  // OTP or UVLO from its decision cycle.
+  function automatic void watch(string kind, phase_mask_t phases, longint start, int bound,
+                                bit allow_low = 1'b0);
     event_t entry;
     entry.kind = kind;
     entry.detail = "";
     entry.phases = phases;
     entry.start = start;
+    entry.bound = bound;
     entry.finish = start + bound + HOLD;
     entry.allow_low = allow_low;
     entry.stage_phase = -1;
     for (int p = 0; p < NUM_PHASES; p++) entry.last_unsafe[p] = start - 1;
     open_events.push_back(entry);
-  endtask
+  endfunction
 
   function automatic void close_event(event_t entry, bit gave_up);
     int latency = 0;
@@ -104,7 +109,7 @@ module vgv_prot_monitor
       worst_latency = latency;
       worst_kind = entry.kind;
     end
-    if (latency > BOUND || gave_up) begin
+    if (latency > entry.bound || gave_up) begin
       late_events++;
       tb_error($sformatf(
                "%s%s at cycle %0d: phase %0d not safe until n+%0d (bound %0d)%s",
@@ -113,7 +118,7 @@ module vgv_prot_monitor
                entry.start,
                worst_phase,
                latency,
-               BOUND,
+               entry.bound,
                gave_up ? ", still unsafe" : ""
                ));
     end
@@ -134,6 +139,11 @@ module vgv_prot_monitor
       for (int r = 0; r < NUM_RAILS; r++)
       if (err_valid[r] && over_voltage(r))
         open_event("over-voltage", $sformatf(" rail %0d", r), rail_phases[r], ovp_low[r], -1);
+      else if (err_valid[r] && uvp_armed[r] &&
+               vgv_model_pkg::uv_sample(dac_code[r], err_data[r], dac_t'(uvp_level[r]))) begin
+        open_event("under-voltage", $sformatf(" rail %0d", r), rail_phases[r], 1'b0, -1);
+        uvp_armed[r] = 1'b0;
+      end
 
       // pins against every open window
       foreach (open_events[k]) begin
