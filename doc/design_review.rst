@@ -61,9 +61,10 @@ written" is planned and belongs to a unit or a check that has not landed.
      - The override drives the dead-time state of the gate. After release the phase
        stays off until its next leading edge and turns on through TRI. A cut pulse is
        not restarted in its period.
-     - ``dpwm_unit`` (safe override and release with the dead-time checker). Random
-       fault set and release under traffic, and a stage flag pulsed mid on-time, are
-       not yet written.
+     - ``dpwm_unit`` (safe override and release with the dead-time checker),
+       ``top_prot_random`` (random fault set and release under traffic with the
+       dead-time checker on) and ``top_prot_stage_each`` (a stage flag pulsed mid
+       on-time, the cut pulse not restarted in its period).
    * - DR-5
      - high
      - A restart after hiccup or latch-off reused compensator and transient state
@@ -72,8 +73,9 @@ written" is planned and belongs to a unit or a check that has not landed.
      - While a rail is off its compensator and transient state are held cleared. A
        restart preloads duty 0, and the transient engine is armed only after soft
        start.
-     - ``comp_unit`` (rail off and restart). A hiccup with a short that clears after
-       the first retry is not yet written.
+     - ``comp_unit`` (rail off and restart) and ``top_prot_short`` (a short that
+       clears after the first retry, and the rail returns through a normal soft
+       start).
    * - DR-6
      - medium
      - The mid-on current trigger was an equality on a moving edge. An update of two

@@ -118,10 +118,70 @@ Tests
    * - ``top_regs``
      - both
      - The register map at the top level.
+   * - ``prot_unit``, ``prot_unit_b``
+     - both
+     - vgv_prot against the cycle model of protection on two seeds, compared in
+       every cycle: safe and safe_low, shutdown, pgood, alert_oe, the status
+       record and the fault log. Random flags, samples, currents, Vin and
+       temperature with reset in traffic. Every cause, a latch, a hiccup end, a
+       low-side safe state, a log overflow and a pop must be reached.
+   * - ``top_prot_stage_each``
+     - both
+     - A stage flag in mid on-time on every active phase. The pulse is cut by n+3,
+       it is not restarted before the next leading edge, and STAGE_SEEN shows every
+       flagged phase.
+   * - ``top_prot_ovp``
+     - both
+     - Over-voltage on each rail, from the output and from a full-scale sample,
+       with both safe states. Status, alert, pgood and log, then hiccup and
+       restart.
+   * - ``top_prot_sequence``
+     - default
+     - Rail 1 waits for rail 0 power good, leaves wait on a disable, starts
+       ``seq_delay`` x 256 + 1 cycles after power good and stops before rail 0.
+   * - ``top_prot_short``
+     - both
+     - A short that clears after the first retry, so the rail returns through soft
+       start, and one that stays until latch-off and a fault clear.
+   * - ``top_prot_global``
+     - both
+     - OTP and UVLO take both rails down by three cycles after the decision, log
+       one entry per rail and bring the rails back in order.
+   * - ``top_prot_random``
+     - both
+     - Random stage flags and over-voltage samples under load and target traffic,
+       with the dead-time checker on. Both rails must return to regulation.
+   * - ``top_prot_during``
+     - both
+     - Stage flags during load steps, a transient event, a phase add and a bank
+       swap.
+   * - ``top_host_i2c``
+     - both
+     - I2C reads and writes both ways, a wrong PEC, a wrong target address, refused
+       writes and reads, glitches below the filter, and an APB and an I2C write to
+       one register in the same cycle (the I2C value remains).
+   * - ``top_host_fvid``
+     - both
+     - Fast-VID targets at both slews, a reversal with the load line active,
+       parity errors, rejects, a timeout, the alert set and released, SET_POWER,
+       and a fast-VID and a register target in the same cycle (fast-VID wins).
+   * - ``top_host_reset``
+     - both
+     - Reset in mid-transfer on APB, I2C and fast-VID, and a transfer on each port
+       that starts in the first cycle after reset.
 
 Every top-level test runs the pin checker (dead time, command encoding, off states,
 min on and min off at the stage, one current request per pulse, phase order and
 spacing), the loop monitor (linear latency) and the slew monitor (reference step).
+It also runs the protection monitor and a power-good and alert check:
+
+- Every stage flag must put its phase in TRI by n+3 and keep it there while the
+  flag is high. Every over-voltage sample (Vout = DAC - 2 err above the level, or
+  -256 mV) must put every phase of the rail in its safe state by n+3 and keep it
+  there for 8 more cycles. The worst case is printed as ``protection_latency``.
+- A sample outside the power-good band must leave ``pgood`` low two cycles
+  later, and ``pgood`` may rise only two cycles after a sample inside the band.
+  ``alert_oe`` must stay low in a test that injects no fault.
 
 Invariants
 ----------
@@ -139,9 +199,10 @@ Invariants
        every top-level test.
      - In place.
    * - A fault reaches the safe state within its bound.
-     - Protection latency monitor at the pins, for every fault input and for
-       over-voltage samples, under concurrent activity.
-     - Planned, protection not built.
+     - Protection monitor at the pins, for every stage flag and over-voltage
+       sample in every top-level test, and for under-voltage, OTP and UVLO in the
+       protection tests. ``prot_unit`` compares the safe request in every cycle.
+     - In place.
    * - The reference moves at most one slew step per update.
      - Assertion on ``vref_q`` in the checker of ``vgv_ref``, and the slew monitor in
        every top-level test.
@@ -175,8 +236,8 @@ worst case is printed as a ``MEASURE`` line by ``make test``.
      - Planned, transient engine not built.
    * - Protection, at most 3 cycles.
      - From the fault pin or over-voltage sample to the safe state on every affected
-       gate, under traffic.
-     - Planned, protection not built.
+       gate, under traffic, and from the decision for OTP and UVLO.
+     - In place.
    * - Current balance within 4% after 400 us.
      - 12 phases at 600 A with a DCR spread of plus and minus 10% in the plant. Every
        phase current within 4% of the mean at 400 us of simulated time.
@@ -232,6 +293,10 @@ block:
   the first cycle after reset with its single wait state.
 - The pin checker checks TRI and fine code 0 on every phase during every reset of
   every top-level test.
+- ``top_host_reset`` asserts reset in the middle of an APB write, an I2C write
+  and a fast-VID frame, and starts an APB transfer, an I2C start and a fast-VID
+  frame in the first cycle after each reset.
+- ``prot_unit`` resets vgv_prot at random points of its traffic.
 - ``host_directed`` resets the register file in the middle of a transfer, and
   ``comp_unit`` resets the compensator under traffic and presents a sample in the
   first cycle after reset.
@@ -266,9 +331,8 @@ fails when one is missed.
 Not yet tested
 --------------
 
-- ``vgv_atr``, ``vgv_bal``, ``vgv_prot`` and ``vgv_tlm``, the phase add and drop and
-  light load of ``vgv_phm``, and the I2C and fast-VID ports of ``vgv_host``. These
-  are not built.
+- ``vgv_atr``, ``vgv_bal`` and ``vgv_tlm``, and the phase add and drop and light
+  load of ``vgv_phm``. These are not built.
 - Coverage, formal proofs, mutants, synthesis and layout. These are not set up yet.
 
 The results of the present landing are given in the README.

@@ -670,6 +670,7 @@ module tb_top
     for (int r = 0; r < NUM_RAILS; r++) begin
       if (!rail_used[r]) continue;
       program_rail(r);
+      program_prot_shadows(r);
       load_bank(r, 1, coefficients);
       wr(rail_reg(r, R_CMD), (32'b1 << CMD_COMMIT) | (32'b1 << CMD_SWAP));
       bank_active[r] = 1'b1;

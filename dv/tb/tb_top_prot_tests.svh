@@ -19,7 +19,7 @@ longint alert_seen = 0;
 
 function automatic prot_setup_t default_prot_setup();
   prot_setup_t s;
-  s.ovp_level = 2000;
+  s.ovp_level = 2200;  // 1.1 V, above every target the tests use
   s.uvp_level = 1200;
   s.ocp_level = 480;
   s.cbc_count = 4;
@@ -34,9 +34,9 @@ endfunction
 
 initial for (int r = 0; r < NUM_RAILS; r++) prot_setup[r] = default_prot_setup();
 
-// Writes the shadows and commits them; the monitors take the new levels
-// only once the commit has been applied.
-task automatic program_prot(int rail);
+// The monitors take the new levels here, which is right only when a commit
+// follows at once.
+task automatic program_prot_shadows(int rail);
   prot_setup_t s = prot_setup[rail];
   wr(rail_reg(rail, R_PROT_VOLT), 32'(s.ovp_level) | (32'(s.uvp_level) << 16));
   wr(rail_reg(rail, R_PROT_OCP), 32'(s.ocp_level) | (32'(s.cbc_count) << 16));
@@ -44,10 +44,14 @@ task automatic program_prot(int rail);
   wr(rail_reg(rail, R_PROT_RESP),
      32'(s.latch_off) | (32'(s.ovp_low) << 1) | (32'(s.retries) << 4) |
      (32'(s.hiccup_time) << 16));
-  commit(rail);
   ovp_level[rail]  = s.ovp_level;
   ovp_low[rail]    = s.ovp_low;
   pgood_band[rail] = s.pgood_band;
+endtask
+
+task automatic program_prot(int rail);
+  program_prot_shadows(rail);
+  commit(rail);
 endtask
 
 // POWER GOOD AND ALERT AT THE PINS
