@@ -149,15 +149,17 @@
     return (s.otp ? fault_bit(FAULT_OTP) : 9'd0) | (s.uvlo ? fault_bit(FAULT_UVLO) : 9'd0);
   endfunction
 
-  // Rail held down by its latch, its hiccup timer or a global fault of the
-  // previous cycle; a fault clear lifts the first two in its own cycle.
+  // Rail already down before this cycle's decisions: latch, hiccup timer, or
+  // a global fault that was shown last cycle and still is. A fault clear
+  // lifts the latch and the timer in its own cycle for a new start.
   function automatic logic rail_held(prot_state_t s, prot_in_t in, int rail, bit for_start);
-    if (for_start && in.fault_clear[rail]) return s.global_before;
-    return s.latched[rail] || s.timer[rail] != 0 || s.global_before;
+    logic global_held = s.global_before && (s.otp || s.uvlo);
+    if (for_start && in.fault_clear[rail]) return global_held;
+    return s.latched[rail] || s.timer[rail] != 0 || global_held;
   endfunction
 
   function automatic logic rail_down(prot_state_t s, prot_in_t in, int rail);
-    return rail_held(s, in, rail, 1'b0) || s.decided[rail] != '0 || s.otp || s.uvlo;
+    return s.latched[rail] || s.timer[rail] != 0 || s.decided[rail] != '0 || s.otp || s.uvlo;
   endfunction
 
   function automatic logic rail_starts(prot_state_t s, prot_in_t in, int rail);
@@ -227,6 +229,7 @@
       n.seen[p] = in.lead[p] ? 1'b0 : period_flag;
       if (r < 0 || !in.run[r] || in.fault_clear[r]) begin
         n.cbc_periods[p] = 0;
+        n.seen[p] = 1'b0;
         if (r < 0 || !in.run[r]) continue;
       end
       if (in.lead[p]) begin

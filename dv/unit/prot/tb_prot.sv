@@ -81,6 +81,9 @@ module tb_prot
   int unsigned flag_cuts = 0;
 
   // CONFIGURATION
+  int segment = 0;
+
+  // Every other segment pops nothing, so the log fills and drops.
   task automatic random_config();
     for (int r = 0; r < NUM_RAILS; r++) begin
       in.prot[r].ovp_level = dac_t'($urandom_range(1700, 2100));
@@ -110,7 +113,8 @@ module tb_prot
     current_percent = $urandom_range(0, 4);
     global_percent = $urandom_range(0, 2);
     clear_percent = $urandom_range(0, 2);
-    pop_percent = $urandom_range(0, 10);
+    pop_percent = segment[0] ? 0 : $urandom_range(1, 10);
+    segment++;
   endtask
 
   function automatic bit chance(int percent_tenths);
@@ -363,7 +367,8 @@ module tb_prot
 
   // WATCHDOG
   initial begin
-    #(64'(cycles_to_run + 1000) * 3125ps * 2);
+    #1ps;
+    repeat (2 * cycles_to_run + 1000) @(posedge clk);
     tb_error("watchdog expired");
     tb_finish();
   end
