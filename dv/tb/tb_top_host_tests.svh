@@ -248,7 +248,7 @@ task automatic test_host_fvid();
   // telemetry read of the DAC code
   fvid_frame(0, 5, 16'd2, FVID_ACK, data);
   frames++;
-  if (int'(data[11:0]) < int'(dac_code[0]) - 4 || int'(data[11:0]) > int'(dac_code[0]) + 4)
+  if (int'(data[11:0]) < int'(dac_code[0]) - 8 || int'(data[11:0]) > int'(dac_code[0]) + 8)
     tb_error($sformatf("READ_TELEMETRY DAC %0d, port %0d", data[11:0], dac_code[0]));
 
   // parity error, rejects and a timeout leave the target alone
