@@ -149,8 +149,10 @@ if the seen bit or the flag of that cycle is set, the count goes up by one
 (saturating at 255), otherwise it returns to 0, and the seen bit is cleared. When
 the count after the increment is at least ``cbc_count`` the CBC decision is taken
 for the rail of the phase. ``cbc_count`` 0 disables the rail shutdown but not the
-per-pulse limit. The counts of a rail are cleared while it does not run and by its
-``fault_clear``.
+per-pulse limit. The seen bits and counts of the phases of a rail are cleared while
+it does not run and by its ``fault_clear``. A ``fault_clear`` in a cycle with a
+leading edge clears the count, but the decision from that leading edge is still
+taken.
 
 UVP masking
 ~~~~~~~~~~~
@@ -238,7 +240,9 @@ A rail fault decided while the rail is not down starts a shutdown of that rail.
 The cause of the shutdown is the fault with the lowest ``fault_e`` code among
 those decided in that cycle (CBC, OCP, TOCP, OVP, UVP, SENSE), and the phase is
 the lowest phase index among the tripping phases for CBC and OCP, and 0 for the
-others. Further decisions while the rail is down set flags only.
+others. Further decisions while the rail is down set flags only. A rail decision
+in the cycle in which a global fault starts also starts the rail's own response
+(hiccup timer or latch), and the cause is the lowest code of the two.
 
 The response follows the settings of the rail:
 
@@ -263,8 +267,9 @@ has completed. The gate keeps every phase off until its next leading edge after
 release, and the first turn-on passes through TRI for ``dead_rise``.
 
 ``fault_clear`` of a rail clears its latch, its hiccup timer, its retry count, its
-cause, its flags and its cycle-by-cycle counts, so a latched or hiccuping rail is
-released in the next cycle unless a global fault holds it. A decision shown in the
+cause, its flags and its cycle-by-cycle counts. ``shutdown`` of a latched or
+hiccuping rail is low from the cycle after ``fault_clear``, unless a global fault
+holds it. A decision shown in the
 cycle of ``fault_clear`` starts a new shutdown, and its flag stays set.
 
 OTP and UVLO hold both rails down for as long as either state is set. They take
@@ -287,7 +292,9 @@ after soft start.
 ``alert_oe`` is 1 while any flag of either rail is set. It rises at d+1 together
 with the flag, and falls in the cycle after ``fault_clear`` has cleared the last
 flag. A flag is set for every decision, including those made while the rail is
-down and those whose log entry is dropped.
+down and those whose log entry is dropped. The OTP and UVLO flags of every built
+rail are set in every cycle in which the state is set, so they cannot be cleared,
+and the alert cannot be released, while the global fault lasts.
 
 Fault log
 ---------
@@ -322,10 +329,10 @@ each built rail that was not already down, rail 0 first.
 The time counter is 48 bits wide, is 0 in cycle 0 and counts up by one every
 cycle, wrapping after 2^48 cycles.
 
-A shutdown that starts in cycle d is written at the end of cycle d+1. When both
-rails start a shutdown in the same cycle, rail 1 is written one cycle later. An
-entry counts in ``LOG_COUNT`` and can be read from the cycle after it is written,
-when ``stat.log_valid`` pulses for one cycle. When the log already holds 16
+A shutdown that starts in cycle d is written into the storage at the end of cycle
+d+1, and from cycle d+3 it counts in ``LOG_COUNT`` and can be read, when
+``stat.log_valid`` pulses for one cycle. When both rails start a shutdown in the
+same cycle, the entry of rail 1 follows one cycle later. When the log already holds 16
 entries, including one written but not yet counted, the new entry is dropped and
 the dropped count goes up by one (saturating at 65535). The log keeps the oldest
 entries, because the first fault is the one that explains a shutdown.
