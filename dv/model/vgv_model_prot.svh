@@ -84,6 +84,7 @@
     logic [63:0]  log_mem[LOG_DEPTH];
     int unsigned  log_head;
     int unsigned  log_count;
+    int unsigned  log_uncounted;  // written at the end of the previous cycle
     int unsigned  log_dropped;
     logic [63:0]  write_now[$];  // written at the end of this cycle
     logic [63:0]  write_next[$];  // written at the end of the next cycle
@@ -131,6 +132,7 @@
     for (int k = 0; k < LOG_DEPTH; k++) s.log_mem[k] = '0;
     s.log_head = 0;
     s.log_count = 0;
+    s.log_uncounted = 0;
     s.log_dropped = 0;
     s.write_now.delete();
     s.write_next.delete();
@@ -310,20 +312,24 @@
     end
 
     // LOG WRITES, POP AND TIME
-    n.log_valid = 1'b0;
+    // An entry is stored at the end of d+1 and counted from d+3; a stored
+    // entry that is not counted yet still fills the log.
+    n.log_valid = s.log_uncounted != 0;
+    n.log_count = s.log_count + s.log_uncounted;
+    n.log_uncounted = 0;
     n.write_now = s.write_next;
     n.write_next.delete();
     foreach (s.write_now[k]) begin
-      n.log_valid = 1'b1;
-      if (n.log_count >= LOG_DEPTH) begin
+      automatic int unsigned held = s.log_count + s.log_uncounted + n.log_uncounted;
+      if (held >= LOG_DEPTH) begin
         if (n.log_dropped < 65535) n.log_dropped++;
       end else begin
-        n.log_mem[(n.log_head + n.log_count) % LOG_DEPTH] = s.write_now[k];
-        n.log_count++;
+        n.log_mem[(s.log_head + held) % LOG_DEPTH] = s.write_now[k];
+        n.log_uncounted++;
       end
     end
     if (in.log_pop && s.log_count != 0) begin
-      n.log_head = (n.log_head + 1) % LOG_DEPTH;
+      n.log_head = (s.log_head + 1) % LOG_DEPTH;
       n.log_count--;
     end
     for (int r = 0; r < rails; r++) begin
