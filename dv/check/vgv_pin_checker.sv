@@ -187,9 +187,10 @@ module vgv_pin_checker
     window_close[phase] = -1;
     pulse_requests[phase] = 0;
     if (loose_request[phase] >= 0) begin
+      // The modulator still samples a pulse that protection cut at the pins.
       if (cycle - loose_request[phase] <= REQUEST_LEAD + dead_rise[phase] / 32)
         pulse_requests[phase] = 1;
-      else
+      else if (!exempt[phase])
         flag("DR-6", $sformatf(
              "phase %0d request at %0d outside any pulse", phase, loose_request[phase]));
       loose_request[phase] = -1;
@@ -235,7 +236,7 @@ module vgv_pin_checker
         flag("DR-6", $sformatf(
              "phase %0d: %0d current requests in one pulse", phase, pulse_requests[phase]));
     end else begin
-      if (loose_request[phase] >= 0)
+      if (loose_request[phase] >= 0 && !exempt[phase])
         flag("DR-6", $sformatf("phase %0d: two current requests between pulses", phase));
       loose_request[phase] = cycle;
     end
