@@ -767,6 +767,7 @@ module tb_top
     assigned = '0;
     update_checker_settings();
     void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("errors=%d", error_print_limit));
     $display("test %s, RAIL1_EN %0d ATR_EN %0d LIGHT_LOAD_EN %0d I2C_EN %0d", test_name, RAIL1_EN,
              ATR_EN, LIGHT_LOAD_EN, I2C_EN);
     test_go = 1'b1;

@@ -180,6 +180,7 @@ task automatic release_loop_checks(int rail);
   rail_timed[rail] = 1'b0;
   strict_changes = 1'b0;
   order_enable[rail] = 1'b0;
+  slew_code[rail] = SLEW_MAX;  // pre-bias tracking while the rail is down
 endtask
 
 task automatic clear_faults(int rail);
@@ -336,13 +337,13 @@ task automatic test_prot_sequence();
   update_checker_settings();
   apply_reset(20);
   assign_phases();
+  wr(rail_reg(1, R_REF_SEQ), 32'(delay) | (32'b1 << 16));
   for (int r = 0; r < NUM_RAILS; r++) begin
     program_rail(r);
     load_bank(r, 1, coefficients);
     wr(rail_reg(r, R_CMD), (32'b1 << CMD_COMMIT) | (32'b1 << CMD_SWAP));
     bank_active[r] = 1'b1;
   end
-  wr(rail_reg(1, R_REF_SEQ), 32'(delay) | (32'b1 << 16));
   for (int r = 0; r < NUM_RAILS; r++) wait_not_pending(r);
 
   // rail 1 alone waits, and a disable takes it back to off
@@ -485,6 +486,7 @@ task automatic short_case(int rail, bit clears);
     rd(REG_LOG_COUNT, count);
     if (int'(count[4:0]) != attempts)
       tb_error($sformatf("%0d log entries for %0d shutdowns", count[4:0], attempts));
+    run_us(40.0);
     check_regulation(2'b01 << rail, 10.0, 6.0, "after the short cleared");
   end else begin
     // the retries run out and the rail latches until the fault clear
