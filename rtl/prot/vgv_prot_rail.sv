@@ -11,6 +11,7 @@ module vgv_prot_rail
 
     // RAIL AND SENSE
     input logic     run,
+    input logic     stopping,
     input logic     ss_done,
     input dac_t     dac,
     input logic     sample_valid,
@@ -64,6 +65,7 @@ module vgv_prot_rail
   margin_t ovp_margin_q;
   margin_t uvp_margin_q;
   margin_t err_twice;
+  logic signed [CUR_SUM_W:0] sum_wide;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -76,6 +78,11 @@ module vgv_prot_rail
   end
 
   assign err_twice = margin_t'(err) <<< 1;
+  assign sum_wide  = (CUR_SUM_W + 1)'(sum_cur);
+
+  // A stop ramps the DAC down faster than an unloaded output can follow, so
+  // the error saturates there without any over-voltage. In stop a full-scale
+  // sample trips only through the margin, which then holds a lower bound.
 
   // ---------------------------------------------------------------------
   // DECISIONS
@@ -102,12 +109,9 @@ module vgv_prot_rail
     end else begin
       cbc_q <= run && (|cbc_hit);
       ocp_q <= run && (|ocp_hit);
-      tocp_q <= run && sum_valid && ($signed(
-          {sum_cur[CUR_SUM_W-1], sum_cur}
-      ) > $signed(
-          {1'b0, cfg.tocp_level}
-      ));
-      ovp_q <= run && sample_valid && ((err == ERR_NEG_FULL) || (err_twice < ovp_margin_q));
+      tocp_q <= run && sum_valid && (sum_wide > $signed({1'b0, cfg.tocp_level}));
+      ovp_q <= run && sample_valid &&
+          (((err == ERR_NEG_FULL) && !stopping) || (err_twice < ovp_margin_q));
       uvp_q <= ss_done && sample_valid && (err_twice > uvp_margin_q);
       sense_q <= run && sense_fault;
       cbc_phase_q <= lowest(cbc_hit);
@@ -122,13 +126,14 @@ module vgv_prot_rail
   logic   [TIMER_W-1:0] timer_q;
   logic   [        3:0] retry_q;
   fault_e               cause_q;
-  logic                 down_q;
+  logic                 global_q;
   logic   [        8:0] flags_q;
   logic                 global_down;
   logic                 rail_trip;
   logic                 rail_start;
   logic                 global_start;
   logic                 hold;
+  logic                 released;
   logic                 latch_now;
   logic   [TIMER_W-1:0] off_time;
   fault_e               cause_now;
@@ -141,8 +146,9 @@ module vgv_prot_rail
   assign hold = latch_q || (timer_q != '0);
 
   // A clear releases the rail, so a decision in the same cycle starts afresh.
-  assign rail_start = rail_trip && (!down_q || fault_clear);
-  assign global_start = global_down && !down_q;
+  assign released = fault_clear || !(hold || global_q);
+  assign rail_start = rail_trip && released;
+  assign global_start = global_down && released;
   assign start = rail_start || global_start;
 
   always_comb begin
@@ -170,13 +176,13 @@ module vgv_prot_rail
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      latch_q <= 1'b0;
-      timer_q <= '0;
-      retry_q <= '0;
-      cause_q <= FAULT_NONE;
-      down_q  <= 1'b0;
+      latch_q  <= 1'b0;
+      timer_q  <= '0;
+      retry_q  <= '0;
+      cause_q  <= FAULT_NONE;
+      global_q <= 1'b0;
     end else begin
-      down_q <= down;
+      global_q <= global_down;
 
       if (rail_start) begin
         latch_q <= latch_now;
