@@ -1,5 +1,5 @@
 # PROTECTION AT THE TOP LEVEL
-PROT_TOP_TESTS := prot_stage_each prot_ovp prot_sequence prot_short prot_global prot_random prot_during
+PROT_TOP_TESTS := prot_stage_each prot_ovp prot_sequence prot_short prot_global_order prot_random prot_during
 TESTS += $(addprefix top_,$(PROT_TOP_TESTS))
 $(foreach t,$(PROT_TOP_TESTS),$(eval top_$(t).top := tb_top))
 $(foreach t,$(PROT_TOP_TESTS),$(eval top_$(t).f := dv/tb/tb_top.f))

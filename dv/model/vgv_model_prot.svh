@@ -8,9 +8,10 @@
   localparam int unsigned HICCUP_UNIT = 256;
 
   // Over-voltage on one sample: the absolute output above the level, or the
-  // sample at negative full scale
-  function automatic logic ov_sample(dac_t dac, err_t err, dac_t level);
-    return ov_full_scale(err) || wide_t'(dac) - 2 * wide_t'(err) > wide_t'(level);
+  // sample at negative full scale outside a stop, where the DAC ramps down
+  // faster than an unloaded output
+  function automatic logic ov_sample(dac_t dac, err_t err, dac_t level, logic stopping = 1'b0);
+    return (ov_full_scale(err) && !stopping) || wide_t'(dac) - 2 * wide_t'(err) > wide_t'(level);
   endfunction
 
   function automatic logic uv_sample(dac_t dac, err_t err, dac_t level);
@@ -48,6 +49,7 @@
     logic signed [VT_W-1:0] temp;
     logic [NUM_RAILS-1:0]   run;
     logic [NUM_RAILS-1:0]   ss_done;
+    rail_state_e            state[NUM_RAILS];
     dac_t                   dac[NUM_RAILS];
     phase_mask_t            lead;
     prot_cfg_t              prot[NUM_RAILS];
@@ -151,13 +153,12 @@
     return (s.otp ? fault_bit(FAULT_OTP) : 9'd0) | (s.uvlo ? fault_bit(FAULT_UVLO) : 9'd0);
   endfunction
 
-  // Rail already down before this cycle's decisions: latch, hiccup timer, or
-  // a global fault that was shown last cycle and still is. A fault clear
-  // lifts the latch and the timer in its own cycle for a new start.
-  function automatic logic rail_held(prot_state_t s, prot_in_t in, int rail, bit for_start);
-    logic global_held = s.global_before && (s.otp || s.uvlo);
-    if (for_start && in.fault_clear[rail]) return global_held;
-    return s.latched[rail] || s.timer[rail] != 0 || global_held;
+  // A rail is released for a new shutdown unless its latch, its hiccup timer
+  // or a global state of the previous cycle holds it, and always in the cycle
+  // of its fault clear.
+  function automatic logic rail_held(prot_state_t s, prot_in_t in, int rail);
+    if (in.fault_clear[rail]) return 1'b0;
+    return s.latched[rail] || s.timer[rail] != 0 || s.global_before;
   endfunction
 
   function automatic logic rail_down(prot_state_t s, prot_in_t in, int rail);
@@ -165,7 +166,7 @@
   endfunction
 
   function automatic logic rail_starts(prot_state_t s, prot_in_t in, int rail);
-    return (s.decided[rail] != '0 || s.otp || s.uvlo) && !rail_held(s, in, rail, 1'b1);
+    return (s.decided[rail] != '0 || s.otp || s.uvlo) && !rail_held(s, in, rail);
   endfunction
 
   function automatic fault_e start_cause(prot_state_t s, int rail);
@@ -252,7 +253,8 @@
       if (in.run[r] && in.rail_valid[r] &&
           wide_t'(in.rail_cur[r]) > wide_t'(in.prot[r].tocp_level))
         n.decided[r][2] = 1'b1;
-      if (in.run[r] && in.sample_valid[r] && ov_sample(s.dac_before[r], in.err[r], s.ovp_before[r]))
+      if (in.run[r] && in.sample_valid[r] &&
+          ov_sample(s.dac_before[r], in.err[r], s.ovp_before[r], in.state[r] == RAIL_STOP))
         n.decided[r][3] = 1'b1;
       if (in.ss_done[r] && in.sample_valid[r] &&
           uv_sample(s.dac_before[r], in.err[r], s.uvp_before[r]))

@@ -545,12 +545,14 @@ module tb_top
 
   // Enables a rail with the edge checker following it from its first sample
   task automatic enable_rail(int rail);
+    protection.stopping[rail] = 1'b0;
     edges.phases[rail] = setup[rail].phases;
     edges.start(rail, edge_config(rail));
     wr(rail_reg(rail, R_CTRL), 32'b1);
   endtask
 
   task automatic disable_rail(int rail);
+    protection.stopping[rail] = 1'b1;
     edges.stop(rail);
     wr(rail_reg(rail, R_CTRL), 32'h0);
   endtask

@@ -285,6 +285,7 @@ task automatic test_host_fvid();
   // a disabled rail refuses targets; SET_POWER turns it back on
   if (RAIL1_EN) begin
     stop_rail_checks(1);
+    protection.stopping[1] = 1'b1;
     fvid_frame(1, 3, 16'd0, FVID_ACK, data);
     apb.read_expect(rail_reg(1, R_CTRL), 32'h0);
     fvid_frame(1, 1, 16'd1500, FVID_REJECT, data);

@@ -58,7 +58,7 @@ endtask
 // pgood of a rail is updated by each accepted sample, which reaches the
 // register at n+2: a sample outside the band clears it, and it can rise
 // only after a sample inside the band.
-logic [NUM_RAILS-1:0] pgood_last = '0;
+logic [NUM_RAILS-1:0] pgood_before = '0;
 logic [NUM_RAILS-1:0] valid_delay[2] = '{default: '0};
 err_t [NUM_RAILS-1:0] error_delay[2];
 longint pgood_errors = 0;
@@ -66,7 +66,7 @@ longint pgood_errors = 0;
 always @(posedge clk) begin
   if (!rst_n) begin
     valid_delay = '{default: '0};
-    pgood_last  = '0;
+    pgood_before  = '0;
   end else begin
     for (int r = 0; r < NUM_RAILS; r++) begin
       automatic bit in_band = valid_delay[1][r] &&
@@ -76,7 +76,7 @@ always @(posedge clk) begin
         tb_error($sformatf("pgood[%0d] high two cycles after a sample of %0d mV outside %0d mV", r,
                            error_delay[1][r], pgood_band[r]));
       end
-      if (pgood[r] && !pgood_last[r] && !in_band) begin
+      if (pgood[r] && !pgood_before[r] && !in_band) begin
         pgood_errors++;
         tb_error($sformatf("pgood[%0d] rose without a sample in the band two cycles before", r));
       end
@@ -84,7 +84,7 @@ always @(posedge clk) begin
     if (alert_oe && !faults_expected && alert_seen == 0)
       tb_error("alert_oe asserted in a test that injects no fault");
     if (alert_oe) alert_seen++;
-    pgood_last = pgood;
+    pgood_before = pgood;
     valid_delay[1] = valid_delay[0];
     error_delay[1] = error_delay[0];
     valid_delay[0] = err_valid;
@@ -393,6 +393,7 @@ task automatic test_prot_sequence();
   begin
     automatic ref_t rail0_held = vref_probe[0];
     automatic bit rail1_off = 1'b0;
+    protection.stopping = '1;
     wr(rail_reg(0, R_CTRL), 32'b0);
     for (int k = 0; k < 200 * 320 && !(rail1_off && vref_probe[0] == '0); k++) begin
       @(posedge clk);
@@ -603,7 +604,7 @@ task automatic global_case(bit temperature);
   exempt = '0;
 endtask
 
-task automatic test_prot_global();
+task automatic test_prot_global_order();
   bring_up();
   order_enable = rail_used;
   for (int r = 0; r < NUM_RAILS; r++) plant.set_load(r, rail_used[r] ? 30.0 : 0.0, 1.0);
@@ -706,7 +707,7 @@ task automatic test_prot_during();
   coefficients_t spare = '{ki: 10, b0: 24000, b1: -23925, a1: 63992, a2: 0};
   bit seen;
   bring_up();
-  order_enable = rail_used;
+  release_loop_checks(0);
   exempt = '1;
   faults_expected = 1'b1;
 
@@ -773,6 +774,6 @@ endtask
 `VGV_TEST(prot_ovp)
 `VGV_TEST(prot_sequence)
 `VGV_TEST(prot_short)
-`VGV_TEST(prot_global)
+`VGV_TEST(prot_global_order)
 `VGV_TEST(prot_random)
 `VGV_TEST(prot_during)

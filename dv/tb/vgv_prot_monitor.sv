@@ -44,13 +44,15 @@ module vgv_prot_monitor
   bit enable = 1'b1;
   bit checks_low_state = 1'b1;  // a stage flag needs TRI, not only the high side off
   bit [NUM_RAILS-1:0] uvp_armed = '0;  // rail regulates: the next under-voltage sample is timed
+  bit [NUM_RAILS-1:0] stopping = '0;  // rail may be in stop: -256 alone is no over-voltage
   int uvp_level[NUM_RAILS] = '{default: 1200};
   phase_mask_t flag_seen = '0;  // flag level sampled in the previous cycle
   bit reset_seen = 1'b1;
 
   // Vout in DAC LSB against the level, and the full-scale rule
   function automatic bit over_voltage(int rail);
-    return vgv_model_pkg::ov_sample(dac_code[rail], err_data[rail], dac_t'(ovp_level[rail]));
+    return vgv_model_pkg::ov_sample(dac_code[rail], err_data[rail], dac_t'(ovp_level[rail]),
+                                    stopping[rail]);
   endfunction
 
   function automatic bit is_safe(pwm_cmd_e command, bit allow_low);

@@ -57,6 +57,7 @@ module tb_prot
   int run_delay[NUM_RAILS];
   int ss_delay[NUM_RAILS];
   bit enabled[NUM_RAILS];
+  int stop_left[NUM_RAILS];  // cycles of stop after a disable
   int lead_period[NUM_PHASES];
   int lead_count[NUM_PHASES];
   int sample_count[NUM_RAILS];
@@ -79,6 +80,7 @@ module tb_prot
   int unsigned pgood_rises = 0;
   int unsigned resets_in_traffic = 0;
   int unsigned flag_cuts = 0;
+  int unsigned stop_full_scale = 0;
 
   // CONFIGURATION
   int segment = 0;
@@ -129,11 +131,18 @@ module tb_prot
     for (int p = 0; p < NUM_PHASES; p++)
       if (chance(flag_percent * 10)) in.pins[p] = !in.pins[p];
 
-    // rail state
+    // rail state; a disable of a running rail passes through stop
     for (int r = 0; r < NUM_RAILS; r++) begin
-      if (expected.shutdown[r] || !enabled[r]) begin
+      if (!expected.shutdown[r] && !enabled[r] && in.run[r] && in.state[r] != RAIL_STOP) begin
+        in.state[r] = RAIL_STOP;
+        in.ss_done[r] = 1'b0;
+        stop_left[r] = $urandom_range(20, 300);
+      end else if (in.state[r] == RAIL_STOP && !expected.shutdown[r] && stop_left[r] > 0)
+        stop_left[r]--;
+      else if (expected.shutdown[r] || !enabled[r]) begin
         in.run[r] = 1'b0;
         in.ss_done[r] = 1'b0;
+        in.state[r] = expected.shutdown[r] ? RAIL_FAULT : RAIL_OFF;
         run_delay[r] = $urandom_range(2, 40);
         ss_delay[r] = $urandom_range(10, 200);
       end else if (run_delay[r] > 0) run_delay[r]--;
@@ -141,6 +150,7 @@ module tb_prot
         in.run[r] = 1'b1;
         if (ss_delay[r] > 0) ss_delay[r]--;
         else in.ss_done[r] = 1'b1;
+        in.state[r] = in.ss_done[r] ? RAIL_REGULATE : RAIL_SOFTSTART;
       end
       if (chance(1)) enabled[r] = !enabled[r];
       if ($urandom_range(0, 7) == 0) in.dac[r] = dac_t'($urandom_range(1500, 1700));
@@ -157,6 +167,7 @@ module tb_prot
         if (chance(over_percent * 10)) in.err[r] = err_t'($urandom_range(0, 3) == 0 ? -256 : -$urandom_range(20, 255));
         else if (chance(over_percent * 10)) in.err[r] = err_t'($urandom_range(50, 255));
         else in.err[r] = err_t'($urandom_range(0, 120) - 60);
+        if (in.state[r] == RAIL_STOP && chance(300)) in.err[r] = err_t'(-256);
       end else if (sample_count[r] > 14) in.stale[r] = 1'b1;
       if (chance(2)) in.sense_fault[r] = !in.sense_fault[r];
     end
@@ -182,6 +193,16 @@ module tb_prot
     in.temp_valid = chance(20);
     if (in.temp_valid)
       in.temp = VT_W'(chance(global_percent * 50) ? $urandom_range(650, 1100) : $urandom_range(0, 700) - 200);
+
+    // without rail 1 its ports sit idle, as the top drives them
+    if (!RAIL1_EN) begin
+      in.run[1] = 1'b0;
+      in.ss_done[1] = 1'b0;
+      in.state[1] = RAIL_OFF;
+      in.sample_valid[1] = 1'b0;
+      in.rail_valid[1] = 1'b0;
+      in.sense_fault[1] = 1'b0;
+    end
 
     // leading edges
     in.lead = '0;
@@ -211,7 +232,7 @@ module tb_prot
       rail_if.run[r] = in.run[r];
       rail_if.ss_done[r] = in.ss_done[r];
       rail_if.dac[r] = in.dac[r];
-      rail_if.state[r] = in.run[r] ? (in.ss_done[r] ? RAIL_REGULATE : RAIL_SOFTSTART) : RAIL_OFF;
+      rail_if.state[r] = in.state[r];
       rail_if.ramp_busy[r] = 1'b0;
       rail_if.settled[r] = 1'b0;
       rail_if.vref[r] = in.dac[r];
@@ -274,6 +295,8 @@ module tb_prot
     if (in.log_pop && model.log_count != 0) pops++;
     if (expected.safe_low != '0) low_safe++;
     if ((model.sync2 & ~expected.shutdown[0]) != '0) flag_cuts++;
+    for (int r = 0; r < NUM_RAILS; r++)
+      if (in.state[r] == RAIL_STOP && in.sample_valid[r] && in.err[r] == err_t'(-256)) stop_full_scale++;
   endfunction
 
   // MAIN LOOP
@@ -288,6 +311,8 @@ module tb_prot
       in.err[r] = '0;
       in.dac[r] = 12'd1600;
       in.rail_cur[r] = '0;
+      in.state[r] = RAIL_OFF;
+      stop_left[r] = 0;
       enabled[r] = 1'b1;
       run_delay[r] = 10;
       ss_delay[r] = 50;
@@ -361,6 +386,7 @@ module tb_prot
     if (low_safe == 0) missing = {missing, " low-side safe state"};
     if (pgood_rises == 0) missing = {missing, " pgood rise"};
     if (resets_in_traffic == 0) missing = {missing, " reset in traffic"};
+    if (stop_full_scale == 0) missing = {missing, " full-scale sample in stop"};
     if (missing != "") tb_error({"cases never reached:", missing});
     tb_finish();
   endtask
