@@ -123,8 +123,9 @@ Tests
      - vgv_prot against the cycle model of protection on two seeds, compared in
        every cycle: safe and safe_low, shutdown, pgood, alert_oe, the status
        record and the fault log. Random flags, samples, currents, Vin and
-       temperature with reset in traffic. Every cause, a latch, a hiccup end, a
-       low-side safe state, a log overflow and a pop must be reached.
+       temperature, stops of a rail, and reset in traffic. Every cause, a latch, a
+       hiccup end, a low-side safe state, a log overflow, a pop and a full-scale
+       sample in stop must be reached.
    * - ``top_prot_stage_each``
      - both
      - A stage flag in mid on-time on every active phase. The pulse is cut by n+3,
@@ -143,7 +144,7 @@ Tests
      - both
      - A short that clears after the first retry, so the rail returns through soft
        start, and one that stays until latch-off and a fault clear.
-   * - ``top_prot_global``
+   * - ``top_prot_global_order``
      - both
      - OTP and UVLO take both rails down by three cycles after the decision, log
        one entry per rail and bring the rails back in order.
@@ -177,8 +178,9 @@ It also runs the protection monitor and a power-good and alert check:
 
 - Every stage flag must put its phase in TRI by n+3 and keep it there while the
   flag is high. Every over-voltage sample (Vout = DAC - 2 err above the level, or
-  -256 mV) must put every phase of the rail in its safe state by n+3 and keep it
-  there for 8 more cycles. The worst case is printed as ``protection_latency``.
+  -256 mV outside a stop) must put every phase of the rail in its safe state by
+  n+3 and keep it there for 8 more cycles. The worst case is printed as
+  ``protection_latency``.
 - A sample outside the power-good band must leave ``pgood`` low two cycles
   later, and ``pgood`` may rise only two cycles after a sample inside the band.
   ``alert_oe`` must stay low in a test that injects no fault.
