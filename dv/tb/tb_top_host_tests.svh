@@ -78,6 +78,7 @@ task automatic test_host_i2c();
   logic [31:0] data, info_before, info_after;
   bit [7:0] acks;
   longint edge_cycle;
+  configure_plant();
   apply_reset(20);
   if (!I2C_EN) begin
     i2c.write_register(REG_AFE_VT, 32'h1234, acks);
@@ -217,6 +218,7 @@ task automatic test_host_fvid();
   cycles(4);
   if (!fvid_alert) tb_error("CLEAR_ALERT did not release the fast-VID alert");
   slew_code[0] = setup[0].slew;
+  run_us(40.0);
   check_load_line(0);
 
   // reversal mid-ramp with the load line active
@@ -360,6 +362,7 @@ task automatic test_host_reset();
   bit parity_ok;
   bit [7:0] acks;
   bit error;
+  configure_plant();
   apply_reset(20);
 
   // APB

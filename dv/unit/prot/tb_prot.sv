@@ -165,7 +165,8 @@ module tb_prot
         in.sample_valid[r] = 1'b1;
         in.stale[r] = 1'b0;
         if (chance(over_percent * 10)) in.err[r] = err_t'($urandom_range(0, 3) == 0 ? -256 : -$urandom_range(20, 255));
-        else if (chance(over_percent * 10)) in.err[r] = err_t'($urandom_range(50, 255));
+        else if (chance(over_percent * 10) || (in.ss_done[r] && chance(3)))
+          in.err[r] = err_t'($urandom_range(50, 255));
         else in.err[r] = err_t'($urandom_range(0, 120) - 60);
         if (in.state[r] == RAIL_STOP && chance(300)) in.err[r] = err_t'(-256);
       end else if (sample_count[r] > 14) in.stale[r] = 1'b1;
