@@ -309,6 +309,7 @@ module vgv_pin_checker
     window_close[phase] = -1;
     pulse_requests[phase] = 0;
     if (loose_request[phase] >= 0) begin
+      // The modulator still samples a pulse that protection cut at the pins.
       if (cycle - loose_request[phase] <= REQUEST_LEAD + dead_rise[phase] / 32)
         pulse_requests[phase] = 1;
       else if (!exempt[phase])

@@ -367,5 +367,6 @@ package vgv_model_pkg;
 
   `include "model/vgv_model_atr.svh"
   `include "model/vgv_model_phm.svh"
+  `include "model/vgv_model_prot.svh"
 
 endpackage

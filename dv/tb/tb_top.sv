@@ -55,11 +55,11 @@ module tb_top
   logic pready;
   logic [31:0] prdata;
   logic pslverr;
-  logic scl = 1'b1;
-  logic sda_in = 1'b1;
+  logic scl;
+  logic sda_in;
   logic sda_oe;
-  logic fvid_clk = 1'b0;
-  logic fvid_data_in = 1'b1;
+  logic fvid_clk;
+  logic fvid_data_in;
   logic fvid_data_oe;
   logic fvid_alert_oe;
   logic [NUM_RAILS-1:0] pgood;
@@ -199,6 +199,22 @@ module tb_top
       .pslverr
   );
 
+  logic fvid_alert;
+
+  vgv_i2c_bfm i2c (
+      .scl,
+      .sda(sda_in),
+      .sda_oe
+  );
+
+  vgv_fvid_bfm fvid (
+      .fvid_clk,
+      .data(fvid_data_in),
+      .data_oe(fvid_data_oe),
+      .alert_oe(fvid_alert_oe),
+      .alert(fvid_alert)
+  );
+
   // CHECKER SETTINGS
   int dead_rise[NUM_PHASES];
   int dead_fall[NUM_PHASES];
@@ -290,6 +306,22 @@ module tb_top
           atr_mon.last_entry[r] >= 0 && atr_mon.cycle - atr_mon.last_entry[r] <= 8;
       for (int p = 0; p < NUM_PHASES; p++) if (atr_mon.phases[r][p]) blank_exempt[p] = cutting;
     end
+  phase_mask_t [NUM_RAILS-1:0] prot_phases = '0;
+  int ovp_level[NUM_RAILS] = '{default: 2000};
+  logic [NUM_RAILS-1:0] ovp_low = '0;
+
+  vgv_prot_monitor protection (
+      .clk,
+      .rst_n,
+      .stage_fault,
+      .err_valid,
+      .err_data,
+      .dac_code,
+      .pwm_cmd,
+      .rail_phases(prot_phases),
+      .ovp_level,
+      .ovp_low
+  );
 
   // RAIL SETTINGS USED BY THE TESTS
   typedef struct {
@@ -490,6 +522,7 @@ module tb_top
     for (int r = 0; r < NUM_RAILS; r++) begin
       active_mask[r]  = rail_used[r] ? expected_mask(r) : '0;
       loop_mask[r]    = active_mask[r];
+      prot_phases[r]  = rail_used[r] ? setup[r].phases : '0;
       order_period[r] = setup[r].period;
     end
   endtask
@@ -544,12 +577,14 @@ module tb_top
 
   // Enables a rail with the edge checker following it from its first sample
   task automatic enable_rail(int rail);
+    protection.stopping[rail] = 1'b0;
     edges.phases[rail] = setup[rail].phases;
     edges.start(rail, edge_config(rail));
     wr(rail_reg(rail, R_CTRL), 32'b1);
   endtask
 
   task automatic disable_rail(int rail);
+    protection.stopping[rail] = 1'b1;
     edges.stop(rail);
     wr(rail_reg(rail, R_CTRL), 32'h0);
   endtask
@@ -669,6 +704,7 @@ module tb_top
     for (int r = 0; r < NUM_RAILS; r++) begin
       if (!rail_used[r]) continue;
       program_rail(r);
+      program_prot_shadows(r);
       load_bank(r, 1, coefficients);
       wr(rail_reg(r, R_CMD), (32'b1 << CMD_COMMIT) | (32'b1 << CMD_SWAP));
       bank_active[r] = 1'b1;
@@ -753,6 +789,8 @@ module tb_top
   `include "tb_top_tests.svh"
   `include "tb_top_loop_tests.svh"
   `include "tb_top_tlm_tests.svh"
+  `include "tb_top_prot_tests.svh"
+  `include "tb_top_host_tests.svh"
   `include "tb_top_prot_directed.svh"
   `include "tb_top_atr_tests.svh"
   `include "tb_top_phm_tests.svh"
@@ -770,6 +808,7 @@ module tb_top
     assigned = '0;
     update_checker_settings();
     void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("errors=%d", error_print_limit));
     $display("test %s, RAIL1_EN %0d ATR_EN %0d LIGHT_LOAD_EN %0d I2C_EN %0d", test_name, RAIL1_EN,
              ATR_EN, LIGHT_LOAD_EN, I2C_EN);
     test_go = 1'b1;
@@ -786,6 +825,7 @@ module tb_top
     slew.report();
     edges.report();
     atr_mon.report();
+    protection.report();
     if (plant.queue_overflows != 0 || plant.illegal_commands != 0)
       tb_error($sformatf(
                "plant saw %0d queue overflows and %0d illegal commands",
