@@ -98,7 +98,7 @@ synth:
 
 # MUTANTS: deliberate one-line faults of the units whose own tests pass,
 # each applied to a copy of the tree (dv/mutants/mutants.tsv)
-MUTANT_UNITS := host afe ref phm dpwm gate
+MUTANT_UNITS := host afe ref comp phm dpwm gate atr bal prot tlm
 
 .PHONY: mutants
 mutants:
