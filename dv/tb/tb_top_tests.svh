@@ -546,7 +546,7 @@ task automatic test_regs();
       12'h100,
       12'h3FC,
       12'h414,
-      12'h4F0,
+      12'h4F4,
       12'h600,
       12'h80C,
       12'h900,
