@@ -2,7 +2,7 @@ module vgv_i2c_bfm
   import vgv_tb_pkg::*;
 (
     output logic scl,
-    output logic sda,  // wire level, pulled up, low while either side pulls it
+    output logic sda,    // wire level, pulled up, low while either side pulls it
     input  logic sda_oe
 );
 
@@ -30,7 +30,7 @@ module vgv_i2c_bfm
   function automatic logic [7:0] crc8_byte(logic [7:0] crc, logic [7:0] data);
     logic [7:0] value = crc ^ data;
     for (int bit_index = 0; bit_index < 8; bit_index++)
-      value = value[7] ? ((value << 1) ^ 8'h07) : (value << 1);
+    value = value[7] ? ((value << 1) ^ 8'h07) : (value << 1);
     return value;
   endfunction
 
@@ -92,7 +92,7 @@ module vgv_i2c_bfm
     master_low = !value;
     quarter();
     scl = 1'b1;
-    if (mark) ->last_bit_edge;
+    if (mark)->last_bit_edge;
     quarter();
     seen = sda;
     quarter();
@@ -104,7 +104,8 @@ module vgv_i2c_bfm
     bit seen;
     for (int k = 7; k >= 0; k--) begin
       clock_bit(data[k], seen, mark_byte && k == 0);
-      if (seen != data[k]) tb_error($sformatf("I2C: SDA pulled low while the master sent bit %0d", k));
+      if (seen != data[k])
+        tb_error($sformatf("I2C: SDA pulled low while the master sent bit %0d", k));
     end
     clock_bit(1'b1, seen);
     acked = !seen;
@@ -146,13 +147,14 @@ module vgv_i2c_bfm
   endfunction
 
   // Register write; acks[k] is the acknowledge of byte k (target address,
-  // two address bytes, four data bytes, PEC). A PEC of -1 sends the right one.
+  // two address bytes, four data bytes, PEC). A PEC of -1 sends the right one,
+  // and a device of -1 sends target_address. The defaults are integers, because
+  // a two-state simulator turns an X default into 0 or a random value.
   task automatic write_register(input logic [15:0] address, input logic [31:0] data,
-                                output bit [7:0] acks, input int pec = -1,
-                                input logic [6:0] device = 'x);
+                                output bit [7:0] acks, input int pec = -1, input int device = -1);
     logic [7:0] bytes[$];
     logic [7:0] first, second;
-    logic [6:0] chosen = $isunknown(device) ? target_address : device;
+    logic [6:0] chosen = (device < 0) ? target_address : 7'(device);
     bit acked;
     address_bytes(address, first, second);
     bytes.push_back({chosen, 1'b0});
@@ -166,7 +168,7 @@ module vgv_i2c_bfm
       mark_byte = (k == 7);
       write_byte(bytes[k], acked);
       mark_byte = 1'b0;
-      acks[k] = acked;
+      acks[k]   = acked;
       if (!acked) break;
     end
     stop();
@@ -176,20 +178,19 @@ module vgv_i2c_bfm
 
   // Register read; pec_ok compares the target's PEC with our own CRC.
   task automatic read_register(input logic [15:0] address, output logic [31:0] data,
-                               output bit [3:0] acks, output bit pec_ok,
-                               input logic [6:0] device = 'x);
+                               output bit [3:0] acks, output bit pec_ok, input int device = -1);
     logic [7:0] bytes[$];
     logic [7:0] first, second;
     logic [7:0] received;
     logic [7:0] pec;
-    logic [6:0] chosen = $isunknown(device) ? target_address : device;
+    logic [6:0] chosen = (device < 0) ? target_address : 7'(device);
     bit acked;
     address_bytes(address, first, second);
     bytes.push_back({chosen, 1'b0});
     bytes.push_back(first);
     bytes.push_back(second);
-    acks = '0;
-    data = '0;
+    acks   = '0;
+    data   = '0;
     pec_ok = 1'b0;
     start();
     for (int k = 0; k < 3; k++) begin
