@@ -70,7 +70,10 @@ module vgv_apb_bfm
       int waited;
       wait (request);
       waited = 0;
-      if (!at_falling_edge()) @(negedge clk);
+      // A caller that wakes at the falling-edge time can run before the clock
+      // process does, so the clock level is checked too. Otherwise the setup
+      // phase shrinks to nothing and the target never sees it.
+      if (!at_falling_edge() || clk) @(negedge clk);
       if (idle_percent > 0 && $urandom_range(0, 99) < idle_percent) begin
         psel = 1'b0;
         penable = 1'b0;
