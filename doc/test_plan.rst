@@ -289,7 +289,8 @@ Tests
      - both
      - I2C reads and writes both ways, a wrong PEC, a wrong target address, refused
        writes and reads, glitches below the filter, and an APB and an I2C write to
-       one register in the same cycle (the I2C value remains).
+       one register in the same cycle (the I2C value remains and the APB write
+       keeps its one wait state).
    * - ``top_host_fvid``
      - both
      - Fast-VID targets at both slews, a reversal with the load line active,

@@ -10,6 +10,10 @@ module vgv_host_apb_checker (
     input logic req_valid
 );
 
+  // APB REQUEST
+  a_access_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> $past(psel));
+
   // APB RESPONSE
   a_ready_after_access :
   assert property (@(posedge clk) disable iff (!rst_n) pready |-> $past(req_valid));

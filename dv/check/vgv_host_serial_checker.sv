@@ -5,6 +5,9 @@ module vgv_host_serial_checker
 (
     input logic                     clk,
     input logic                     rst_n,
+    input logic                     psel,
+    input logic                     penable,
+    input logic                     pready,
     input logic                     apb_req_valid,
     input logic                     apb_owns_port,
     input reg_req_t                 i2c_req,
@@ -30,6 +33,12 @@ module vgv_host_serial_checker
       i2c_req
   ));
 
+  // An I2C request never delays an APB transfer past its one wait state.
+  a_apb_fixed_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && $past(
+      psel && !penable
+  ) |=> pready);
+
   a_i2c_waits_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) i2c_req_valid && !i2c_grant |=> i2c_grant);
 
@@ -46,6 +55,9 @@ endmodule
 bind vgv_host vgv_host_serial_checker u_serial_checker (
     .clk          (clk),
     .rst_n        (rst_n),
+    .psel         (psel),
+    .penable      (penable),
+    .pready       (pready),
     .apb_req_valid(apb_req_valid),
     .apb_owns_port(apb_owns_port),
     .i2c_req      (i2c_req),

@@ -73,11 +73,17 @@ task automatic stop_rail_checks(int rail);
   slew_code[rail] = SLEW_MAX;
 endtask
 
+// APB access cycles in which an I2C request also waits for the port
+int port_collisions = 0;
+always @(posedge clk)
+  if (rst_n && dut.u_host.apb_req_valid && dut.u_host.i2c_req_valid) port_collisions++;
+
 // REGISTER ACCESS OVER I2C
 task automatic test_host_i2c();
   logic [31:0] data, info_before, info_after;
   bit [7:0] acks;
   longint edge_cycle;
+  int collisions_before, waits_before;
   configure_plant();
   apply_reset(20);
   if (!I2C_EN) begin
@@ -147,9 +153,12 @@ task automatic test_host_i2c();
   i2c_write(REG_AFE_VT, 32'h0000_0abc, 1'b1);
   apb.read_expect(REG_AFE_VT, 32'h0000_0abc);
 
-  // APB and I2C write one register in the same cycle: the I2C value remains.
+  // APB and I2C write one register in the same cycle: the I2C value remains,
+  // and the APB write still takes its one wait state.
   // The I2C write is made at n+19 after the last PEC bit, so the APB setup
   // phase goes in n+18.
+  collisions_before = port_collisions;
+  waits_before = apb.wait_states;
   fork
     i2c_write(REG_AFE_VT, 32'h0000_1111, 1'b1);
     begin
@@ -161,6 +170,11 @@ task automatic test_host_i2c();
       apb.write(REG_AFE_VT, 32'h0000_2222);
     end
   join
+  if (port_collisions == collisions_before)
+    tb_error("the APB write did not meet the I2C write on the access port");
+  if (apb.wait_states - waits_before != 1)
+    tb_error($sformatf("APB write beside an I2C write took %0d wait states",
+                       apb.wait_states - waits_before));
   apb.read_expect(REG_AFE_VT, 32'h0000_1111);
   i2c_read_expect(REG_AFE_VT, 32'h0000_1111);
 endtask
