@@ -257,11 +257,17 @@ module vgv_host_i2c
     return c;
   endfunction
 
-  // Register address bits 15:12 lie outside the map.
+  // Register address bits 15:12 lie outside the map. The block selects are
+  // cleared as well, because the blocks write on their select and word alone.
   function automatic reg_req_t i2c_decode(logic write, logic [15:0] addr, word_t wdata);
     reg_req_t r;
     r = reg_decode(write, addr[11:0], wdata, 4'hF);
-    if (addr[15:12] != '0) r.mapped = 1'b0;
+    if (addr[15:12] != '0) begin
+      r.mapped = 1'b0;
+      r.glb    = 1'b0;
+      r.rail   = '0;
+      r.phase  = 1'b0;
+    end
     return r;
   endfunction
 
