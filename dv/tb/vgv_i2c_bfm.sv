@@ -104,7 +104,7 @@ module vgv_i2c_bfm
     bit seen;
     for (int k = 7; k >= 0; k--) begin
       clock_bit(data[k], seen, mark_byte && k == 0);
-      if (seen != data[k])
+      if (!abort && seen != data[k])
         tb_error($sformatf("I2C: SDA pulled low while the master sent bit %0d", k));
     end
     clock_bit(1'b1, seen);
