@@ -316,9 +316,13 @@ task automatic random_traffic(int seed);
   int counts[6] = '{default: 0};
   longint stop_cycle;
   void'($urandom(seed));
+  // Every set must be stable on the default plant with eight phases, because the
+  // final settle check judges regulation. A pole at a1 = 62000 with this gain left
+  // about -5 degrees of margin and the rail oscillated, so the third set keeps the
+  // default pole (about 66 degrees at 67 kHz).
   random_sets[0] = default_coefficients();
   random_sets[1] = '{ki: 10, b0: 24000, b1: -23925, a1: 63992, a2: 0};
-  random_sets[2] = '{ki: 24, b0: 34000, b1: -33880, a1: 62000, a2: 0};
+  random_sets[2] = '{ki: 24, b0: 34000, b1: -33880, a1: 63992, a2: 0};
   err_adc.sample_phase[1] = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 7);
   for (int r = 0; r < NUM_RAILS; r++) begin
     setup[r].r_ll = $urandom_range(16, 64);
