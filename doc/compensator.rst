@@ -499,6 +499,12 @@ The unit testbench (comp_unit) compares every on-time, pending-period on-time
 and status word with the reference model bit for bit, in both builds, and
 passes. At the top level the edge checker compares every edge register write
 with the model. top_bank_swap and top_swap_wrap pass in both builds, and the
-random seeds match the model on every sample. Three random seeds still fail on
-checks outside the compensator (phase order and the regulation band at the
-final settle), as listed in the known failures.
+random seeds match the model on every sample and pass in both builds.
+
+The random tests draw their coefficient sets from three fixed ones, and each
+must be stable on the default plant with eight phases, because the final
+settle check judges regulation. A third set with its pole at a1 = 62000 had
+about -5 degrees of phase margin and made the rail oscillate by up to 90 mV,
+so it now uses the default pole (about 66 degrees at 67 kHz). The margins come
+from a floating-point loop-gain estimate of the averaged plant, not from the
+testbench.

@@ -150,10 +150,10 @@ Not built yet:
 Failing tests (listed in `dv/known_failures.txt`, reported by `make test` without
 failing it):
 
-- `top_bank_swap` and `top_random_1` to `top_random_3`: after a coefficient-bank
-  swap the edge registers differ from the reference model by one to three fine
-  steps, and `top_random_2` and `top_random_3` also see rail 1 outside its band. The
-  cause (design, model or the checker's reading of the swap cycle) is not found.
+- `top_atr_steps`, `top_atr_both_rails` and `top_atr_unload_tri` (default build):
+  after the release of a large load step the output of a rail with the transient
+  engine armed rings or sits outside the 8 mV band at the settle check. The same
+  steps pass in the build without the engine.
 - `top_restart_charged`: after a rail is stopped with no load, the DAC is still far
   below the charged output when the test checks pre-bias tracking, and a phase
   current reaches -8.8 A against the test's bound of -5 A.
