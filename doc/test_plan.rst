@@ -330,6 +330,10 @@ cycle in which ``ss_done`` rises. The pass criteria are:
 - The edge checker runs a frozen frame for each sample that the model places
   inside an event and expects the edge registers to hold, so the first
   on-time after every exit is checked bit for bit against the handback.
+- The edge checker applies the acceptance rule of the front end. A port
+  sample within 7 cycles of the last accepted one is dropped and moves no
+  model state. The bank-swap test makes such samples when it moves the
+  converter grid onto the wrap.
 - From 60 us after the last stimulus (a load step or an injected sample) the
   output stays within 8 mV of the DAC voltage over a 10 us window.
 
@@ -391,8 +395,8 @@ the known-failure list with their reasons.
      - pass
      - latency 4 cycles
    * - ``top_atr_bank_swap``
-     - fail
-     - fail
+     - pass
+     - pass
      - latency 4 cycles
    * - ``top_atr_short_force``
      - pass

@@ -51,6 +51,7 @@ module vgv_edge_checker
   longint         changes_seen    [NUM_RAILS] = '{default: 0};
   longint         changes_taken   [NUM_RAILS] = '{default: 0};
   longint         frozen_checked  [NUM_RAILS] = '{default: 0};
+  longint         dropped         [NUM_RAILS] = '{default: 0};  // samples closer than 8 cycles
   longint         mismatches = 0;
   int             largest_set = 0;
 
@@ -63,6 +64,7 @@ module vgv_edge_checker
     bit     frozen;
   } pending_t;
   pending_t pending[$];
+  longint last_accepted[NUM_RAILS];  // port cycle of the last sample the front end took
 
   // TESTBENCH CALLS
   function automatic void start(int rail, rail_cfg_t cfg);
@@ -356,10 +358,14 @@ module vgv_edge_checker
 
   always @(posedge clk) begin
     automatic pending_t sample;
+    automatic logic [NUM_RAILS-1:0] accepted;
     cycle++;
     if (!rst_n) begin
       pending.delete();
-      for (int r = 0; r < NUM_RAILS; r++) forget(r);
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        forget(r);
+        last_accepted[r] = -1;
+      end
     end else begin
 
       // samples due now
@@ -367,9 +373,20 @@ module vgv_edge_checker
       pending = pending.find(item) with (item.due > cycle);
 
       // new samples: rail 1 is written a cycle later when both rails sample together
+      accepted = '0;
       for (int r = 0; r < NUM_RAILS; r++) begin
         if (!err_valid[r]) continue;
-        sample.due = cycle + WRITE_DELAY + ((r == 1 && err_valid[0]) ? 1 : 0);
+
+        // The front end drops a sample that comes within 7 cycles of the last one it
+        // took, so such a sample never reaches the compensator and moves no model state.
+        if (last_accepted[r] >= 0 && cycle - last_accepted[r] < longint'(SAMPLE_DIV)) begin
+          dropped[r]++;
+          continue;
+        end
+        last_accepted[r] = cycle;
+        accepted[r] = 1'b1;
+
+        sample.due = cycle + WRITE_DELAY + ((r == 1 && accepted[0]) ? 1 : 0);
         sample.rail = r;
         sample.err = err_data[r];
         sample.port_cycle = cycle;
@@ -386,6 +403,8 @@ module vgv_edge_checker
              mismatches);
     $display("edge check: writes that moved an edge %0d/%0d, most readings open %0d",
              changes_seen[0], changes_seen[1], largest_set);
+    if (dropped[0] + dropped[1] > 0)
+      $display("edge check: close samples dropped %0d/%0d", dropped[0], dropped[1]);
     if (frozen_checked[0] + frozen_checked[1] > 0)
       $display("edge check: frozen samples %0d/%0d", frozen_checked[0], frozen_checked[1]);
   endfunction
