@@ -7,6 +7,7 @@ module vgv_phm_checker
     input logic                         clk,
     input logic                         rst_n,
     input logic        [ NUM_RAILS-1:0] req,
+    input logic        [ NUM_RAILS-1:0] ready,
     input logic        [ NUM_RAILS-1:0] ack,
     input coarse_t     [ NUM_RAILS-1:0] period,
     input phase_mask_t [ NUM_RAILS-1:0] mask,
@@ -31,6 +32,8 @@ module vgv_phm_checker
     return (mask & ~members) == '0;
   endfunction
 
+  localparam int unsigned TABLE_SETUP = 6;  // pending period steady in the compensator
+
   phase_mask_t members[NUM_RAILS];
 
   always_comb begin
@@ -42,6 +45,27 @@ module vgv_phm_checker
   end
 
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
+    coarse_t     running_period_q;
+    logic [15:0] wait_q;  // cycles since req and ready were both high
+
+    // The wait is counted from the first cycle with both high and only ends
+    // at the ack, so a ready that falls back does not restart it.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        running_period_q <= PWM_CFG_RESET.period;
+        wait_q           <= '0;
+      end else begin
+        if (ack[r] && req[r]) running_period_q <= period[r];
+        if (!req[r] || ack[r]) wait_q <= '0;
+        else if (wait_q != '0 || ready[r]) wait_q <= (wait_q == '1) ? wait_q : wait_q + 1'b1;
+      end
+    end
+
+    a_table_applied :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wait_q <= 16'(running_period_q) + 16'(TABLE_SETUP))
+    else $error("rail %0d: table with req and ready not applied after %0d cycles", r, wait_q);
+
     a_req_held :
     assert property (@(posedge clk) disable iff (!rst_n) req[r] && !ack[r] |=> req[r])
     else $error("rail %0d: table request dropped before ack", r);
@@ -112,6 +136,7 @@ bind vgv_phm vgv_phm_checker #(
     .clk          (clk),
     .rst_n        (rst_n),
     .req          (tbl.req),
+    .ready        (tbl.ready),
     .ack          (tbl.ack),
     .period       (tbl.period),
     .mask         (tbl.mask),
