@@ -160,6 +160,18 @@ failing it):
 - `top_vid_down_light`: the falling ramp pauses as specified, but the phase-order
   checker reports errors while pulses are skipped, and the output settles 8.6 mV
   above 0.5 V.
+- The top-level add and drop tests (`top_phm_add_drop`, `top_phm_slow_ramp`,
+  `top_phm_fast_ramp`, `top_phm_range8x2`, `top_phm_drop_unload`, `top_phm_light`,
+  `top_phm_light_load`): with protection wired in, each ramp that starts from one
+  phase trips averaged OCP (phase 0 at 65 to 72 A against the 60 A reset level) or,
+  after a 3 us ramp without the engine, UVP. The filter and dwell of the phase
+  manager cannot add a phase before that. The restart then runs every phase, which
+  is the count the tests report. In the min build we read the cause from the
+  protection status. In the default build we only saw the alert at the same time.
+  No offered table waited unapplied in these runs.
+- `top_phm_add_period` and `top_phm_freq_add`: the output leaves its band at three
+  phases (0.743 to 0.846 V) and at six phases with period 1067 (0.791 to 0.804 V
+  against 6 mV). We have not shown that the eight-phase coefficients are the cause.
 - `comp_unit` and `dpwm_unit`: their last finished runs failed on bench faults
   that have been fixed since, and the reruns did not finish before this landing.
 
