@@ -45,8 +45,8 @@ module vgv_phm_checker
   end
 
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
-    coarse_t     running_period_q;
-    logic [15:0] wait_q;  // cycles since req and ready were both high
+    coarse_t        running_period_q;
+    logic    [15:0] wait_q;  // cycles since req and ready were both high
 
     // The wait is counted from the first cycle with both high and only ends
     // at the ack, so a ready that falls back does not restart it.
