@@ -169,6 +169,8 @@ failing it):
   is the count the tests report. In the min build we read the cause from the
   protection status. In the default build we only saw the alert at the same time.
   No offered table waited unapplied in these runs.
+- `top_bal_target`: averaged OCP trips at 49 us, because with the DCR spread a phase
+  carries 64 A at 600 A over 12 phases, above the 60 A reset level.
 - `top_phm_add_period` and `top_phm_freq_add`: the output leaves its band at three
   phases (0.743 to 0.846 V) and at six phases with period 1067 (0.791 to 0.804 V
   against 6 mV). We have not shown that the eight-phase coefficients are the cause.
