@@ -65,6 +65,7 @@ module tb_prot
   // Stimulus mix, changed per segment
   int flag_percent;
   int over_percent;
+  int under_seed;  // own generator, so the rest of the stimulus keeps its sequence
   int current_percent;
   int global_percent;
   int clear_percent;
@@ -123,6 +124,18 @@ module tb_prot
     return $urandom_range(0, 999) < percent_tenths;
   endfunction
 
+  // An error that puts the rebuilt output just below the UVP level. The
+  // random mix above rarely does, because it must land in regulate and beat
+  // every other cause of the rail.
+  function automatic int under_draw(int low, int high);
+    return low + int'({$random(under_seed)} % (high - low + 1));
+  endfunction
+
+  function automatic err_t under_error(dac_t dac, dac_t level);
+    int needed = (int'(dac) - int'(level)) / 2 + under_draw(1, 20);
+    return err_t'((needed > 255) ? 255 : needed);
+  endfunction
+
   // One cycle of inputs
   task automatic drive_cycle();
     prot_out_t expected = prot_outputs(model, in, RAIL1_EN);
@@ -168,6 +181,8 @@ module tb_prot
         else if (chance(over_percent * 10) || (in.ss_done[r] && chance(3)))
           in.err[r] = err_t'($urandom_range(50, 255));
         else in.err[r] = err_t'($urandom_range(0, 120) - 60);
+        if (in.ss_done[r] && under_draw(0, 99) < 15)
+          in.err[r] = under_error(in.dac[r], in.prot[r].uvp_level);
         if (in.state[r] == RAIL_STOP && chance(300)) in.err[r] = err_t'(-256);
       end else if (sample_count[r] > 14) in.stale[r] = 1'b1;
       if (chance(2)) in.sense_fault[r] = !in.sense_fault[r];
@@ -307,6 +322,7 @@ module tb_prot
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("cycles=%d", cycles_to_run));
     void'($urandom(seed));
+    under_seed = seed;
     in = '{default: '0};
     for (int r = 0; r < NUM_RAILS; r++) begin
       in.err[r] = '0;
