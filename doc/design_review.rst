@@ -148,10 +148,11 @@ written" is planned and belongs to a unit or a check that has not landed.
        could push the error past full scale.
      - Over-voltage is an absolute voltage (Vout = DAC - e). While a rail is off its
        DAC tracks the measured output, so soft start begins from the output as it
-       is. A falling ramp pauses while the error is below -128 mV, and a sample at
-       -256 counts as over-voltage.
-     - ``ref_smoke`` (pre-bias tracking and the falling-ramp pause) and
-       ``top_reset`` (the DAC follows a charged output after reset).
+       is. A falling ramp pauses while the error is below -128 mV (a stop ends
+       there instead), and a sample at -256 counts as over-voltage.
+     - ``ref_smoke`` (pre-bias tracking and the falling-ramp pause),
+       ``top_reset`` (the DAC follows a charged output after reset) and
+       ``top_restart_charged`` (a stop with no load and a restart 3 us later).
        Over-voltage at full scale is not yet written, because protection is not
        built.
    * - DR-13

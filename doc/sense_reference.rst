@@ -286,8 +286,11 @@ pre-bias appears starts from the reference reached by then.
 In soft start and regulate, an update that would move the reference down is
 skipped while the sample register of the rail holds an error below -128 mV
 (``err`` <= -129). The ramp resumes at the first update after the error rises
-to -128 or above. A stop is exempt, because an unloaded output cannot follow
-the ramp down and the stop would never reach off.
+to -128 or above. In stop the same update ends the stop instead. The rail goes
+to off with the reference where it is, and tracking continues from there.
+An unloaded output cannot follow the stop ramp, and a reference taken on to 0
+under a charged output would need tens of microseconds of tracking to return,
+during which a restart would see full-scale samples.
 
 A ramp in soft start, regulate or stop goes on while the rail is stale,
 because it does not depend on the samples. The pause above then acts on the
@@ -336,7 +339,7 @@ Sequencing
      - stop condition, to stop
    * - stop
      - 1
-     - reference reaches 0, to off
+     - reference reaches 0, or a falling update is paused, to off
    * - fault
      - 0
      - ``shutdown`` released, to off
@@ -344,8 +347,8 @@ Sequencing
 ``safe.shutdown[r]`` takes the rail to fault from any state in the next cycle.
 A rail leaves fault for off when ``shutdown`` falls, and from off starts again
 through the normal path if it is still enabled. Soft start and stop end at the
-update at which the reference reaches its target, and the new state is visible
-with the new reference. ``ss_done`` is high in regulate only.
+update at which the reference reaches its target (or at which a stop pauses),
+and the new state is visible with the new reference. ``ss_done`` is high in regulate only.
 
 Rail 1 with ``seq_after`` set waits for ``safe.pgood[0]``. If the first cycle
 of ``pgood[0]`` high in wait is c, the rail enters soft start at

@@ -91,11 +91,14 @@ package vgv_model_pkg;
 
     next = ramp_toward(vref, goal, ramp_step_size(slew));
 
-    // Falling-ramp pause, never in a stop
-    if (in.state inside {RAIL_SOFTSTART, RAIL_REGULATE} && next < vref &&
-        wide_t'(in.err) <= wide_t'(PAUSE_ERR))
-      return vref;
+    if (ramp_paused(vref, next, in)) return vref;
     return next;
+  endfunction
+
+  // Falling-ramp pause, which also ends a stop
+  function automatic bit ramp_paused(ref_t vref, ref_t next, ramp_in_t in);
+    return in.state inside {RAIL_SOFTSTART, RAIL_REGULATE, RAIL_STOP} && next < vref &&
+        wide_t'(in.err) <= wide_t'(PAUSE_ERR);
   endfunction
 
   // LOAD LINE AND DAC

@@ -124,10 +124,7 @@ module vgv_ref
       assign rising = (diff > 0);
       assign falling = (diff < 0);
 
-      // A stop never pauses, because an unloaded output cannot follow the
-      // ramp down and the stop would otherwise never finish.
-      assign hold = tracking ? sample.stale[r]
-          : (falling && (state_q[r] != RAIL_STOP) && ($signed(sample.err[r]) < FALL_PAUSE));
+      assign hold = tracking ? sample.stale[r] : (falling && ($signed(sample.err[r]) < FALL_PAUSE));
 
       always_comb begin
         vref_next = vref_q[r];
@@ -179,8 +176,10 @@ module vgv_ref
             RAIL_REGULATE: begin
               if (stop_cond) state_next = RAIL_STOP;
             end
+            // An unloaded output cannot follow the stop ramp, so a stop that
+            // pauses ends there and pre-bias tracking starts near the output.
             RAIL_STOP: begin
-              if (tick && reach) state_next = RAIL_OFF;
+              if (tick && (reach || hold)) state_next = RAIL_OFF;
             end
             RAIL_FAULT: state_next = RAIL_OFF;
             default: state_next = RAIL_FAULT;

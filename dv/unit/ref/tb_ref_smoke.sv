@@ -165,7 +165,7 @@ module tb_ref_smoke
         if (rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_SOFTSTART && !model_reached[r])
           fail($sformatf("rail %0d left soft start before the reference reached the target", r));
         if (rail.state[r] == RAIL_OFF && last_state[r] == RAIL_STOP && !model_reached[r])
-          fail($sformatf("rail %0d left stop before the reference reached 0", r));
+          fail($sformatf("rail %0d left stop before the reference reached 0 or paused", r));
         if (last_state[r] == RAIL_SOFTSTART && rail.state[r] == RAIL_SOFTSTART && model_reached[r])
           fail($sformatf("rail %0d stayed in soft start at the target", r));
       end
@@ -182,7 +182,8 @@ module tb_ref_smoke
       if (tick) begin
         next = ramp_update(model_vref[r], in, model_cfg[r]);
         goal = (in.state == RAIL_STOP) ? '0 : {model_target[r], REF_FRAC_W'(0)};
-        model_reached[r] = (next == goal);
+        model_reached[r] = (next == goal) ||
+            (in.state == RAIL_STOP && next == model_vref[r] && model_vref[r] != '0);
         if (in.state inside {RAIL_SOFTSTART, RAIL_REGULATE} && next == model_vref[r] &&
             goal < model_vref[r])
           pause_checks++;
@@ -396,6 +397,19 @@ module tb_ref_smoke
     end
     err_override[0] = 0;
     wait_settled(0);
+
+    // STOP INTO AN UNLOADED OUTPUT ENDS AT THE PAUSE
+    err_forced[0]   = -200;
+    err_override[0] = 1;
+    step(16);
+    cfg.rail_enable[0] = 1'b0;
+    step(1);
+    if (rail.state[0] != RAIL_STOP) fail("disable did not start a stop");
+    wait_state(0, RAIL_OFF, 2 * SAMPLE_DIV);
+    if (int'(rail.vref[0]) < 1400) fail("paused stop left the reference below the output");
+    err_override[0] = 0;
+    cfg.rail_enable[0] = 1'b1;
+    wait_state(0, RAIL_REGULATE, 400_000);
 
     // SHUTDOWN AND RESTART
     safe.shutdown[0] = 1'b1;
