@@ -212,6 +212,11 @@ task automatic test_vid_down_light();
   longint limit;
   setup[0].boot_target = 2000;
   setup[0].slew = 50;
+
+  // The levels are absolute, so both must clear the 1.0 V start and the
+  // 0.5 V target with the output lagging the ramp.
+  prot_setup[0].ovp_level = 2400;
+  prot_setup[0].uvp_level = 800;
   bring_up();
   order_enable   = rail_used;
   strict_changes = 1'b1;
