@@ -184,6 +184,11 @@ task automatic test_restart_charged();
   if (lowest_phase_current < -5.0)
     tb_error($sformatf("a phase current reached %.2f A", lowest_phase_current));
   if (de_intervals == 0) tb_error("no low interval was checked in DE mode");
+
+  // The restart lands on the boot target with no load, so the phases may
+  // skip every pulse until a load asks for current.
+  plant.set_load(0, 20.0);
+  run_us(10.0);
   for (int p = 0; p < NUM_PHASES; p++)
     if (active_mask[0][p] && !fired_since_off[p])
       tb_error($sformatf("phase %0d never fired after the restart", p));
