@@ -152,7 +152,8 @@ written" is planned and belongs to a unit or a check that has not landed.
        there instead), and a sample at -256 counts as over-voltage.
      - ``ref_smoke`` (pre-bias tracking and the falling-ramp pause),
        ``top_reset`` (the DAC follows a charged output after reset) and
-       ``top_restart_charged`` (a stop with no load and a restart 3 us later).
+       ``top_restart_charged`` (a stop with no load and a restart 3 us later,
+       failing today on a phase current during the stop, see the known failures).
        Over-voltage at full scale is not yet written, because protection is not
        built.
    * - DR-13

@@ -154,12 +154,15 @@ failing it):
   swap the edge registers differ from the reference model by one to three fine
   steps, and `top_random_2` and `top_random_3` also see rail 1 outside its band. The
   cause (design, model or the checker's reading of the swap cycle) is not found.
-- `top_restart_charged`: after a rail is stopped with no load, the DAC is still far
-  below the charged output when the test checks pre-bias tracking, and a phase
-  current reaches -8.8 A against the test's bound of -5 A.
-- `top_vid_down_light`: the falling ramp pauses as specified, but the phase-order
-  checker reports errors while pulses are skipped, and the output settles 8.6 mV
-  above 0.5 V.
+- `top_restart_charged`: pre-bias tracking now holds after a stop with no load,
+  but a phase current reaches -8.8 A during the stop against the test's bound of
+  -5 A, while every low interval stays within the diode-emulation limit.
+- `top_vid_down_light`: the falling ramp pauses and resumes as the reference model
+  expects, but after the reference reaches 0.5 V the output undershoots to about
+  0.4 V and UVP trips.
+- `top_prot_during`: a cut pulse turns on again inside the period the test assumes
+  during the phase add, and in the build without rail 1 an OCP shutdown during the
+  phase add keeps the rail down through the bank swap.
 - `comp_unit` and `dpwm_unit`: their last finished runs failed on bench faults
   that have been fixed since, and the reruns did not finish before this landing.
 
