@@ -389,20 +389,24 @@ task automatic test_prot_sequence();
   end
   wait_regulate(1, 300.0);
 
-  // stop: rail 1 ramps down to off before rail 0 leaves regulation
+  // stop: rail 1 reaches off before rail 0 leaves regulation
+  // An unloaded output ends its stop at the falling-ramp pause, so off is
+  // taken from the state and not from a reference of 0.
   begin
     automatic ref_t rail0_held = vref_probe[0];
     automatic bit rail1_off = 1'b0;
+    automatic bit rail0_off = 1'b0;
     protection.stopping = '1;
     wr(rail_reg(0, R_CTRL), 32'b0);
-    for (int k = 0; k < 200 * 320 && !(rail1_off && vref_probe[0] == '0); k++) begin
+    for (int k = 0; k < 200 * 320 && !(rail1_off && rail0_off); k++) begin
       @(posedge clk);
-      if (vref_probe[1] == '0) rail1_off = 1'b1;
+      if (dut.u_ref.state_q[1] == RAIL_OFF) rail1_off = 1'b1;
+      if (rail1_off && dut.u_ref.state_q[0] == RAIL_OFF) rail0_off = 1'b1;
       if (!rail1_off && vref_probe[0] != rail0_held)
         tb_error("rail 0 reference moved before rail 1 had stopped");
     end
     if (!rail1_off) tb_error("rail 1 did not stop after rail 0 was disabled");
-    if (vref_probe[0] != '0) tb_error("rail 0 did not stop after rail 1");
+    if (!rail0_off) tb_error("rail 0 did not stop after rail 1");
   end
 endtask
 
