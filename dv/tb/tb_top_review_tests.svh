@@ -184,6 +184,11 @@ task automatic test_restart_charged();
   if (lowest_phase_current < -5.0)
     tb_error($sformatf("a phase current reached %.2f A", lowest_phase_current));
   if (de_intervals == 0) tb_error("no low interval was checked in DE mode");
+
+  // The restart lands on the boot target with no load, so the phases may
+  // skip every pulse until a load asks for current.
+  plant.set_load(0, 20.0);
+  run_us(10.0);
   for (int p = 0; p < NUM_PHASES; p++)
     if (active_mask[0][p] && !fired_since_off[p])
       tb_error($sformatf("phase %0d never fired after the restart", p));
@@ -212,6 +217,11 @@ task automatic test_vid_down_light();
   longint limit;
   setup[0].boot_target = 2000;
   setup[0].slew = 50;
+
+  // The levels are absolute, so both must clear the 1.0 V start and the
+  // 0.5 V target with the output lagging the ramp.
+  prot_setup[0].ovp_level = 2400;
+  prot_setup[0].uvp_level = 800;
   bring_up();
   order_enable   = rail_used;
   strict_changes = 1'b1;

@@ -174,6 +174,19 @@ failing it):
 - `top_phm_add_period` and `top_phm_freq_add`: the output leaves its band at three
   phases (0.743 to 0.846 V) and at six phases with period 1067 (0.791 to 0.804 V
   against 6 mV). We have not shown that the eight-phase coefficients are the cause.
+- `top_bank_swap` and `top_random_1` to `top_random_3`: after a coefficient-bank
+  swap the edge registers differ from the reference model by one to three fine
+  steps, and `top_random_2` and `top_random_3` also see rail 1 outside its band. The
+  cause (design, model or the checker's reading of the swap cycle) is not found.
+- `top_restart_charged`: pre-bias tracking now holds after a stop with no load,
+  but a phase current reaches -8.8 A during the stop against the test's bound of
+  -5 A, while every low interval stays within the diode-emulation limit.
+- `top_vid_down_light`: the falling ramp pauses and resumes as the reference model
+  expects, but after the reference reaches 0.5 V the output undershoots to about
+  0.4 V and UVP trips.
+- `top_prot_during`: a cut pulse turns on again inside the period the test assumes
+  during the phase add, and in the build without rail 1 an OCP shutdown during the
+  phase add keeps the rail down through the bank swap.
 - `comp_unit` and `dpwm_unit`: their last finished runs failed on bench faults
   that have been fixed since, and the reruns did not finish before this landing.
 
