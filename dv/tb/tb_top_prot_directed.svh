@@ -143,6 +143,7 @@ task automatic test_prot_stage_cut();
   longint lead_cycle;
   longint next_high;
   logic [31:0] value;
+  faults_expected = 1'b1;
   bring_up();
   run_us(20.0);
   prot_quiet_monitors(0);
@@ -182,6 +183,7 @@ endtask
 // STAGE FLAG HELD UNTIL LATCH-OFF, THEN A FAULT CLEAR
 task automatic test_prot_cbc_latch();
   logic [31:0] value;
+  faults_expected = 1'b1;
   bring_up();
   run_us(20.0);
   wr(rail_reg(0, R_PROT_RESP), 32'h1 | (32'd3 << 4) | (32'd4 << 16));
@@ -219,6 +221,7 @@ endtask
 // OVER-VOLTAGE: A SHORT THAT CLEARS AFTER THE FIRST RETRY, THEN ONE THAT STAYS
 task automatic test_prot_hiccup();
   logic [31:0] value;
+  faults_expected = 1'b1;
   bring_up();
   run_us(20.0);
   wr(rail_reg(0, R_PROT_RESP), (32'd2 << 4) | (32'd8 << 16));
@@ -334,6 +337,7 @@ task automatic prot_global_fault(int cause, string what);
 endtask
 
 task automatic test_prot_global();
+  faults_expected = 1'b1;
   rail_used = {RAIL1_EN, 1'b1};
   prot_bring_up_ordered();
   prot_check_order("ordered start");

@@ -21,9 +21,9 @@ function automatic prot_setup_t default_prot_setup();
   prot_setup_t s;
   s.ovp_level = 2200;  // 1.1 V, above every target the tests use
   s.uvp_level = 1200;
-  s.ocp_level = 480;
+  s.ocp_level = 800;  // 100 A per phase and 1600 A per rail suit the bench's stages
   s.cbc_count = 4;
-  s.tocp_level = 6400;
+  s.tocp_level = 12800;
   s.pgood_band = 50;
   s.latch_off = 1'b0;
   s.ovp_low = 1'b0;
