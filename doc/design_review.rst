@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before any design work. Each finding below is a fault shown
 by a concrete case worked through the plan step by step. A second review of the
 revised plan added DR-12 to DR-17. Every finding was fixed in the plan before the
-RTL was written, and each one is covered by a test or a run. A test marked "not yet
-written" is planned and belongs to a unit or a check that has not landed.
+RTL was written, and each one is covered by a test or a run. Where a covering test
+fails today, the README lists it with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -129,8 +129,8 @@ written" is planned and belongs to a unit or a check that has not landed.
        before flop overhead, against a cycle of 3.125 ns.
      - One carry-propagate add or one multiply per stage. Multi-operand sums are
        carry-save, and compares are formed in parallel with the add.
-     - Synthesis and timing of the full design at the slow corner (``make synth``).
-       Not yet run.
+     - Synthesis and timing of the full design at the slow corner (``make synth``),
+       with the worst setup slack given in the README. Layout is not run.
    * - DR-11
      - low
      - The plan bounded the DAC code to one step per update. Truncation moves it by
@@ -154,8 +154,8 @@ written" is planned and belongs to a unit or a check that has not landed.
        ``top_reset`` (the DAC follows a charged output after reset) and
        ``top_restart_charged`` (a stop with no load and a restart 3 us later,
        failing today on a phase current during the stop, see the known failures).
-       Over-voltage at full scale is not yet written, because protection is not
-       built.
+       ``top_prot_ovp`` covers over-voltage at full scale, with the low side off
+       and on.
    * - DR-13
      - high
      - A restart into a charged output turned the low sides on in the first off
@@ -195,7 +195,9 @@ written" is planned and belongs to a unit or a check that has not landed.
        overstated, and a skipped period was not counted at all.
      - A sample in diode emulation is scaled by conduction time over the period, and
        a skipped period counts as zero current.
-     - Light-load current sensing. Not yet written, because light load is not built.
+     - ``top_phm_light_load`` and ``top_phm_light`` reach diode emulation and
+       skipped periods, but no test checks the scaled or zeroed currents by value,
+       and both tests fail today for other reasons (see the known failures).
    * - DR-17
      - medium
      - A forced pulse (a transient force-on that ended soon after it began) ended

@@ -503,5 +503,5 @@ belongs to the verification tests.
        code against the reference model
      - pass
 
-Light-load scaling of current samples and phase add and drop are not built,
-so nothing tests them yet.
+Light-load scaling of current samples and phase add and drop are tested at the
+top level (Phase manager, light load and current balance).

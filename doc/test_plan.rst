@@ -601,10 +601,11 @@ fails when one is missed.
 Not yet tested
 --------------
 
-- ``vgv_atr``, ``vgv_bal`` and ``vgv_prot``, the phase add and drop and
-  light load of ``vgv_phm``, and the I2C and fast-VID ports of ``vgv_host``. These
-  are not built.
-- Coverage and formal proofs. These are not set up yet.
+- A phase drop during an unload transient is run by ``top_phm_drop_unload``, which
+  fails today for another reason (see the README).
+- The light-load current scaling and the late-result counter of ``vgv_afe`` are
+  reached by ``top_phm_light`` but not compared with a model.
+- Coverage, formal proofs, layout and a gate-level run. These are not set up yet.
 
 Mutants
 -------
@@ -627,15 +628,5 @@ that is neither proved nor waived fails the step unless it is listed in
 ``scripts/mutants.py prune`` moves a row whose old text is gone or ambiguous to
 ``dv/mutants/removed.tsv`` with the reason. ``scripts/mutants.py draw UNIT``
 draws the rest of a unit's share with ``shuf`` and only adds rows.
-- ``vgv_atr``, ``vgv_prot`` and ``vgv_tlm``, and the I2C and fast-VID ports of
-  ``vgv_host``. These are not built.
-- A phase drop during an unload transient, which needs the transient engine.
-- ``vgv_prot`` and ``vgv_tlm``, and the I2C and fast-VID ports of ``vgv_host``.
-  These are not built.
-- The light-load current scaling and the late-result counter of ``vgv_afe`` are
-  reached by ``top_phm_light`` but not compared with a model.
-- ``vgv_atr``, ``vgv_bal`` and ``vgv_tlm``, and the phase add and drop and light
-  load of ``vgv_phm``. These are not built.
-- Coverage, formal proofs, mutants, synthesis and layout. These are not set up yet.
 
 The results of the present landing are given in the README.
