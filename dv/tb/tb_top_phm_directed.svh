@@ -71,6 +71,7 @@ task automatic balance_run(string what, int weight[NUM_PHASES], int knee, int sl
   rail_used = 2'b01;
   setup[0].phases = 16'h0fff;
   setup[0].n_max = 12;
+  use_balance_ocp(0);
   fork
     bring_up();
     begin

@@ -444,6 +444,7 @@ task automatic balance_case(string what, real temperature, int low_weight_phase)
   int trim;
   rail_used = 2'b01;
   setup[0].phases = 16'h1fff;
+  use_balance_ocp(0);
   bring_up();
   plant.set_mismatch(0, 0.2e-3, 0.10, 100.0e-9, 0.05);
   edges.forget(0);

@@ -21,9 +21,9 @@ function automatic prot_setup_t default_prot_setup();
   prot_setup_t s;
   s.ovp_level = 2200;  // 1.1 V, above every target the tests use
   s.uvp_level = 1200;
-  s.ocp_level = 800;  // 100 A per phase and 1600 A per rail suit the bench's stages
+  s.ocp_level = 480;
   s.cbc_count = 4;
-  s.tocp_level = 12800;
+  s.tocp_level = 6400;
   s.pgood_band = 50;
   s.latch_off = 1'b0;
   s.ovp_low = 1'b0;
@@ -36,6 +36,13 @@ initial for (int r = 0; r < NUM_RAILS; r++) prot_setup[r] = default_prot_setup()
 
 // The monitors take the new levels here, which is right only when a commit
 // follows at once.
+// Balance runs start with the spread uncorrected, so a phase passes the 60 A
+// reset level for a while at 600 A over 12 phases; they use 100 A per phase.
+task automatic use_balance_ocp(int rail);
+  prot_setup[rail].ocp_level  = 800;
+  prot_setup[rail].tocp_level = 12800;
+endtask
+
 task automatic program_prot_shadows(int rail);
   prot_setup_t s = prot_setup[rail];
   wr(rail_reg(rail, R_PROT_VOLT), 32'(s.ovp_level) | (32'(s.uvp_level) << 16));
