@@ -106,6 +106,16 @@ def candidates(unit, kind):
     return found
 
 
+def next_id():
+    """Ids are never reused, so rows that left the table still count."""
+    used = [0]
+    for name in (TABLE, REMOVED):
+        if os.path.exists(name):
+            used += [int(line[1:].split("\t", 1)[0]) for line in open(name)
+                     if re.match(r"M\d+\t", line)]
+    return max(used) + 1
+
+
 def draw(unit, count, test):
     if unit not in SHARES:
         sys.exit(f"unknown unit {unit}")
@@ -117,6 +127,7 @@ def draw(unit, count, test):
         sys.exit(f"{unit} has {drawn} of its {SHARES[unit]} rows already")
     test = test or DEFAULT_TEST.get(unit, "top_closed_loop")
     taken = {(row["file"], normal(row["old"])) for row in rows}
+    first_id = next_id()
     for index in range(drawn, drawn + count):
         kind = "control" if index % 2 == 0 else "data"
         pool = [f"{path}:{number}" for path, number, text in candidates(unit, kind)
@@ -128,7 +139,7 @@ def draw(unit, count, test):
         path, number = pick.rsplit(":", 1)
         text = open(path).read().splitlines()[int(number) - 1]
         old, new = next((o, n) for o, n in OPERATORS if o in text)
-        row = {"id": f"M{len(rows) + 1:02d}", "unit": unit, "kind": kind, "file": path,
+        row = {"id": f"M{first_id + index - drawn:02d}", "unit": unit, "kind": kind, "file": path,
                "line": number, "old": text.strip(), "new": text.replace(old, new, 1).strip(),
                "test": test, "waiver": ""}
         rows.append(row)
