@@ -621,7 +621,8 @@ result or a wall-clock time-out is reported as a failure of the step.
 Each row names the fastest test that kills it, a unit testbench where one does.
 A row whose fault cannot change the unit's behaviour is named ``eqy`` and carries
 an equivalence proof in ``dv/mutants/eqy/``, run on the mutated copy against the
-tree. At most two rows are waived, each with its reason in the table. A survivor
+tree. A proof that has not finished after 600 s is undecided, which counts as a failure
+of the step. At most two rows are waived, each with its reason in the table. A survivor
 that is neither proved nor waived fails the step unless it is listed in
 ``dv/known_failures.txt`` as ``mutants/<id>``.
 

@@ -11,6 +11,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -18,6 +19,7 @@ import time
 TABLE = "dv/mutants/mutants.tsv"
 REMOVED = "dv/mutants/removed.tsv"
 PROOFS = "dv/mutants/eqy"
+PROOF_SECONDS = 600
 KNOWN = "dv/known_failures.txt"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 
@@ -176,9 +178,18 @@ def prove(row, work):
     script = script.replace("GATE/", os.path.abspath(work) + "/")
     config = os.path.join(work, "proof.eqy")
     open(config, "w").write(script)
-    result = subprocess.run(["eqy", "-f", config, "-d", os.path.join(work, "eqy")],
-                            capture_output=True, text=True)
-    log = result.stdout + result.stderr
+    # A proof that runs past its time is undecided, never proved. The solver
+    # runs in a session of its own so that the whole tree of processes ends.
+    process = subprocess.Popen(["eqy", "-f", config, "-d", os.path.join(work, "eqy")],
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               start_new_session=True)
+    try:
+        log, _ = process.communicate(timeout=PROOF_SECONDS)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return "undecided"
+    result = process
     open(os.path.join(work, "eqy.log"), "w").write(log)
     if result.returncode == 0 and re.search(r"Successfully proved designs equivalent", log):
         return "proved"
