@@ -159,7 +159,7 @@ fixes (a block select in the I2C target and the stop of a ramp in `vgv_ref`).
 Placement, routing, hold, the BC corner and the reduced build were not run.
 
 `make test` took 11 minutes on the 8-core machine, with a mutant run beside it.
-CI_TIME_LINE
+The time of `.ci/run` from a clean clone is given below when measured.
 
 ## Known issues
 
