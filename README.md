@@ -179,6 +179,8 @@ without failing it:
   leaves its band at three phases (0.743 to 0.846 V) and at six phases with period
   1067 (0.791 to 0.804 V against 6 mV). The bench's coefficients suit eight phases,
   which is not shown to be the cause.
+- `top_atr_directed` (default build) trips averaged OCP at the 60 A reset level
+  during its steps. It passed with the level at 100 A.
 - `top_atr_steps`, `top_atr_both_rails` and `top_atr_unload_tri` (default build):
   after large releases the output rings from about 0.76 to 0.82 V with the engine
   armed and averaged OCP trips. The same steps pass without the engine. The
