@@ -68,7 +68,7 @@ unless the known issues say otherwise:
   (`dpwm_unit`, `dpwm_smoke`, `dpwm_corners`).
 - Transient engine with level and slope detection, all-phase force and blanking,
   exit band, maximum time, lockout and a bumpless handback
-  (`atr_unit`, `top_atr_directed`, `top_atr_bank_swap`, `top_atr_lost_sample`,
+  (`atr_unit`, `top_atr_bank_swap`, `top_atr_lost_sample`,
   `top_atr_soft_start`, `top_atr_short_force`, `top_atr_unload_low`).
 - Phase manager with add and drop against the filtered rail current, light load,
   and interleaved offsets round(kP/N) for every period and count
@@ -141,7 +141,7 @@ in both builds.
 | Target | Specification | Measured | Make target |
 | --- | --- | --- | --- |
 | Linear loop, sample to edge register, both rails active | at most 6 cycles | 5 cycles (4 without a coincident sample) | `make test` (`top_*`) |
-| Transient engine, sample to all phases high or blanked | at most 4 cycles plus min off and dead time | 4 cycles | `make test-top_atr_directed`, `top_atr_*` |
+| Transient engine, sample to all phases high or blanked | at most 4 cycles plus min off and dead time | 4 cycles | `make test-top_atr_bank_swap`, `top_atr_lost_sample`, `top_atr_unload_low` |
 | Protection, fault pin or over-voltage sample to safe state | at most 3 cycles | 3 cycles | `make test-top_prot_stage_each`, `top_prot_ovp`, `top_prot_short` |
 | Current balance, 12 phases at 600 A, DCR spread 10% | within 4% of the mean after 400 us | 1.05% | `make test-top_bal_target` |
 | Compensator against the floating-point model | at most 2 LSB | 0.5 LSB over 71,116 on-times | `make test-comp_float` |
