@@ -103,8 +103,8 @@ Tests
        APB access cycles at n+18, n+19 and n+20 against an I2C write. Fast-VID
        targets with both slews, NACK, the three REJECT causes, SET_POWER, alert set
        by a settled ramp and released by READ_STATUS, a telemetry read and a
-       timeout. Top-level tests of both ports are written from the specification
-       by their verifier.
+       timeout. The top-level tests of both ports (``top_host_i2c``,
+       ``top_host_fvid``, ``top_host_reset``) are written from the specification.
    * - ``host_header``
      - default
      - The C header regenerated from the register package matches the committed
@@ -472,7 +472,7 @@ Invariants
      - Phase order and spacing in the pin checker, against round(kP/N).
      - In place at a fixed phase count, and in the phase manager tests across
        every applied table, off for two periods after an apply or a skipped
-       pulse. The verifier's own checker of the settled rule is separate.
+       pulse. The checker of the settled rule in the phase manager tests is separate.
      - Phase order and spacing in the pin checker, against round(kP/N) at a fixed
        count and, where the count changes, on every settled round it learns.
      - In place.

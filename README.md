@@ -158,8 +158,8 @@ with an ideal clock and no wire load, run on this landing's RTL before two small
 fixes (a block select in the I2C target and the stop of a ramp in `vgv_ref`).
 Placement, routing, hold, the BC corner and the reduced build were not run.
 
-`.ci/run` from a clean clone with an empty HOME took 19 minutes on the same
-machine, idle: lint 7 s, test 538 s, elaboration 13 s and mutants 601 s. That run
+`.ci/run` from a clean clone with an empty HOME took 19 minutes on an 8-core
+machine, otherwise idle: lint 7 s, test 538 s, elaboration 13 s and mutants 601 s. That run
 failed on `top_atr_directed` and `top_phm_drop_unload`, which were then added to the
 known failures, and the summary of its results with that list passes.
 
