@@ -99,9 +99,9 @@ fails today, the README lists it with its reason.
      - The edge is clamped to min on plus dead time, the off interval to min off
        plus dead time, and the diode-emulation low interval to dead time plus one
        cycle.
-     - ``dpwm_unit`` (pin intervals at the extremes of dead time, min on and min
-       off), the gate checker (one command change per cycle) and the pin checker of
-       every top-level test.
+     - ``dpwm_unit`` and ``dpwm_dead`` (pin intervals at the extremes of dead time,
+       min on and min off), the gate checker (one command change per cycle) and the
+       pin checker of every top-level test.
    * - DR-8
      - medium
      - Error samples stopped during a force-on. The exit band and OVP were blind, and

@@ -551,5 +551,9 @@ rules in this note:
 - the DE low interval during soft start, ending exactly at T + D.
 
 Not run yet: the unit testbench against the reference model, rail 1, light
-load through the table flag, blank with ``blank_low``, min on and min off at
-their extremes, and the minimum build at the top level.
+load through the table flag, blank with ``blank_low``, and the minimum build at
+the top level.
+
+``make test-dpwm_dead`` (both builds) sweeps the dead time, min on and min off
+at the pins at their extremes, with forced turn-ons placed at every fine
+distance from the last turn-off.
