@@ -95,18 +95,20 @@ Tests
        states, dead time, safe override and release.
    * - ``dpwm_dead``
      - both
-     - Dead time, min on and min off at the pins, against the testbench's own model
-       of the scheduler and gate rules. Forced turn-ons of a shed phase are placed
-       at every fine distance from its last turn-off, for 23 values of
-       ``dead_rise`` from 32 to 255 (multiples of 32 and their neighbours). On-times
-       are then walked in fine steps across min_edge and across the length at which
-       min off delays the next leading edge, with min on and min off at 0, 1 and 255
-       and both dead times at 32 and 255. Every command and fine code is compared in
-       every cycle. On the stage timeline the dead time, the high, low and not-high
-       intervals and at most one change per cycle window are checked. Passes in both
-       builds and kills M41. With min on at 0, a pulse whose edge register is less
-       than one cycle longer than ``dead_rise`` never turns the high side on, as the
-       gate rules give, and the test counts these pulses (132).
+     - Dead time, min on and min off at the pins, against the testbench's own model of
+       the scheduler and gate rules. Forced turn-ons of a shed phase are placed at
+       every fine distance from its last turn-off, for 23 values of ``dead_rise`` from
+       32 to 255 (multiples of 32 and their neighbours). Normal pulses then end with
+       every fine code for the same 23 values of both dead times. On-times are walked
+       in fine steps across min_edge and across the length at which min off delays the
+       next leading edge, with min on and min off at 0, 1 and 255 and both dead times
+       at 32 and 255. Every command and fine code is compared in every cycle. On the
+       stage timeline we check the dead time, the high, low and not-high intervals,
+       and, where min on and min off are at least one cycle, that no two changes of a
+       phase fall within one cycle. Passes in both builds and kills M41. With min on at
+       0, a pulse whose edge register is less than one cycle longer than ``dead_rise``
+       never turns the high side on, as the gate rules give, and the test counts these
+       pulses (132).
    * - ``host_directed``
      - both
      - Reset values, access types, unmapped addresses, ranges and strobes, phase

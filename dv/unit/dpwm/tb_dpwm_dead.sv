@@ -727,6 +727,18 @@ module tb_dpwm_dead
     end
   endtask
 
+  // DEAD TIME AFTER NORMAL EDGES
+  // Every trailing-edge fine code, one period each, with the rise and fall dead
+  // times taken from opposite ends of the list.
+  task automatic sweep_edges(int dead_rise, int dead_fall);
+    part = $sformatf("edges, dead %0d/%0d", dead_rise, dead_fall);
+    configure(1, 1, dead_rise, dead_fall, 192);
+    for (int fine = 0; fine < 32; fine++) begin
+      strobe(int'(min_edge) + 64 + fine);
+      step(Period - 1);
+    end
+  endtask
+
   task automatic apply_table();
     int waited = 0;
     table_if.period[0] = coarse_t'(Period);
@@ -776,6 +788,7 @@ module tb_dpwm_dead
     configure(1, 0, 32, 32, 255);
     apply_table();
     check_low = 1'b1;
+    foreach (DeadList[i]) sweep_edges(DeadList[i], DeadList[$size(DeadList)-1-i]);
     sweep_pulses(1, 0, 32, 32);
     sweep_pulses(1, 0, 255, 255);
     sweep_pulses(2, 2, 48, 48);
