@@ -305,7 +305,7 @@ module tb_dpwm_dead
 
   int unsigned rise_waits = 0;  // HIGH held back by the dead time
   int unsigned rise_fine = 0;  // HIGH placed by the dead time inside a cycle
-  int unsigned rise_edge32 = 0;  // dead time 32 fine steps short at the start of the cycle
+  int unsigned rise_edge32 = 0;  // exactly one cycle of dead time left
   int unsigned fall_waits = 0;
   int unsigned fall_fine = 0;
   int unsigned fall_edge32 = 0;
@@ -389,9 +389,7 @@ module tb_dpwm_dead
         g_await[k] = 1'b0;
         if (check_spans && k < Phases) begin
           vanished++;
-          if (pwm.min_on != 0)
-            fail($sformatf("phase %0d pulse never reached the high side, min on %0d", k, pwm.min_on
-                 ));
+          if (pwm.min_on != 0) fail($sformatf("phase %0d pulse lost, min on %0d", k, pwm.min_on));
         end
       end
     end
