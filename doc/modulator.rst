@@ -335,6 +335,10 @@ not in DE mode. Cycle L is the cycle with count 160.
 The stage sees the high side for 1292 - 32 = 1260 fine steps, which is the
 edge register less ``dead_rise``.
 
+With ``min_on`` at 0 an edge register shorter than ``dead_rise`` + 32 can end
+before the high side turns on, so that pulse never reaches the stage. A
+``min_on`` of 1 or more keeps every pulse above that length.
+
 Transient inputs
 ----------------
 
