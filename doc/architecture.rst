@@ -208,7 +208,7 @@ documents.
      - 28 bits unsigned
      - DAC code with 16 fraction bits.
    * - Balance trim
-     - 10 bits signed
+     - 12 bits signed
      - Fine steps.
 
 Linear loop

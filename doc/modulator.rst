@@ -166,7 +166,7 @@ at n+4, the edge register of every phase k assigned to rail r (active or not):
 
 ``edge_q[k] = max(min(T + trim[k], max_on), min_edge)``
 
-where ``trim[k]`` is the signed 10-bit trim of cycle n+3 and the sum is formed
+where ``trim[k]`` is the signed 12-bit trim of cycle n+3 and the sum is formed
 without overflow. If the limits cross (min_edge above max_on), min_edge wins.
 Trims therefore reach the edges only with an on-time. In the same cycle the
 rail's skip flag is written as T < min_edge (the on-time before the trim), and

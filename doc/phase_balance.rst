@@ -366,7 +366,7 @@ u_k is 128 times the deviation of G_k from its weighted share, in 0.125 A
 Integrators and trims
 ~~~~~~~~~~~~~~~~~~~~~
 
-Each phase has an integrator a_k, 34 bits signed, reset 0. With
+Each phase has an integrator a_k, 36 bits signed, reset 0. With
 g = ``gain_shift``, L = ``trim_limit``, N_a the number of phases of the rail
 that take part, R[N_a] = ceil(2^19 / N_a) from the table of the phase table
 and A the sum of a_k over those phases, a round computes for every phase that

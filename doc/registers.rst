@@ -199,7 +199,7 @@ AFE_VIN       25:16  VIN_OFFSET      RW      0           signed
 AFE_TEMP      9:0    TEMP_OFFSET     RW      0           signed
 BAL_CTRL      0      ENABLE          RW      0
 BAL_CTRL      7:4    GAIN_SHIFT      RW      4
-BAL_CTRL      25:16  TRIM_LIMIT      RW      64          0 to 511
+BAL_CTRL      27:16  TRIM_LIMIT      RW      64          0 to 2047
 BAL_TEMP      11:0   TEMP_KNEE       RW      800         temperature code
 BAL_TEMP      23:16  DERATE_SLOPE    RW      0
 PROT_OTP      11:0   OTP_LEVEL       RW      1000

@@ -679,7 +679,7 @@ task automatic test_regs();
   refused_write(rail_reg(0, R_COMP_INT), 32'h0010_0020, CAUSE_RANGE);
   refused_write(rail_reg(0, R_PHM_LEVEL), 32'h0100_00F0, CAUSE_RANGE);
   refused_write(rail_reg(0, R_PROT_VOLT), 32'h07D1_07D0, CAUSE_RANGE);
-  refused_write(REG_BAL_CTRL, 32'h0200_0040, CAUSE_RANGE);
+  refused_write(REG_BAL_CTRL, 32'h0800_0040, CAUSE_RANGE);
   refused_write(REG_PROT_OTP, 32'h03E9_03E8, CAUSE_RANGE);
   refused_write(REG_PROT_UVLO, 32'h03E9_03E8, CAUSE_RANGE);
   apb.read_expect(REG_PROT_UVLO, 32'h0384_03E8);

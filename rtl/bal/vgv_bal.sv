@@ -20,7 +20,7 @@ module vgv_bal
   localparam int unsigned GPROD_W = CUR_W + GAIN_W + 1;
   localparam int unsigned ERR_W_BAL = 25;  // |G W| and |w S| both stay below 2^23
   localparam int unsigned UNORM_W = 27;
-  localparam int unsigned ACC_W = 34;
+  localparam int unsigned ACC_W = 36;  // holds the bound at the widest limit and shift
   localparam int unsigned ASUM_W = ACC_W + 4;
   localparam int unsigned WRECIP_W = 21;  // floor(2^26 / W), W at least 64
   localparam int unsigned WRECIP_SHIFT = 26;

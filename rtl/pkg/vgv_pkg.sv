@@ -26,7 +26,7 @@ package vgv_pkg;
   localparam int unsigned COEF_W = 18;
   localparam int unsigned DUTY_W = 16;  // unsigned duty, 2^-16 of the period
   localparam int unsigned DT_W = 8;  // dead time, fine steps
-  localparam int unsigned TRIM_W = 10;  // balance trim, fine steps, signed
+  localparam int unsigned TRIM_W = 12;  // balance trim, fine steps, signed
   localparam int unsigned RECIP_P_W = 13;  // floor(2^20 / period)
   localparam int unsigned SCALE_W = 11;  // current scale, 2^-10, at most 1.0
 

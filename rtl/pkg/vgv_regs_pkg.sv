@@ -167,7 +167,7 @@ package vgv_regs_pkg;
   localparam field_t GLB_AFE_TEMP_TEMP_OFFSET = '{lsb: 0, width: 10};
   localparam field_t GLB_BAL_CTRL_ENABLE = '{lsb: 0, width: 1};
   localparam field_t GLB_BAL_CTRL_GAIN_SHIFT = '{lsb: 4, width: 4};
-  localparam field_t GLB_BAL_CTRL_TRIM_LIMIT = '{lsb: 16, width: 10};
+  localparam field_t GLB_BAL_CTRL_TRIM_LIMIT = '{lsb: 16, width: 12};
   localparam field_t GLB_BAL_TEMP_TEMP_KNEE = '{lsb: 0, width: 12};
   localparam field_t GLB_BAL_TEMP_DERATE_SLOPE = '{lsb: 16, width: 8};
   localparam field_t GLB_PROT_OTP_OTP_LEVEL = '{lsb: 0, width: 12};
@@ -285,7 +285,7 @@ package vgv_regs_pkg;
 
   // LEGAL RANGES NOT GIVEN BY THE SHARED PACKAGE
   localparam int unsigned STALE_WINDOW_MIN = 8;
-  localparam int unsigned TRIM_LIMIT_MAX = 511;
+  localparam int unsigned TRIM_LIMIT_MAX = 2047;
   localparam int unsigned FVID_TIMEOUT_MIN = 16;
 
   // ---------------------------------------------------------------------
@@ -381,7 +381,7 @@ package vgv_regs_pkg;
       bal: '{
           enable: 1'b0,
           gain_shift: 4'd4,
-          trim_limit: 10'sd64,
+          trim_limit: 12'sd64,
           temp_knee: 12'd800,
           derate_slope: 8'd0
       },
@@ -682,7 +682,7 @@ package vgv_regs_pkg;
     w[widx(GLB_AFE_TEMP)][GLB_AFE_TEMP_TEMP_OFFSET.lsb+:10] = c.afe.temp_offset;
     w[widx(GLB_BAL_CTRL)][GLB_BAL_CTRL_ENABLE.lsb+:1] = c.bal.enable;
     w[widx(GLB_BAL_CTRL)][GLB_BAL_CTRL_GAIN_SHIFT.lsb+:4] = c.bal.gain_shift;
-    w[widx(GLB_BAL_CTRL)][GLB_BAL_CTRL_TRIM_LIMIT.lsb+:10] = c.bal.trim_limit;
+    w[widx(GLB_BAL_CTRL)][GLB_BAL_CTRL_TRIM_LIMIT.lsb+:12] = c.bal.trim_limit;
     w[widx(GLB_BAL_TEMP)][GLB_BAL_TEMP_TEMP_KNEE.lsb+:12] = c.bal.temp_knee;
     w[widx(GLB_BAL_TEMP)][GLB_BAL_TEMP_DERATE_SLOPE.lsb+:8] = c.bal.derate_slope;
     w[widx(GLB_PROT_OTP)][GLB_PROT_OTP_OTP_LEVEL.lsb+:12] = c.prot_glb.otp_level;
@@ -705,7 +705,7 @@ package vgv_regs_pkg;
     c.afe.temp_offset = w[widx(GLB_AFE_TEMP)][GLB_AFE_TEMP_TEMP_OFFSET.lsb+:10];
     c.bal.enable = w[widx(GLB_BAL_CTRL)][GLB_BAL_CTRL_ENABLE.lsb+:1];
     c.bal.gain_shift = w[widx(GLB_BAL_CTRL)][GLB_BAL_CTRL_GAIN_SHIFT.lsb+:4];
-    c.bal.trim_limit = w[widx(GLB_BAL_CTRL)][GLB_BAL_CTRL_TRIM_LIMIT.lsb+:10];
+    c.bal.trim_limit = w[widx(GLB_BAL_CTRL)][GLB_BAL_CTRL_TRIM_LIMIT.lsb+:12];
     c.bal.temp_knee = w[widx(GLB_BAL_TEMP)][GLB_BAL_TEMP_TEMP_KNEE.lsb+:12];
     c.bal.derate_slope = w[widx(GLB_BAL_TEMP)][GLB_BAL_TEMP_DERATE_SLOPE.lsb+:8];
     c.prot_glb.otp_level = w[widx(GLB_PROT_OTP)][GLB_PROT_OTP_OTP_LEVEL.lsb+:12];
@@ -821,7 +821,7 @@ package vgv_regs_pkg;
       widx(
           GLB_BAL_CTRL
       ): begin
-        legal = w[GLB_BAL_CTRL_TRIM_LIMIT.lsb+:10] <= 10'(TRIM_LIMIT_MAX);
+        legal = w[GLB_BAL_CTRL_TRIM_LIMIT.lsb+:12] <= 12'(TRIM_LIMIT_MAX);
       end
       widx(
           GLB_PROT_OTP

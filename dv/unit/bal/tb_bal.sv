@@ -179,7 +179,7 @@ module tb_bal
     for (int r = 0; r < NUM_RAILS; r++) applied[r] = '0;
     cfg.bal.enable = 1'b1;
     cfg.bal.gain_shift = 4'd5;
-    cfg.bal.trim_limit = 10'sd64;
+    cfg.bal.trim_limit = TRIM_W'(64);
     cfg.bal.temp_knee = 12'd800;
     cfg.bal.derate_slope = 8'd16;
     repeat (4) @(negedge clk);
@@ -207,6 +207,12 @@ module tb_bal
     target[7] = -300;
     cfg.bal.gain_shift = 4'd0;
     run_rounds(60, 1'b0);
+
+    // Widest limit, with the largest shift for the integrator bound
+    cfg.bal.trim_limit = TRIM_W'(vgv_regs_pkg::TRIM_LIMIT_MAX);
+    run_rounds(30, 1'b0);
+    cfg.bal.gain_shift = 4'd15;
+    run_rounds(30, 1'b0);
 
     // Balance off clears every trim
     cfg.bal.enable = 1'b0;

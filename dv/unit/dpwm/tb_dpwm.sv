@@ -967,6 +967,11 @@ module tb_dpwm #(
     trim_span = 40;
     run(OP_PERIODS, 10);
 
+    begin_phase("trims over the whole range");
+    trim_span = 2047;
+    run(OP_PERIODS, 6);
+    trim_span = 40;
+
     begin_phase("in-cycle update");
     dither = 1500;
     run(OP_PERIODS, 10);

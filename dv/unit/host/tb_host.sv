@@ -578,7 +578,7 @@ module tb_host
     expect_eq($unsigned(cfg.afe.temp_offset), bits(m_val['h048], 0, 10), "afe.temp_offset");
     expect_eq(cfg.bal.enable, bits(m_val['h04C], 0, 1), "bal.enable");
     expect_eq(cfg.bal.gain_shift, bits(m_val['h04C], 4, 4), "bal.gain_shift");
-    expect_eq($unsigned(cfg.bal.trim_limit), bits(m_val['h04C], 16, 10), "bal.trim_limit");
+    expect_eq($unsigned(cfg.bal.trim_limit), bits(m_val['h04C], 16, 12), "bal.trim_limit");
     expect_eq(cfg.bal.temp_knee, bits(m_val['h050], 0, 12), "bal.temp_knee");
     expect_eq(cfg.bal.derate_slope, bits(m_val['h050], 16, 8), "bal.derate_slope");
     expect_eq(cfg.prot_glb.otp_level, bits(m_val['h054], 0, 12), "prot_glb.otp_level");
@@ -764,8 +764,8 @@ module tb_host
     wr(rail_addr(0, 'h4C), 32'h0064_0064, LIGHT_LOAD_EN);
     wr(rail_addr(0, 'h5C), 32'h0100_0100, 1);
     wr(rail_addr(0, 'h5C), 32'h0000_0001);
-    wr('h04C, 32'h0200_0000, 1);
-    wr('h04C, 32'h01FF_0000);
+    wr('h04C, 32'h0800_0000, 1);
+    wr('h04C, 32'h07FF_0000);
     wr('h054, 32'h0100_0100, 1);
     wr('h054, 32'h0FFF_0001);  // signed: -1 below 1
     wr('h054, 32'h0001_0FFF, 1);
