@@ -310,6 +310,9 @@ Ports
    * - ``atr`` (vgv_atr_if.sink)
      - in
      - ``active`` per rail
+   * - ``rail`` (vgv_rail_if.sink)
+     - in
+     - ``ss_done`` per rail
    * - ``trim`` (vgv_trim_if.bal)
      - out
      - signed trim per phase, fine steps
@@ -319,10 +322,11 @@ Rounds
 
 The balance works in rounds, one every 256 cycles for both rails, counted from
 the end of reset. In the first cycle of a round (the snapshot cycle) it takes
-``phase_cur``, ``temp``, the applied masks, ``atr_if.active`` and the
-configuration. Phase k takes part (a_k = 1) when ``bal.enable`` is 1 and k is
-in the applied mask of its rail. A rail is held in a round when ``active`` of
-the rail is high at the snapshot.
+``phase_cur``, ``temp``, the applied masks, ``atr_if.active``,
+``rail_if.ss_done`` and the configuration. Phase k takes part when
+``bal.enable`` is 1, k is in the applied mask of its rail and the rail is in
+regulate (``ss_done``). A rail is held in a round when ``active`` of the rail
+is high at the snapshot.
 
 The new trims of a round show at the trim outputs together, from the cycle
 72 cycles after the snapshot cycle, and hold until the next round's write. Trims reach the edges with the next on-time strobe of the rail,
@@ -385,7 +389,9 @@ most 2 N_a + 2 fine steps in magnitude.
 
 A phase that does not take part has a_k = 0 and trim 0 after the round, so a
 dropped phase loses its state and a phase that is added later starts from a
-zero trim. The phases of a held rail keep their integrators and trims. With
+zero trim. A rail that stops or restarts has no current samples, and its
+trims would otherwise wind up on the last ones, so it leaves soft start with
+every trim at 0. The phases of a held rail keep their integrators and trims. With
 ``bal.enable`` 0 every integrator and trim is 0 after the next round.
 
 Checks and figures
@@ -400,7 +406,7 @@ Checks and figures
      - assertion in the bound checker of vgv_bal, every round
    * - Every trim within plus or minus ``trim_limit``
      - assertion in the bound checker of vgv_bal
-   * - Trim 0 for a phase outside the applied mask, after a round
+   * - Trim 0 for a phase that does not take part, after a round
      - assertion in the bound checker of vgv_bal
    * - Every phase current within 4% of the mean 400 us after start, 12 phases
        at 600 A with plus and minus 10% DCR

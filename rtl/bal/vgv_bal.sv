@@ -10,6 +10,7 @@ module vgv_bal
           vgv_meas_if.sink meas,
           vgv_table_if.mon tbl,
           vgv_atr_if.sink  atr,
+          vgv_rail_if.sink rail,
           vgv_trim_if.bal  trim
 );
 
@@ -112,9 +113,10 @@ module vgv_bal
       limit_s  <= '0;
     end else if (snapshot) begin
       for (int k = 0; k < NUM_PHASES; k++) begin
-        gain_s[k]   <= cfg.phase[k].bal_gain;
-        rail_s[k]   <= cfg.phase[k].rail;
-        active_s[k] <= cfg.bal.enable && cfg.phase[k].enable && mask_q[cfg.phase[k].rail][k];
+        gain_s[k] <= cfg.phase[k].bal_gain;
+        rail_s[k] <= cfg.phase[k].rail;
+        active_s[k] <= cfg.bal.enable && cfg.phase[k].enable && mask_q[cfg.phase[k].rail][k] &&
+            rail.ss_done[cfg.phase[k].rail];
       end
       hold_s  <= atr.active;
       temp_s  <= meas.temp;

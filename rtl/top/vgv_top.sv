@@ -225,6 +225,7 @@ module vgv_top
       .meas (meas_if.sink),
       .tbl  (table_if.mon),
       .atr  (atr_if.sink),
+      .rail (rail_if.sink),
       .trim (trim_if.bal)
   );
 

@@ -21,6 +21,7 @@ module tb_bal
   vgv_meas_if meas ();
   vgv_table_if tbl ();
   vgv_atr_if atr ();
+  vgv_rail_if rail_if ();
   vgv_trim_if trim ();
 
   vgv_bal #(
@@ -32,6 +33,7 @@ module tb_bal
       .meas (meas.sink),
       .tbl  (tbl.mon),
       .atr  (atr.sink),
+      .rail (rail_if.sink),
       .trim (trim.bal)
   );
 
@@ -74,7 +76,7 @@ module tb_bal
     end
     for (int k = 0; k < NUM_PHASES; k++) begin
       automatic int r = int'(cfg.phase[k].rail);
-      active[k] = cfg.bal.enable && cfg.phase[k].enable && applied[r][k];
+      active[k] = cfg.bal.enable && cfg.phase[k].enable && applied[r][k] && rail_if.ss_done[r];
       weight[k] = int'(cfg.phase[k].bal_weight) - derate;
       if (weight[k] < 0) weight[k] = 0;
       gcur[k] = int'(clamp(floor_shift(longint'(cur[k]) * longint'(cfg.phase[k].bal_gain), 9),
@@ -167,6 +169,7 @@ module tb_bal
     tbl.ack = '0;
     tbl.mask = '0;
     atr.active = '0;
+    rail_if.ss_done = '1;
     for (int k = 0; k < NUM_PHASES; k++) begin
       acc[k] = 0;
       model_trim[k] = 0;
@@ -195,6 +198,12 @@ module tb_bal
     run_rounds(60, 1'b1);
     apply_table(0, 16'h03ff);
     run_rounds(60, 1'b1);
+
+    // Rail 0 out of regulation, as in soft start or a hiccup
+    rail_if.ss_done[0] = 1'b0;
+    run_rounds(10, 1'b0);
+    rail_if.ss_done[0] = 1'b1;
+    run_rounds(20, 1'b0);
 
     // Uniform derate above the knee and unequal weights
     meas.temp = 12'sd900;
