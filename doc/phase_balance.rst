@@ -85,11 +85,22 @@ count can change at every wrap. A drop is never taken at the wrap of an apply,
 so the count falls by one phase per table.
 
 An added phase starts from zero current, and with equal on-times the phases
-share a change of load equally, so the phases that ran before the add keep
-their surplus. Only the current balance moves it onto the new phases, or the
-DCR over about L/DCR. Automatic mode is therefore meant to run with the
-balance on, and the OCP level must allow for the surplus of phase 0 while the
-balance catches up.
+share a later change of load equally, so the phases that ran before the add
+keep their surplus. The DCR alone removes it only over L/DCR (about 500 us on
+the bench plant). The proportional term of the current balance moves it within
+a few periods, so automatic mode must run with the balance on, programmed as
+given under "Gains for automatic mode" below.
+
+From the cycle in which the rail current passes an add level, up to three
+periods go by before the added phase fires: the sum is up to one period old,
+the decision waits for the next wrap, and the table applies at the wrap after
+it. During that time the phases that run carry the whole rise of the load, so
+the lowest count must hold a ramp of r A/us for 3 P at its add level without
+reaching the OCP level. At P = 640 (2 us) with a 30 A add level and the 60 A
+OCP level, one phase follows at most 5 A/us, and the loop drives the phase
+currents above the load while it recovers the sag. For a faster ramp the user
+raises ``n_min``. The transient engine fires on the output error and does not
+replace this rule for ramps of a few A/us.
 
 The table builder keeps the mask ascending, so an add enables the lowest
 inactive member and a drop removes the highest active one. Offsets follow
@@ -393,6 +404,52 @@ zero trim. A rail that stops or restarts has no current samples, and its
 trims would otherwise wind up on the last ones, so it leaves soft start with
 every trim at 0. The phases of a held rail keep their integrators and trims. With
 ``bal.enable`` 0 every integrator and trim is 0 after the next round.
+
+Gains for automatic mode
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A trim of T fine steps held for one period moves the current of its phase
+against the others by T Vin t_f / L, where t_f is the fine step (97.66 ps) and
+L the phase inductance. The voltage loop cancels the common part. The
+proportional term gives 2^(10 - g) fine steps per ampere of deviation, so in
+one period it removes the fraction
+
+``K = 2^(10 - g) Vin t_f / L``
+
+of the deviation of a phase. The integral term adds 2^-8 of the proportional
+trim per round and matters only for the DCR spread.
+
+A phase current is sampled once per period, and the trim it causes reaches
+the edge one to two periods later. Below P = 256 one round also spans several
+pulses. The user picks the smallest g for which
+
+``K max(1, 256 / P) <= 0.5``
+
+holds at the shortest period of the rail. Above 0.5 a deviation overshoots,
+and near 1 the trims swing between their limits.
+
+The limit caps how fast the balance moves a surplus, at ``trim_limit``
+Vin t_f / L per period and phase. At an add the new phase is about one
+``add_level`` below its share, so the user programs ``trim_limit`` to at least
+2^(10 - g) times ``add_level`` in amperes, which keeps the proportional term
+unclamped at an add.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench plant at P = 640, ``add_level`` 30 A
+     - Value
+   * - Current per fine step and period (12 V, 100 nH)
+     - 11.7 mA
+   * - ``gain_shift``
+     - 5 (K = 0.375)
+   * - ``trim_limit``
+     - 960, which moves up to 11.2 A per period and phase
+
+The reset values (4 and 64) suit the balance at a fixed count, where the trims
+only correct the DCR spread. Note that a trim cannot take an edge below the
+minimum pulse, so at low duty the negative half of a large trim is clamped by
+the modulator.
 
 Checks and figures
 ~~~~~~~~~~~~~~~~~~

@@ -148,10 +148,34 @@ task automatic ramp_user_setup(int rail);
   atr_settings[rail] = default_atr_setup();
 endtask
 
+// Balance gains for automatic mode by the rule of the phase balance note: the
+// smallest GAIN_SHIFT whose proportional gain stays at or below 0.5 per round,
+// and a limit that leaves the trim of a phase starting from zero at the add
+// level unclamped. The reset gains (4 and 64) move about 0.75 A per period
+// between phases on this plant, far less than an added phase has to take, so a
+// user running automatic mode would not keep them.
+localparam real FINE_STEP_S = 3.125e-9 / 32.0;
+
+function automatic int auto_gain_shift(int period);
+  real amps_per_step = plant.vin * FINE_STEP_S / plant.inductance[0];
+  real pulses = (period < BAL_ROUND) ? real'(BAL_ROUND) / real'(period) : 1.0;
+  int shift = 0;
+  while (shift < 15 && 2.0 ** real'(10 - shift) * amps_per_step * pulses > 0.5) shift++;
+  return shift;
+endfunction
+
+function automatic int auto_trim_limit(int shift, real add_amps);
+  int limit = int'($ceil(2.0 ** real'(10 - shift) * add_amps));
+  return (limit > int'(vgv_regs_pkg::TRIM_LIMIT_MAX)) ? int'(vgv_regs_pkg::TRIM_LIMIT_MAX) : limit;
+endfunction
+
 // The trims move the edges of every rail apart, so the edge checker and the
 // loop timing leave every rail as they leave one in automatic mode.
 task automatic ramp_user_start();
-  program_balance(1'b1, 4, 64);
+  int shift = auto_gain_shift(setup[0].period);
+  int limit = auto_trim_limit(shift, real'(default_phm_setup().add_level) * 0.125);
+  $display("balance for automatic mode: GAIN_SHIFT %0d, TRIM_LIMIT %0d", shift, limit);
+  program_balance(1'b1, shift, limit);
   for (int r = 0; r < NUM_RAILS; r++) begin
     edges.forget(r);
     rail_timed[r] = 1'b0;
@@ -172,9 +196,11 @@ endfunction
 
 // A ramp rises for up to 6 us between the add level and the applied add, and
 // those amps must fit in the 18 A per phase between the 30 A add level and
-// the 48 A above.
+// the 48 A above. This holds in the default build too, because the engine
+// fires on the output error, which a ramp of a few A/us raises to its level
+// only after one phase has passed 60 A.
 function automatic int ramp_n_min(real amps_per_us);
-  return ATR_EN ? 1 : int'($ceil(amps_per_us * 6.0 / 18.0));
+  return int'($ceil(amps_per_us * 6.0 / 18.0));
 endfunction
 
 task automatic ramp_case(real ramp_us, int n_min = 1);
@@ -220,8 +246,8 @@ task automatic test_phm_fast_ramp();
 endtask
 
 // FULL RANGE: 16 PHASES ON RAIL 0, THEN 8 AND 8
-// Without the engine the lowest count comes from the ramp rate: 8.6 A/us
-// gives N_MIN 3 here, and 6.4 and 4.3 A/us give 3 and 2 in the 8 and 8 run.
+// The lowest count comes from the ramp rate: 8.6 A/us gives N_MIN 3 here, and
+// 6.4 and 4.3 A/us give 3 and 2 in the 8 and 8 run.
 task automatic test_phm_range16();
   phm_status_t status;
   rail_used = 2'b01;
