@@ -475,7 +475,10 @@ Verification status
 We ran the tests below on the RTL described here. The balance unit bench
 compares every trim of every round with an integer model written from this
 note. The top-level tests run against the plant, with the bound checkers of
-vgv_phm, vgv_bal and vgv_afe on.
+vgv_phm, vgv_bal and vgv_afe on. The ramp tests program the balance by the
+rule under "Gains for automatic mode" (``gain_shift`` 5, ``trim_limit`` 960),
+and the balance target runs keep their own gains (``gain_shift`` 4 or 7,
+``trim_limit`` 64).
 
 .. list-table::
    :header-rows: 1
@@ -485,43 +488,48 @@ vgv_phm, vgv_bal and vgv_afe on.
      - Result
    * - ``bal_unit``
      - default, min
-     - pass, 343 rounds without a trim mismatch
-   * - ``afe_smoke``
-     - default
-     - pass, late results against the model of the rule above
-   * - ``phm_offsets``
+     - pass, 433 rounds without a trim mismatch, including the widest limit
+       and shift and ten rounds with rail 0 out of regulation
+   * - ``dpwm_unit``
      - default, min
-     - pass
+     - pass, with trims over the whole 12-bit range
+   * - ``top_bal_target``, ``top_bal_derate``
+     - default, min
+     - pass, worst phase 1.05% from its share at 400 us (bound 4%)
+   * - ``top_bal_weight``
+     - default, min
+     - pass, 0.88%
    * - ``top_phm_balance``
      - default, min
-     - pass, worst phase 1.72% from the mean at 400 us (bound 4%)
-   * - ``top_phm_balance_derate``
+     - pass, 1.37%
+   * - ``top_phm_balance_derate``, ``top_phm_balance_weight``
      - default
-     - pass, 1.72%, the same as without the derate
-   * - ``top_phm_balance_weight``
-     - default
-     - pass, 2.82% from the weighted share
+     - pass
+   * - ``top_bal_hold_drop``
+     - default, min
+     - pass
+   * - ``top_phm_range16``
+     - default, min
+     - pass, N_MIN 3 to 16 phases at 520 A and back
+   * - ``top_phm_range8x2``
+     - default, min
+     - pass, N_MIN 3 and 2 to eight phases on each rail
    * - ``top_phm_two_rails``
+     - default
+     - pass, from one phase at 3.8 A/us. The reduced build has no rail 1.
+   * - ``top_phm_slow_ramp``, ``top_phm_fast_ramp``,
+       ``top_phm_slow_ramp_balanced``, ``top_phm_add_drop``,
+       ``top_phm_add_jump``
      - default, min
-     - fail in the default build, OCP on phase 0 during the ramps from one
-       phase (known failure). The reduced build has no rail 1.
-   * - ``top_phm_add_jump``
+     - pass, every add checked against the model where the test does so
+   * - ``top_phm_add_period``, ``top_phm_freq_add``, ``top_phm_light``,
+       ``top_phm_light_load``
      - default, min
-     - pass, three phases added in one table, every add as the model asks
-   * - ``top_phm_slow_ramp_balanced``
+     - pass
+   * - ``top_phm_drop_unload``
      - default, min
-     - the ramps to 230 A and 100 A pass with every add as the model asks. At
-       two phases after the ramp down the loop rings (known failure)
-   * - ``top_phm_add_period``
-     - default, min
-     - the period and the add arrive in one table; the regulation check at
-       three phases fails (known failure)
-   * - ``top_phm_light_load``
-     - default, min
-     - entry, diode emulation, skipped periods and exit as specified; the
-       regulation checks at one and two phases fail (known failure)
+     - pass in the default build. The reduced build fails (known failure),
+       because the one-cycle step to 230 A on five phases takes phase 0 past
+       the OCP level within a period, before a round can act.
 
-The balance runs use ``gain_shift`` 7 and ``trim_limit`` 64. The regulation
-failures come from the compensator, whose coefficients suit eight phases and
-ring at one to three. Not run here: a phase drop during an unload transient,
-which needs the transient engine, and synthesis of the new logic.
+Not run here: synthesis of the wider trim path and integrators.

@@ -206,8 +206,8 @@ Tests
        between 10, 230, 100 and 160 A.
    * - ``top_phm_range16``, ``top_phm_range8x2``
      - both
-     - From one phase to 16 on rail 0, and from one to eight on each rail
-       together.
+     - From N_MIN to 16 phases on rail 0, and from N_MIN to eight on each rail
+       together, with N_MIN from the ramp rate.
    * - ``top_phm_drop_unload``
      - both
      - A release that starts a long unload event while the drop condition holds,
@@ -394,45 +394,54 @@ count change.
 An add applies two to three periods after the rail current crosses its
 level, because the rail sum is up to one period old, the decision waits for
 the next wrap, and the table applies at the wrap after it. At P = 640 this is
-4 to 6 us. The ramp tests run into three limits that no add rule removes:
+4 to 6 us. Three effects limit the ramps that the phase manager can follow:
 
-- The phase manager follows the measured phase currents, not the load, and
-  the loop drives them above the load while it recovers the sag. From one
-  phase with the range set, the add to two applies with phase 0 at 39 A in
-  ``top_phm_two_rails`` (3.8 A/us), at 57 A in ``top_phm_range8x2``
-  (6.4 A/us) and at 71 A in ``top_phm_range16`` (8.6 A/us).
-- An added phase starts from zero current. With equal on-times the phase
-  currents converge only through the DCR, with L/DCR = 500 us for the bench
-  plant (100 nH, 0.2 mOhm). With the balance off and the count always at the
-  add rule, phase 0 ends a ramp from one phase at about ADD_LEVEL times
-  (1 + 1/2 + ... + 1/N). At 30 A this is 62.5 A at four phases, 81.5 A at
-  eight and 101 A at 16. The balance at its reset gains (TRIM_LIMIT 64) shifts
-  about 0.4 A/us between phases at P = 640, which is enough for the 150 us
-  ramps of ``top_phm_slow_ramp_balanced``.
+- While an add is pending, the phases that run carry the whole rise of the
+  load, and the loop drives them above the load while it recovers the sag.
+  From one phase with the range set, phase 0 was at about 54 A when the add
+  applied in ``top_phm_two_rails`` (3.8 A/us), and at 65 A before any add in
+  ``top_phm_range16`` with N_MIN 1 (8.6 A/us).
+- An added phase starts from zero current, and with equal on-times the phases
+  take equal shares of the rest of the ramp. The DCR alone moves the surplus
+  over L/DCR = 500 us. The balance at its reset gains (GAIN_SHIFT 4,
+  TRIM_LIMIT 64) moves about 0.75 A per period between phases, which is
+  enough only for the 150 us ramps of ``top_phm_slow_ramp_balanced``.
 - In ``top_phm_fast_ramp`` the load rises at 73 A/us (10 A to 230 A in 3 us).
   One phase passes 60 A 0.7 us after the start, before the first wrap (up to
   2 us away) and well before the fastest add applies. The same holds for the
   5 us ramps of ``top_phm_add_drop`` (79 A/us) and the one-cycle step of
   ``top_phm_drop_unload``.
 
-The ramp tests therefore program the rail as a user who runs it from one
-phase to its full count would:
+The ramp tests therefore program the rail as a user who runs it from N_MIN to
+its full count would:
 
 - the range set for one to eight phases, which keeps 49 degrees of margin at
   one phase, 57 at eight and 54 at 16 on the bench plant,
-- the current balance on at its reset gains (GAIN_SHIFT 4, TRIM_LIMIT 64),
+- the current balance by the rule under "Gains for automatic mode" in the
+  phase balance note, which gives GAIN_SHIFT 5 and TRIM_LIMIT 960 for the
+  bench plant at P = 640 and the 30 A add level,
 - the transient engine armed at its default levels in the default build,
-- in the reduced build, N_MIN high enough for the fastest step of the test.
+- N_MIN from the ramp rate for the full-range ramps, and in the reduced build
+  also from the fastest step.
 
-N_MIN in the reduced build is the step divided by 48 A, rounded up. This
-keeps one fifth of the 60 A OCP level for the recovery overshoot and the
-balance spread. It gives 5 for the 230 A steps of ``top_phm_fast_ramp`` and
-``top_phm_drop_unload``, and 9 for the 400 A step of ``top_phm_add_drop``,
+For a ramp, the rise during the 6 us of an add must fit in the 18 A per phase
+between the 30 A add level and 48 A, so N_MIN is the rate times 6 us over
+18 A, rounded up. This gives 3 for ``top_phm_range16`` and 3 and 2 for the
+two rails of ``top_phm_range8x2``, in both builds. The engine does not replace
+this rule, because it fires on the output error, and a ramp of a few A/us
+raises the error slowly. With N_MIN 1 the insertion in ``top_phm_range16``
+came with the output 37 mV low and phase 0 above 60 A, and in
+``top_phm_range8x2`` the engine had not fired when averaged OCP tripped.
+``top_phm_two_rails`` keeps N_MIN 1, because its 3.8 A/us ramp is within the
+5 A/us that one phase follows.
+
+N_MIN for a step in the reduced build is the step divided by 48 A, rounded
+up. This keeps one fifth of the 60 A OCP level for the recovery overshoot and
+the balance spread. It gives 5 for the 230 A steps of ``top_phm_fast_ramp``
+and ``top_phm_drop_unload``, and 9 for the 400 A step of ``top_phm_add_drop``,
 which raises N_MIN only before its 5 us ramps because its slow ramps rise at
-2 A/us or less. For a ramp, the rise during the 6 us of an add must fit in the
-18 A per phase between the 30 A add level and 48 A, so N_MIN is the rate times
-6 us over 18 A, rounded up. This gives 3 for ``top_phm_range16`` and 3 and 2
-for the two rails of ``top_phm_range8x2``.
+2 A/us or less. The default build keeps N_MIN at 1 for steps and relies on
+the engine.
 
 The checks of these tests are unchanged with three exceptions that follow the
 add rule of the phase manager note. A range a ramp must cover starts at
@@ -442,16 +451,12 @@ add, the count may settle anywhere from the lowest count the add rule gives
 to the highest the drop rule keeps, because an insertion takes the rail to
 N_FULL and the rail sum of the recovery runs above the load.
 
-The default build keeps N_MIN at 1 and relies on the engine. The engine
-fires on the output deviation, and a ramp of a few A/us lets the output sag
-slowly. In ``top_phm_range16`` the insertion comes when the output is about
-37 mV low and phase 0 is already above 60 A. In ``top_phm_range8x2`` and
-``top_phm_two_rails`` the engine has not fired when averaged OCP trips. In
-the reduced build ``top_phm_range16`` still trips protection at 130.7 us,
-0.7 us after the add to eight phases with N_MIN 3. In
-``top_phm_drop_unload`` the one-cycle step to 230 A on five phases drives
-phase 0 to 56 A at the first wrap while the mean is 27 A, so 48 A per phase
-does not hold for a step. These tests stay in the known-failure list.
+``top_phm_drop_unload`` still fails in the reduced build, where 48 A per phase
+does not hold for a step. The one-cycle step from 10 A to 230 A on five phases
+drops the output by 47 mV across the ESR, the loop answers with long pulses on
+every phase, and each phase passes its 46 A share, phase 0 first. Averaged
+OCP trips on phase 0 at 210 us, within a period of the step, before a balance
+round can act on it.
 
 The balance tests measure the average current of each phase over two periods
 that end 400 us after reset, with the plant DCR spread from -10% to +10% and
@@ -516,25 +521,25 @@ are in the known-failure list with their reasons.
      - pass
      - latency 4 cycles
    * - ``top_phm_range16``
-     - fail
-     - fail
-     -
-   * - ``top_phm_range8x2``
-     - fail
      - pass
-     - N_MIN 3 and 2 in the reduced build
+     - pass
+     - N_MIN 3, balance GAIN_SHIFT 5 and TRIM_LIMIT 960
+   * - ``top_phm_range8x2``
+     - pass
+     - pass
+     - N_MIN 3 and 2
    * - ``top_phm_add_drop``
      - pass
      - pass
      - N_MIN 9 for the 5 us ramps in the reduced build
    * - ``top_phm_two_rails``
-     - fail
+     - pass
      - pass (returns at once)
-     -
+     - from one phase at 3.8 A/us
    * - ``top_phm_drop_unload``
      - pass
      - fail
-     -
+     - OCP at 210.3 us in the reduced build
    * - ``top_phm_add_jump``
      - pass
      - pass
@@ -555,15 +560,15 @@ are in the known-failure list with their reasons.
    * - ``top_bal_target``
      - pass
      - pass
-     - balance_spread 1.17 %
+     - balance_spread 1.05 %
    * - ``top_bal_derate``
      - pass
      - pass
-     - balance_spread 1.78 %
+     - balance_spread 1.05 %
    * - ``top_bal_weight``
      - pass
      - pass
-     - balance_spread 0.64 %
+     - balance_spread 0.88 %
 It also runs the protection monitor and a power-good and alert check:
 
 - Every stage flag must put its phase in TRI by n+3 and keep it there while the
@@ -744,7 +749,8 @@ it, and says what is left unchecked where a test covers a case only in part.
      - Count against the model of the add and drop rule and against the pins.
    * - Full range, 16 on one rail and 8 and 8 on two
      - ``top_phm_range16``, ``top_phm_range8x2``, ``top_phm_two_rails``
-     - From one phase to the full count and back.
+     - From N_MIN to the full count and back, and from one phase in
+       ``top_phm_two_rails``.
    * - Phase drop during an unload transient
      - ``top_phm_drop_unload``
      - At most the table offered before the entry applies during the event.
@@ -928,8 +934,6 @@ fails when one is missed.
 Not yet tested
 --------------
 
-- A phase drop during an unload transient is run by ``top_phm_drop_unload``, which
-  fails today for another reason (see the README).
 - The light-load current scaling and the late-result counter of ``vgv_afe`` are
   reached by ``top_phm_light`` but not compared with a model.
 - Coverage, formal proofs, layout and a gate-level run. These are not set up yet.

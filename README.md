@@ -184,20 +184,15 @@ phase-manager rows then passed with M41 listed.
 Failing tests, listed in `dv/known_failures.txt` and reported by `make test`
 without failing it:
 
-- Ramps from one phase that rise faster than the adds follow
-  (`top_phm_range16` in both builds, `top_phm_range8x2` and `top_phm_two_rails`
-  in the default build, `top_phm_drop_unload` in the reduced build). The tests
-  program the range coefficient set, the balance and the engine as a user
-  would, and N_MIN from the ramp rate where the engine is not built. An add
-  applies 4 to 6 us after the current crosses its level, and an added phase
-  starts from zero current, so phase 0 reaches the 60 A OCP level at 3.8 to
-  8.6 A/us before the engine fires on the slow sag. In the reduced build a
-  one-cycle step to 230 A on five phases drives phase 0 to 56 A while the mean
-  is 27 A. The test plan gives the figures.
-- `top_prot_during` (reduced build): at two phases the loop lets the output sag to
-  0.685 V under the 20 us ramp to 160 A, and averaged OCP trips as specified when a
-  phase reaches 62 A. The rail then stays in its 1 ms hiccup off time, where the
-  plant's constant-current load drives the output negative.
+- `top_phm_drop_unload` (reduced build): with N_MIN 5 and no engine, the
+  one-cycle step from 10 A to 230 A drives every phase past its share while
+  the loop recovers the ESR drop, and phase 0 trips averaged OCP within a
+  period of the step, before the balance can act. The test plan gives the
+  figures.
+- `top_prot_during` (reduced build): with the eight-phase coefficient set, the loop
+  at two phases lets the output sag to 0.69 V under the 20 us ramp to 160 A, and
+  averaged OCP trips as specified. The rail then stays in its 1 ms hiccup off
+  time, where the plant's constant-current load drives the output negative.
 - `top_prot_random` (default): both rails restart from a hiccup at their boot target
   under load just before the end. Soft start then ends at once and the loop starts
   from duty 0 in forced CCM, so the outputs sag to 0.67 V and are still up to 8 mV out
@@ -247,9 +242,10 @@ Weaknesses:
 - The random-traffic coefficient sets were chosen stable from an averaged-plant
   estimate outside the repository. The bench does not check it.
 - A phase added by the phase manager starts from zero current and takes its share
-  only through the balance, and the transient engine does not fire on a slow sag,
-  so a ramp from one phase faster than about 4 A/us can reach the averaged OCP
-  level before the add has effect (the failing ramp tests above).
+  through the balance, which must be programmed for automatic mode as the phase
+  balance note gives. An add applies up to three periods after the current
+  crosses its level and the transient engine does not fire on a slow sag, so
+  N_MIN must be raised for ramps faster than about 5 A/us per phase at P = 640.
 - A rail that runs a range of phase counts needs the coefficient set of the
   compensator note, and light load needs `DE_RATIO` programmed from Vin and Vout.
   The reset values suit eight phases and read the diode-emulation current low.
