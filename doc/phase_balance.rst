@@ -516,7 +516,9 @@ and the balance target runs keep their own gains (``gain_shift`` 4 or 7,
      - pass, N_MIN 3 and 2 to eight phases on each rail
    * - ``top_phm_two_rails``
      - default
-     - pass, from one phase at 3.8 A/us. The reduced build has no rail 1.
+     - pass, from one phase at 3.8 A/us, with phase 0 within a few amperes of
+       the OCP level for one period after the add. The reduced build has no
+       rail 1.
    * - ``top_phm_slow_ramp``, ``top_phm_fast_ramp``,
        ``top_phm_slow_ramp_balanced``, ``top_phm_add_drop``,
        ``top_phm_add_jump``

@@ -398,9 +398,10 @@ the next wrap, and the table applies at the wrap after it. At P = 640 this is
 
 - While an add is pending, the phases that run carry the whole rise of the
   load, and the loop drives them above the load while it recovers the sag.
-  From one phase with the range set, phase 0 was at about 54 A when the add
-  applied in ``top_phm_two_rails`` (3.8 A/us), and at 65 A before any add in
-  ``top_phm_range16`` with N_MIN 1 (8.6 A/us).
+  From one phase with the range set, the add to two applied at 130 us in
+  ``top_phm_two_rails`` (3.8 A/us) with phase 0 at 44 A, and phase 0 rose for
+  another period while the new phase picked up. In ``top_phm_range16`` with
+  N_MIN 1 (8.6 A/us) phase 0 was at 65 A before any add applied.
 - An added phase starts from zero current, and with equal on-times the phases
   take equal shares of the rest of the ramp. The DCR alone moves the surplus
   over L/DCR = 500 us. The balance at its reset gains (GAIN_SHIFT 4,
@@ -432,8 +433,10 @@ this rule, because it fires on the output error, and a ramp of a few A/us
 raises the error slowly. With N_MIN 1 the insertion in ``top_phm_range16``
 came with the output 37 mV low and phase 0 above 60 A, and in
 ``top_phm_range8x2`` the engine had not fired when averaged OCP tripped.
-``top_phm_two_rails`` keeps N_MIN 1, because its 3.8 A/us ramp is within the
-5 A/us that one phase follows.
+``top_phm_two_rails`` keeps N_MIN 1, although its 3.8 A/us ramp is above the
+3 A/us that this rule allows one phase. It passes with little margin: at the
+132 us wrap phase 0 starts its pulse at 51.6 A, which with the ripple puts its
+average within a few amperes of the 60 A level.
 
 N_MIN for a step in the reduced build is the step divided by 48 A, rounded
 up. This keeps one fifth of the 60 A OCP level for the recovery overshoot and
