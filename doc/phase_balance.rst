@@ -85,11 +85,22 @@ count can change at every wrap. A drop is never taken at the wrap of an apply,
 so the count falls by one phase per table.
 
 An added phase starts from zero current, and with equal on-times the phases
-share a change of load equally, so the phases that ran before the add keep
-their surplus. Only the current balance moves it onto the new phases, or the
-DCR over about L/DCR. Automatic mode is therefore meant to run with the
-balance on, and the OCP level must allow for the surplus of phase 0 while the
-balance catches up.
+share a later change of load equally, so the phases that ran before the add
+keep their surplus. The DCR alone removes it only over L/DCR (about 500 us on
+the bench plant). The proportional term of the current balance moves it within
+a few periods, so automatic mode must run with the balance on, programmed as
+given under "Gains for automatic mode" below.
+
+From the cycle in which the rail current passes an add level, up to three
+periods go by before the added phase fires: the sum is up to one period old,
+the decision waits for the next wrap, and the table applies at the wrap after
+it. During that time the phases that run carry the whole rise of the load, so
+the lowest count must hold a ramp of r A/us for 3 P at its add level without
+reaching the OCP level. At P = 640 (2 us) with a 30 A add level and the 60 A
+OCP level, one phase follows at most 5 A/us, and the loop drives the phase
+currents above the load while it recovers the sag. For a faster ramp the user
+raises ``n_min``. The transient engine fires on the output error and does not
+replace this rule for ramps of a few A/us.
 
 The table builder keeps the mask ascending, so an add enables the lowest
 inactive member and a drop removes the highest active one. Offsets follow
@@ -310,6 +321,9 @@ Ports
    * - ``atr`` (vgv_atr_if.sink)
      - in
      - ``active`` per rail
+   * - ``rail`` (vgv_rail_if.sink)
+     - in
+     - ``ss_done`` per rail
    * - ``trim`` (vgv_trim_if.bal)
      - out
      - signed trim per phase, fine steps
@@ -319,10 +333,11 @@ Rounds
 
 The balance works in rounds, one every 256 cycles for both rails, counted from
 the end of reset. In the first cycle of a round (the snapshot cycle) it takes
-``phase_cur``, ``temp``, the applied masks, ``atr_if.active`` and the
-configuration. Phase k takes part (a_k = 1) when ``bal.enable`` is 1 and k is
-in the applied mask of its rail. A rail is held in a round when ``active`` of
-the rail is high at the snapshot.
+``phase_cur``, ``temp``, the applied masks, ``atr_if.active``,
+``rail_if.ss_done`` and the configuration. Phase k takes part when
+``bal.enable`` is 1, k is in the applied mask of its rail and the rail is in
+regulate (``ss_done``). A rail is held in a round when ``active`` of the rail
+is high at the snapshot.
 
 The new trims of a round show at the trim outputs together, from the cycle
 72 cycles after the snapshot cycle, and hold until the next round's write. Trims reach the edges with the next on-time strobe of the rail,
@@ -366,7 +381,7 @@ u_k is 128 times the deviation of G_k from its weighted share, in 0.125 A
 Integrators and trims
 ~~~~~~~~~~~~~~~~~~~~~
 
-Each phase has an integrator a_k, 34 bits signed, reset 0. With
+Each phase has an integrator a_k, 36 bits signed, reset 0. With
 g = ``gain_shift``, L = ``trim_limit``, N_a the number of phases of the rail
 that take part, R[N_a] = ceil(2^19 / N_a) from the table of the phase table
 and A the sum of a_k over those phases, a round computes for every phase that
@@ -385,8 +400,56 @@ most 2 N_a + 2 fine steps in magnitude.
 
 A phase that does not take part has a_k = 0 and trim 0 after the round, so a
 dropped phase loses its state and a phase that is added later starts from a
-zero trim. The phases of a held rail keep their integrators and trims. With
+zero trim. A rail that stops or restarts has no current samples, and its
+trims would otherwise wind up on the last ones, so it leaves soft start with
+every trim at 0. The phases of a held rail keep their integrators and trims. With
 ``bal.enable`` 0 every integrator and trim is 0 after the next round.
+
+Gains for automatic mode
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A trim of T fine steps held for one period moves the current of its phase
+against the others by T Vin t_f / L, where t_f is the fine step (97.66 ps) and
+L the phase inductance. The voltage loop cancels the common part. The
+proportional term gives 2^(10 - g) fine steps per ampere of deviation, so in
+one period it removes the fraction
+
+``K = 2^(10 - g) Vin t_f / L``
+
+of the deviation of a phase. The integral term adds 2^-8 of the proportional
+trim per round and matters only for the DCR spread.
+
+A phase current is sampled once per period, and the trim it causes reaches
+the edge one to two periods later. Below P = 256 one round also spans several
+pulses. The user picks the smallest g for which
+
+``K max(1, 256 / P) <= 0.5``
+
+holds at the shortest period of the rail. Above 0.5 a deviation overshoots,
+and near 1 the trims swing between their limits.
+
+The limit caps how fast the balance moves a surplus, at ``trim_limit``
+Vin t_f / L per period and phase. At an add the new phase is about one
+``add_level`` below its share, so the user programs ``trim_limit`` to at least
+2^(10 - g) times ``add_level`` in amperes, which keeps the proportional term
+unclamped at an add.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench plant at P = 640, ``add_level`` 30 A
+     - Value
+   * - Current per fine step and period (12 V, 100 nH)
+     - 11.7 mA
+   * - ``gain_shift``
+     - 5 (K = 0.375)
+   * - ``trim_limit``
+     - 960, which moves up to 11.2 A per period and phase
+
+The reset values (4 and 64) suit the balance at a fixed count, where the trims
+only correct the DCR spread. Note that a trim cannot take an edge below the
+minimum pulse, so at low duty the negative half of a large trim is clamped by
+the modulator.
 
 Checks and figures
 ~~~~~~~~~~~~~~~~~~
@@ -400,7 +463,7 @@ Checks and figures
      - assertion in the bound checker of vgv_bal, every round
    * - Every trim within plus or minus ``trim_limit``
      - assertion in the bound checker of vgv_bal
-   * - Trim 0 for a phase outside the applied mask, after a round
+   * - Trim 0 for a phase that does not take part, after a round
      - assertion in the bound checker of vgv_bal
    * - Every phase current within 4% of the mean 400 us after start, 12 phases
        at 600 A with plus and minus 10% DCR
@@ -412,7 +475,10 @@ Verification status
 We ran the tests below on the RTL described here. The balance unit bench
 compares every trim of every round with an integer model written from this
 note. The top-level tests run against the plant, with the bound checkers of
-vgv_phm, vgv_bal and vgv_afe on.
+vgv_phm, vgv_bal and vgv_afe on. The ramp tests program the balance by the
+rule under "Gains for automatic mode" (``gain_shift`` 5, ``trim_limit`` 960),
+and the balance target runs keep their own gains (``gain_shift`` 4 or 7,
+``trim_limit`` 64).
 
 .. list-table::
    :header-rows: 1
@@ -422,43 +488,50 @@ vgv_phm, vgv_bal and vgv_afe on.
      - Result
    * - ``bal_unit``
      - default, min
-     - pass, 343 rounds without a trim mismatch
-   * - ``afe_smoke``
-     - default
-     - pass, late results against the model of the rule above
-   * - ``phm_offsets``
+     - pass, 433 rounds without a trim mismatch, including the widest limit
+       and shift and ten rounds with rail 0 out of regulation
+   * - ``dpwm_unit``
      - default, min
-     - pass
+     - pass, with trims over the whole 12-bit range
+   * - ``top_bal_target``, ``top_bal_derate``
+     - default, min
+     - pass, worst phase 1.05% from its share at 400 us (bound 4%)
+   * - ``top_bal_weight``
+     - default, min
+     - pass, 0.88%
    * - ``top_phm_balance``
      - default, min
-     - pass, worst phase 1.72% from the mean at 400 us (bound 4%)
-   * - ``top_phm_balance_derate``
+     - pass, 1.37%
+   * - ``top_phm_balance_derate``, ``top_phm_balance_weight``
      - default
-     - pass, 1.72%, the same as without the derate
-   * - ``top_phm_balance_weight``
-     - default
-     - pass, 2.82% from the weighted share
+     - pass
+   * - ``top_bal_hold_drop``
+     - default, min
+     - pass
+   * - ``top_phm_range16``
+     - default, min
+     - pass, N_MIN 3 to 16 phases at 520 A and back
+   * - ``top_phm_range8x2``
+     - default, min
+     - pass, N_MIN 3 and 2 to eight phases on each rail
    * - ``top_phm_two_rails``
+     - default
+     - pass, from one phase at 3.8 A/us, with phase 0 within a few amperes of
+       the OCP level for one period after the add. The reduced build has no
+       rail 1.
+   * - ``top_phm_slow_ramp``, ``top_phm_fast_ramp``,
+       ``top_phm_slow_ramp_balanced``, ``top_phm_add_drop``,
+       ``top_phm_add_jump``
      - default, min
-     - fail in the default build, OCP on phase 0 during the ramps from one
-       phase (known failure). The reduced build has no rail 1.
-   * - ``top_phm_add_jump``
+     - pass, every add checked against the model where the test does so
+   * - ``top_phm_add_period``, ``top_phm_freq_add``, ``top_phm_light``,
+       ``top_phm_light_load``
      - default, min
-     - pass, three phases added in one table, every add as the model asks
-   * - ``top_phm_slow_ramp_balanced``
+     - pass
+   * - ``top_phm_drop_unload``
      - default, min
-     - the ramps to 230 A and 100 A pass with every add as the model asks. At
-       two phases after the ramp down the loop rings (known failure)
-   * - ``top_phm_add_period``
-     - default, min
-     - the period and the add arrive in one table; the regulation check at
-       three phases fails (known failure)
-   * - ``top_phm_light_load``
-     - default, min
-     - entry, diode emulation, skipped periods and exit as specified; the
-       regulation checks at one and two phases fail (known failure)
+     - pass in the default build. The reduced build fails (known failure),
+       because the one-cycle step to 230 A on five phases takes phase 0 past
+       the OCP level within a period, before a round can act.
 
-The balance runs use ``gain_shift`` 7 and ``trim_limit`` 64. The regulation
-failures come from the compensator, whose coefficients suit eight phases and
-ring at one to three. Not run here: a phase drop during an unload transient,
-which needs the transient engine, and synthesis of the new logic.
+Not run here: synthesis of the wider trim path and integrators.

@@ -10,6 +10,7 @@ module vgv_bal
           vgv_meas_if.sink meas,
           vgv_table_if.mon tbl,
           vgv_atr_if.sink  atr,
+          vgv_rail_if.sink rail,
           vgv_trim_if.bal  trim
 );
 
@@ -20,7 +21,7 @@ module vgv_bal
   localparam int unsigned GPROD_W = CUR_W + GAIN_W + 1;
   localparam int unsigned ERR_W_BAL = 25;  // |G W| and |w S| both stay below 2^23
   localparam int unsigned UNORM_W = 27;
-  localparam int unsigned ACC_W = 34;
+  localparam int unsigned ACC_W = 36;  // holds the bound at the widest limit and shift
   localparam int unsigned ASUM_W = ACC_W + 4;
   localparam int unsigned WRECIP_W = 21;  // floor(2^26 / W), W at least 64
   localparam int unsigned WRECIP_SHIFT = 26;
@@ -112,9 +113,10 @@ module vgv_bal
       limit_s  <= '0;
     end else if (snapshot) begin
       for (int k = 0; k < NUM_PHASES; k++) begin
-        gain_s[k]   <= cfg.phase[k].bal_gain;
-        rail_s[k]   <= cfg.phase[k].rail;
-        active_s[k] <= cfg.bal.enable && cfg.phase[k].enable && mask_q[cfg.phase[k].rail][k];
+        gain_s[k] <= cfg.phase[k].bal_gain;
+        rail_s[k] <= cfg.phase[k].rail;
+        active_s[k] <= cfg.bal.enable && cfg.phase[k].enable && mask_q[cfg.phase[k].rail][k] &&
+            rail.ss_done[cfg.phase[k].rail];
       end
       hold_s  <= atr.active;
       temp_s  <= meas.temp;
