@@ -1,0 +1,98 @@
+// Formal harness of one phase scheduler with free rail control and settings.
+module vgv_dpwm_phase_formal
+  import vgv_pkg::*;
+(
+    input logic          clk,
+    input logic          rst_n,
+    input logic          run,
+    input logic          enabled,
+    input logic          active,
+    input logic          crossing,
+    input logic          skip,
+    input logic          force_on,
+    input logic          blank,
+    input logic          blank_low,
+    input logic          de_mode,
+    input time_t         edge_time,
+    input dead_t         dead_rise,
+    input logic   [ 7:0] de_ratio,
+    input logic   [13:0] off_need,
+    input logic   [ 8:0] de_base
+);
+
+  pwm_cmd_e state_q;
+  fine_t    fine_q;
+  logic     lead_q;
+  logic     forced_q;
+  logic     trail_q;
+  logic     mid_on;
+  logic     skipped_q;
+
+  logic     started_q = 1'b0;
+  logic     reset_seen_q = 1'b0;
+  logic     crossing_q;
+  logic     token_q;  // a crossing not yet taken by an unforced leading edge
+  logic     sampled_q;  // the mid-on trigger has fired in this pulse
+  logic     unforced_lead;
+
+  vgv_dpwm_phase u_dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .run      (run),
+      .enabled  (enabled),
+      .active   (active),
+      .crossing (crossing),
+      .skip     (skip),
+      .force_on (force_on),
+      .blank    (blank),
+      .blank_low(blank_low),
+      .de_mode  (de_mode),
+      .edge_time(edge_time),
+      .dead_rise(dead_rise),
+      .de_ratio (de_ratio),
+      .off_need (off_need),
+      .de_base  (de_base),
+      .state_q  (state_q),
+      .fine_q   (fine_q),
+      .lead_q   (lead_q),
+      .forced_q (forced_q),
+      .trail_q  (trail_q),
+      .mid_on   (mid_on),
+      .skipped_q(skipped_q)
+  );
+
+  // ENVIRONMENT
+  always_ff @(posedge clk) started_q <= 1'b1;
+
+  always_comb begin
+    if (!started_q) assume (!rst_n);
+  end
+
+  // CROSSINGS AND TRIGGERS SEEN
+  // The outputs are registered, so the crossing of the deciding cycle is
+  // taken one cycle late to line up with them.
+  assign unforced_lead = lead_q && !forced_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+      crossing_q   <= 1'b0;
+      token_q      <= 1'b0;
+      sampled_q    <= 1'b0;
+    end else begin
+      crossing_q <= crossing;
+      token_q    <= !unforced_lead && (token_q || crossing_q);
+      sampled_q  <= lead_q ? mid_on : (sampled_q || mid_on);
+    end
+  end
+
+  // PROPERTIES
+  always_comb begin
+    if (reset_seen_q && rst_n) begin
+      p_lead_per_crossing : assert (!unforced_lead || token_q || crossing_q);
+      p_one_sample : assert (!mid_on || lead_q || !sampled_q);
+      p_lead_state : assert (!lead_q || (state_q == PWM_HIGH));
+    end
+  end
+
+endmodule

@@ -1,0 +1,110 @@
+// Formal harness of one gate phase with free requests, overrides and dead times.
+module vgv_gate_phase_formal
+  import vgv_pkg::*;
+(
+    input logic     clk,
+    input logic     rst_n,
+    input pwm_cmd_e req,
+    input fine_t    req_fine,
+    input logic     lead,
+    input logic     forced,
+    input logic     safe,
+    input logic     safe_low,
+    input logic     enable,
+    input dead_t    dead_rise,
+    input dead_t    dead_fall
+);
+
+  // Sixteen cycles exceed the longest dead time, so the gap count saturates there.
+  localparam int unsigned GapW = 5;
+  localparam logic [GapW-1:0] GapMax = 5'd16;
+
+  pwm_cmd_e            cmd_q;
+  fine_t               fine_q;
+  logic                started_q = 1'b0;
+  logic                reset_seen_q = 1'b0;
+  pwm_cmd_e            prev_q;
+  logic                safe_q;
+  logic                safe_low_q;
+  logic                enable_q;
+  dead_t               dead_rise_q;  // settings of the cycle that decided the change
+  dead_t               dead_fall_q;
+  logic     [GapW-1:0] gap_q;  // whole cycles since the last turn-off, saturated
+  fine_t               off_fine_q;  // fine code of that turn-off
+  logic     [GapW+5:0] since_off;  // fine steps from the turn-off to the change now
+  logic                rise;
+  logic                fall;
+
+  vgv_gate_phase u_dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (req),
+      .req_fine (req_fine),
+      .lead     (lead),
+      .forced   (forced),
+      .safe     (safe),
+      .safe_low (safe_low),
+      .enable   (enable),
+      .dead_rise(dead_rise),
+      .dead_fall(dead_fall),
+      .cmd_q    (cmd_q),
+      .fine_q   (fine_q)
+  );
+
+  // ENVIRONMENT
+  always_ff @(posedge clk) started_q <= 1'b1;
+
+  always_comb begin
+    if (!started_q) assume (!rst_n);
+    assume (req != pwm_cmd_e'(2'b11));
+    assume (dead_rise >= dead_t'(DEAD_TIME_MIN));
+    assume (dead_fall >= dead_t'(DEAD_TIME_MIN));
+  end
+
+  // REFERENCE TIMING
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+      prev_q       <= PWM_TRI;
+      safe_q       <= 1'b0;
+      safe_low_q   <= 1'b0;
+      enable_q     <= 1'b0;
+      dead_rise_q  <= '0;
+      dead_fall_q  <= '0;
+      gap_q        <= GapMax;
+      off_fine_q   <= '0;
+    end else begin
+      prev_q     <= cmd_q;
+      safe_q     <= safe;
+      safe_low_q <= safe_low;
+      enable_q   <= enable;
+      dead_rise_q <= dead_rise;
+      dead_fall_q <= dead_fall;
+      if ((prev_q != PWM_TRI) && (cmd_q == PWM_TRI)) begin
+        gap_q      <= 5'd1;
+        off_fine_q <= fine_q;
+      end else if (gap_q != GapMax) begin
+        gap_q <= gap_q + 1'b1;
+      end
+    end
+  end
+
+  assign since_off = {1'b0, gap_q, 5'b0} - {6'b0, off_fine_q} + {6'b0, fine_q};
+  assign rise = (prev_q == PWM_TRI) && (cmd_q == PWM_HIGH);
+  assign fall = (prev_q == PWM_TRI) && (cmd_q == PWM_LOW);
+
+  // PROPERTIES
+  always_comb begin
+    if (reset_seen_q && rst_n) begin
+      p_legal : assert (cmd_q != pwm_cmd_e'(2'b11));
+      p_through_tri : assert (!((prev_q == PWM_HIGH) && (cmd_q == PWM_LOW))
+          && !((prev_q == PWM_LOW) && (cmd_q == PWM_HIGH)));
+      p_dead_rise : assert (!rise || (gap_q == GapMax) || (since_off >= {3'b0, dead_rise_q}));
+      p_dead_fall : assert (!fall || (gap_q == GapMax) || (since_off >= {3'b0, dead_fall_q}));
+      p_safe_off : assert (!safe_q || (cmd_q != PWM_HIGH));
+      p_safe_tri : assert (!(safe_q && !safe_low_q) || (cmd_q == PWM_TRI));
+      p_disabled_tri : assert (!(!safe_q && !enable_q) || (cmd_q == PWM_TRI));
+    end
+  end
+
+endmodule

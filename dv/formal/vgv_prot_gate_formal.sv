@@ -1,0 +1,157 @@
+// Formal harness of the stage-fault path from the pins through protection to the gates.
+module vgv_prot_gate_formal
+  import vgv_pkg::*;
+(
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input phase_mask_t                            stage_fault,
+
+    // FREE UNIT INPUTS
+    input logic            [ NUM_RAILS-1:0]       sample_valid,
+    input err_t            [ NUM_RAILS-1:0]       sample_err,
+    input logic            [ NUM_RAILS-1:0]       sample_stale,
+    input logic            [ NUM_RAILS-1:0]       sample_sense_fault,
+    input phase_mask_t                            phase_valid,
+    input cur_t            [NUM_PHASES-1:0]       phase_cur,
+    input logic            [ NUM_RAILS-1:0]       rail_valid,
+    input cur_sum_t        [ NUM_RAILS-1:0]       rail_cur,
+    input logic                                   vin_valid,
+    input vt_t                                    vin,
+    input logic                                   temp_valid,
+    input logic signed     [      VT_W-1:0]       temp,
+    input rail_state_e     [ NUM_RAILS-1:0]       rail_state,
+    input logic            [ NUM_RAILS-1:0]       rail_run,
+    input logic            [ NUM_RAILS-1:0]       rail_ss_done,
+    input logic            [ NUM_RAILS-1:0]       rail_ramp_busy,
+    input logic            [ NUM_RAILS-1:0]       rail_settled,
+    input dac_t            [ NUM_RAILS-1:0]       rail_dac,
+    input dac_t            [ NUM_RAILS-1:0]       rail_vref,
+    input pwm_cmd_e        [NUM_PHASES-1:0]       pwm_state,
+    input fine_t           [NUM_PHASES-1:0]       pwm_fine,
+    input phase_mask_t                            pwm_lead,
+    input phase_mask_t                            pwm_forced,
+    input phase_mask_t                            pwm_trail,
+    input phase_mask_t                            pwm_mid_on,
+    input phase_mask_t                            pwm_skipped,
+    input pwm_cfg_t        [ NUM_RAILS-1:0]       cfg_pwm,
+    input prot_cfg_t       [ NUM_RAILS-1:0]       cfg_prot,
+    input phase_cfg_t      [NUM_PHASES-1:0]       cfg_phase,
+    input prot_glb_cfg_t                          cfg_prot_glb,
+    input logic            [ NUM_RAILS-1:0]       cfg_fault_clear,
+    input logic                                   log_pop
+);
+
+  pwm_cmd_e    [NUM_PHASES-1:0] pwm_cmd;
+  fine_t       [NUM_PHASES-1:0] pwm_cmd_fine;
+  logic                         alert_oe;
+
+  logic                         started_q = 1'b0;
+  phase_mask_t                  fault_q     [3];  // pin levels one to three cycles back
+  logic        [           2:0] run_q;  // reset released in each of those cycles
+
+  vgv_sample_if sample_if ();
+  vgv_meas_if meas_if ();
+  vgv_rail_if rail_if ();
+  vgv_pwm_if pwm_if ();
+  vgv_cfg_if cfg_if ();
+  vgv_safe_if safe_if ();
+  vgv_stat_if stat_if ();
+
+  // UNIT INPUTS
+  assign sample_if.valid       = sample_valid;
+  assign sample_if.err         = sample_err;
+  assign sample_if.stale       = sample_stale;
+  assign sample_if.sense_fault = sample_sense_fault;
+  assign meas_if.phase_valid   = phase_valid;
+  assign meas_if.phase_cur     = phase_cur;
+  assign meas_if.rail_valid    = rail_valid;
+  assign meas_if.rail_cur      = rail_cur;
+  assign meas_if.vin_valid     = vin_valid;
+  assign meas_if.vin           = vin;
+  assign meas_if.temp_valid    = temp_valid;
+  assign meas_if.temp          = temp;
+  assign rail_if.state         = rail_state;
+  assign rail_if.run           = rail_run;
+  assign rail_if.ss_done       = rail_ss_done;
+  assign rail_if.ramp_busy     = rail_ramp_busy;
+  assign rail_if.settled       = rail_settled;
+  assign rail_if.dac           = rail_dac;
+  assign rail_if.vref          = rail_vref;
+  assign pwm_if.state          = pwm_state;
+  assign pwm_if.fine           = pwm_fine;
+  assign pwm_if.lead           = pwm_lead;
+  assign pwm_if.forced         = pwm_forced;
+  assign pwm_if.trail          = pwm_trail;
+  assign pwm_if.mid_on         = pwm_mid_on;
+  assign pwm_if.skipped        = pwm_skipped;
+  assign cfg_if.pwm            = cfg_pwm;
+  assign cfg_if.prot           = cfg_prot;
+  assign cfg_if.phase          = cfg_phase;
+  assign cfg_if.prot_glb       = cfg_prot_glb;
+  assign cfg_if.fault_clear    = cfg_fault_clear;
+  assign cfg_if.refc           = '0;
+  assign cfg_if.afe_rail       = '0;
+  assign cfg_if.comp           = '0;
+  assign cfg_if.phm            = '0;
+  assign cfg_if.atr            = '0;
+  assign cfg_if.bank           = '0;
+  assign cfg_if.bank_sel       = '0;
+  assign cfg_if.afe            = '0;
+  assign cfg_if.bal            = '0;
+  assign cfg_if.tlm            = '0;
+  assign cfg_if.rail_enable    = '0;
+  assign cfg_if.target_valid   = '0;
+  assign cfg_if.target         = '0;
+  assign cfg_if.tlm_clear      = 1'b0;
+  assign stat_if.log_pop       = log_pop;
+
+  vgv_prot u_prot (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .stage_fault(stage_fault),
+      .sample     (sample_if.sink),
+      .meas       (meas_if.sink),
+      .rail       (rail_if.sink),
+      .pwm        (pwm_if.sink),
+      .cfg        (cfg_if.unit),
+      .safe       (safe_if.prot),
+      .stat       (stat_if.prot_out),
+      .alert_oe   (alert_oe)
+  );
+
+  vgv_gate u_gate (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .pwm_if  (pwm_if.sink),
+      .safe_if (safe_if.sink),
+      .cfg_if  (cfg_if.unit),
+      .pwm_cmd (pwm_cmd),
+      .pwm_fine(pwm_cmd_fine)
+  );
+
+  // ENVIRONMENT
+  always_ff @(posedge clk) started_q <= 1'b1;
+
+  always_comb begin
+    if (!started_q) assume (!rst_n);
+  end
+
+  // PIN HISTORY
+  always_ff @(posedge clk) begin
+    fault_q[0] <= stage_fault;
+    fault_q[1] <= fault_q[0];
+    fault_q[2] <= fault_q[1];
+    run_q      <= {run_q[1:0], rst_n};
+  end
+
+  // PROPERTIES
+  // A pin seen high three cycles ago has its phase tri-state now.
+  for (genvar p = 0; p < NUM_PHASES; p++) begin : g_phase
+    always_comb begin
+      if (started_q && rst_n && (run_q == 3'b111)) begin
+        p_stage_safe : assert (!fault_q[2][p] || (pwm_cmd[p] == PWM_TRI));
+      end
+    end
+  end
+
+endmodule
