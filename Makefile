@@ -80,6 +80,15 @@ FORCE:
 clean:
 	rm -rf $(BUILD)
 
+# FORMAL: SymbiYosys proofs of unit properties (dv/formal), and the check
+# that a one-line fault in a copy of each proved module breaks its proof
+.PHONY: formal formal-faults
+formal:
+	python3 scripts/formal.py prove --work $(BUILD)/formal --jobs $(JOBS)
+
+formal-faults:
+	python3 scripts/formal.py faults --work $(BUILD)/formal_faults --jobs $(JOBS)
+
 # SYNTHESIS (outside CI): the stock OpenROAD flow on ASAP7, cells per unit,
 # then setup timing at the slow corner
 SYN_DIR    := $(abspath $(BUILD)/syn)

@@ -18,6 +18,9 @@ module vgv_host_apb_checker (
   a_ready_after_access :
   assert property (@(posedge clk) disable iff (!rst_n) pready |-> $past(req_valid));
 
+  a_ready_after_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |=> pready);
+
   a_ready_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready);
 

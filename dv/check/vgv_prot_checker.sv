@@ -4,6 +4,7 @@ module vgv_prot_checker
 (
     input logic                             clk,
     input logic                             rst_n,
+    input phase_mask_t                      stage_fault,
     input phase_mask_t                      stage,
     input logic            [NUM_PHASES-1:0] phase_rail,
     input phase_mask_t                      enable,
@@ -32,6 +33,9 @@ module vgv_prot_checker
         safe[p] |-> stage[p] || (enable[p] && down[phase_rail[p]]));
     a_low_in_safe :
     assert property (@(posedge clk) disable iff (!rst_n) safe_low[p] |-> safe[p]);
+    a_pin_safe :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stage_fault[p] |-> ##2 safe[p] && !safe_low[p]);
   end
 
   // SHUTDOWN AND POWER GOOD
@@ -58,6 +62,7 @@ endmodule
 bind vgv_prot vgv_prot_checker u_prot_checker (
     .clk         (clk),
     .rst_n       (rst_n),
+    .stage_fault (stage_fault),
     .stage       (stage),
     .phase_rail  (phase_rail),
     .enable      (phase_enable),

@@ -2,48 +2,48 @@
 module vgv_afe_iadc_formal
   import vgv_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input phase_mask_t                            mid_on,
-    input phase_mask_t                            trail,
-    input phase_mask_t                            skipped,
-    input logic        [NUM_RAILS-1:0]            rail_light,
-    input scale_t      [NUM_RAILS-1:0]            rail_scale,
-    input phase_mask_t                            enter,
-    input phase_mask_t                            leave,
-    input logic                                   req_ready,
-    input logic                                   rsp_valid,
-    input phase_idx_t                             rsp_chan,
-    input iadc_t                                  rsp_data,
-    input phase_cfg_t  [NUM_PHASES-1:0]           phase_cfg,
-    input logic                                   watch       // pick the accepted request to follow
+    input logic                         clk,
+    input logic                         rst_n,
+    input phase_mask_t                  mid_on,
+    input phase_mask_t                  trail,
+    input phase_mask_t                  skipped,
+    input logic        [ NUM_RAILS-1:0] rail_light,
+    input scale_t      [ NUM_RAILS-1:0] rail_scale,
+    input phase_mask_t                  enter,
+    input phase_mask_t                  leave,
+    input logic                         req_ready,
+    input logic                         rsp_valid,
+    input phase_idx_t                   rsp_chan,
+    input iadc_t                        rsp_data,
+    input phase_cfg_t  [NUM_PHASES-1:0] phase_cfg,
+    input logic                         watch        // pick the accepted request to follow
 );
 
   localparam int unsigned QUEUE_DEPTH = NUM_PHASES;
   localparam int unsigned OPEN_W = $clog2(QUEUE_DEPTH) + 2;
 
-  logic                                req_valid;
-  phase_idx_t                          req_chan;
-  phase_mask_t                         phase_valid;
-  cur_t        [NUM_PHASES-1:0]        phase_cur;
-  logic        [ NUM_RAILS-1:0]        rail_valid;
-  cur_sum_t    [ NUM_RAILS-1:0]        rail_cur;
-  phase_mask_t                         drop;
-  logic                                mismatch;
-  logic                                late;
+  logic                         req_valid;
+  phase_idx_t                   req_chan;
+  phase_mask_t                  phase_valid;
+  cur_t        [NUM_PHASES-1:0] phase_cur;
+  logic        [ NUM_RAILS-1:0] rail_valid;
+  cur_sum_t    [ NUM_RAILS-1:0] rail_cur;
+  phase_mask_t                  drop;
+  logic                         mismatch;
+  logic                         late;
 
-  logic                                started_q = 1'b0;
-  logic                                reset_seen_q = 1'b0;
-  logic                                accept;
-  logic                                req_valid_q;
-  logic                                req_ready_q;
-  phase_idx_t                          req_chan_q;
-  logic        [OPEN_W-1:0]            open_q;  // accepted, response not yet returned
-  logic                                tracked_q;
-  phase_idx_t                          tracked_chan_q;
-  logic        [OPEN_W-1:0]            ahead_q;  // responses due before the followed one
-  logic                                tracked_rsp;
-  logic                                tracked_rsp_q;
+  logic                         started_q = 1'b0;
+  logic                         reset_seen_q = 1'b0;
+  logic                         accept;
+  logic                         req_valid_q;
+  logic                         req_ready_q;
+  phase_idx_t                   req_chan_q;
+  logic        [    OPEN_W-1:0] open_q;  // accepted, response not yet returned
+  logic                         tracked_q;
+  phase_idx_t                   tracked_chan_q;
+  logic        [    OPEN_W-1:0] ahead_q;  // responses due before the followed one
+  logic                         tracked_rsp;
+  logic                         tracked_rsp_q;
 
   vgv_afe_iadc u_dut (
       .clk        (clk),
@@ -118,7 +118,10 @@ module vgv_afe_iadc_formal
 
   // QUEUE INVARIANTS
   // Strengthen the induction with the state of the tag queue, read through
-  // the hierarchy. A result that has arrived waits one cycle to retire.
+  // the hierarchy. A result that has arrived waits one cycle to retire. The
+  // fault runs leave these out, so that a fault shows on the property it
+  // breaks rather than on the bookkeeping.
+`ifndef VGV_FAULT_RUN
   localparam int unsigned PTR_W = $clog2(QUEUE_DEPTH);
 
   logic [PTR_W-1:0] tracked_slot;
@@ -130,18 +133,21 @@ module vgv_afe_iadc_formal
   always_comb begin
     if (reset_seen_q && rst_n) begin
       p_queue_count : assert (u_dut.u_tags.count == (open_q + OPEN_W'(u_dut.rsp_valid_q)));
-      p_queue_credit : assert ((u_dut.credit_q + OPEN_W'(req_valid) + u_dut.u_tags.count)
-          == OPEN_W'(QUEUE_DEPTH));
-      p_queue_ptr : assert ((u_dut.u_tags.wr_ptr_q - u_dut.u_tags.rd_ptr_q)
-          == PTR_W'(u_dut.u_tags.count));
+      p_queue_credit :
+      assert ((u_dut.credit_q + OPEN_W'(req_valid) + u_dut.u_tags.count) == OPEN_W'(QUEUE_DEPTH));
+      p_queue_ptr :
+      assert ((u_dut.u_tags.wr_ptr_q - u_dut.u_tags.rd_ptr_q) == PTR_W'(u_dut.u_tags.count));
       p_tracked_open : assert (!tracked_q || (ahead_q < open_q));
-      p_tracked_slot : assert (!tracked_q
+      p_tracked_slot :
+      assert (!tracked_q
           || (u_dut.u_tags.store_q[tracked_slot][PHASE_IDX_W-1:0] == tracked_chan_q));
-      p_tracked_head : assert (!tracked_rsp_q || (u_dut.rsp_chan_q == tracked_chan_q
+      p_tracked_head :
+      assert (!tracked_rsp_q || (u_dut.rsp_chan_q == tracked_chan_q
           && u_dut.u_tags.store_q[head_slot][PHASE_IDX_W-1:0] == tracked_chan_q
           && u_dut.u_tags.count != '0));
     end
   end
+`endif
 
   // PROPERTIES
   always_comb begin

@@ -9,7 +9,7 @@ module vgv_afe_tag_fifo_formal #(
     input logic             push,
     input logic [WIDTH-1:0] push_data,
     input logic             pop,
-    input logic             watch      // pick the pushed entry to follow
+    input logic             watch       // pick the pushed entry to follow
 );
 
   logic [  WIDTH-1:0] head;

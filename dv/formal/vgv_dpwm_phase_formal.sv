@@ -2,22 +2,22 @@
 module vgv_dpwm_phase_formal
   import vgv_pkg::*;
 (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          run,
-    input logic          enabled,
-    input logic          active,
-    input logic          crossing,
-    input logic          skip,
-    input logic          force_on,
-    input logic          blank,
-    input logic          blank_low,
-    input logic          de_mode,
-    input time_t         edge_time,
-    input dead_t         dead_rise,
-    input logic   [ 7:0] de_ratio,
-    input logic   [13:0] off_need,
-    input logic   [ 8:0] de_base
+    input logic         clk,
+    input logic         rst_n,
+    input logic         run,
+    input logic         enabled,
+    input logic         active,
+    input logic         crossing,
+    input logic         skip,
+    input logic         force_on,
+    input logic         blank,
+    input logic         blank_low,
+    input logic         de_mode,
+    input time_t        edge_time,
+    input dead_t        dead_rise,
+    input logic  [ 7:0] de_ratio,
+    input logic  [13:0] off_need,
+    input logic  [ 8:0] de_base
 );
 
   pwm_cmd_e state_q;

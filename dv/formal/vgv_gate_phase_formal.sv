@@ -74,10 +74,10 @@ module vgv_gate_phase_formal
       gap_q        <= GapMax;
       off_fine_q   <= '0;
     end else begin
-      prev_q     <= cmd_q;
-      safe_q     <= safe;
-      safe_low_q <= safe_low;
-      enable_q   <= enable;
+      prev_q      <= cmd_q;
+      safe_q      <= safe;
+      safe_low_q  <= safe_low;
+      enable_q    <= enable;
       dead_rise_q <= dead_rise;
       dead_fall_q <= dead_fall;
       if ((prev_q != PWM_TRI) && (cmd_q == PWM_TRI)) begin
@@ -97,7 +97,8 @@ module vgv_gate_phase_formal
   always_comb begin
     if (reset_seen_q && rst_n) begin
       p_legal : assert (cmd_q != pwm_cmd_e'(2'b11));
-      p_through_tri : assert (!((prev_q == PWM_HIGH) && (cmd_q == PWM_LOW))
+      p_through_tri :
+      assert (!((prev_q == PWM_HIGH) && (cmd_q == PWM_LOW))
           && !((prev_q == PWM_LOW) && (cmd_q == PWM_HIGH)));
       p_dead_rise : assert (!rise || (gap_q == GapMax) || (since_off >= {3'b0, dead_rise_q}));
       p_dead_fall : assert (!fall || (gap_q == GapMax) || (since_off >= {3'b0, dead_fall_q}));

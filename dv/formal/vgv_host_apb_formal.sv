@@ -2,41 +2,41 @@
 module vgv_host_apb_formal
   import vgv_regs_pkg::*;
 (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        psel,
-    input logic        penable,
-    input logic        pwrite,
-    input logic [11:0] paddr,
-    input logic [31:0] pwdata,
-    input logic [ 3:0] pstrb,
-    input word_t       rsp_rdata,
-    input logic        rsp_err
+    input logic         clk,
+    input logic         rst_n,
+    input logic         psel,
+    input logic         penable,
+    input logic         pwrite,
+    input logic  [11:0] paddr,
+    input logic  [31:0] pwdata,
+    input logic  [ 3:0] pstrb,
+    input word_t        rsp_rdata,
+    input logic         rsp_err
 );
 
-  logic             pready;
-  logic    [31:0]   prdata;
-  logic             pslverr;
-  reg_req_t         req;
-  logic             req_valid;
-  logic             owns_port;
+  logic            pready;
+  logic     [31:0] prdata;
+  logic            pslverr;
+  reg_req_t        req;
+  logic            req_valid;
+  logic            owns_port;
 
-  logic             started_q = 1'b0;
-  logic             rst_n_q;
-  logic             setup;
-  logic             access;
-  logic             setup_q;
-  logic             access_q;
-  logic             pready_q;
-  logic             pwrite_q;
-  logic    [11:0]   paddr_q;
-  logic    [31:0]   pwdata_q;
-  logic    [ 3:0]   pstrb_q;
-  logic             seen_q;  // setup of this transfer taken outside reset
-  logic    [ 1:0]   waits_q;  // access cycles of this transfer so far
-  word_t            rdata_q;
-  logic             err_q;
-  logic             due;
+  logic            started_q = 1'b0;
+  logic            rst_n_q;
+  logic            setup;
+  logic            access;
+  logic            setup_q;
+  logic            access_q;
+  logic            pready_q;
+  logic            pwrite_q;
+  logic     [11:0] paddr_q;
+  logic     [31:0] pwdata_q;
+  logic     [ 3:0] pstrb_q;
+  logic            seen_q;  // setup of this transfer taken outside reset
+  logic     [ 1:0] waits_q;  // access cycles of this transfer so far
+  word_t           rdata_q;
+  logic            err_q;
+  logic            due;
 
   vgv_host_apb u_dut (
       .clk      (clk),

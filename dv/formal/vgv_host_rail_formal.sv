@@ -28,28 +28,28 @@ module vgv_host_rail_formal
     input logic            power_on
 );
 
-  word_t                   rdata;
-  err_cause_e              cause;
-  rail_cfg_t               active;
-  coef_bank_t [       1:0] bank;
-  logic                    bank_sel;
-  logic                    enable;
-  logic                    target_valid;
-  dac_t                    target;
-  logic                    fault_clear;
-  logic                    commit_done;
-  logic                    swap_done;
-  logic                    rail_off;
-  logic       [      10:0] status;
+  word_t             rdata;
+  err_cause_e        cause;
+  rail_cfg_t         active;
+  coef_bank_t [ 1:0] bank;
+  logic              bank_sel;
+  logic              enable;
+  logic              target_valid;
+  dac_t              target;
+  logic              fault_clear;
+  logic              commit_done;
+  logic              swap_done;
+  logic              rail_off;
+  logic       [10:0] status;
 
-  logic                    started_q = 1'b0;
-  logic                    rst_n_q;
-  rail_cfg_t               shadow_q;  // shadow of the cycle before
-  rail_cfg_t               active_q;
-  logic                    commit_done_q;
-  logic                    pending_q;
-  logic                    bank_sel_q;
-  logic                    swap_done_q;
+  logic              started_q = 1'b0;
+  logic              rst_n_q;
+  rail_cfg_t         shadow_q;  // shadow of the cycle before
+  rail_cfg_t         active_q;
+  logic              commit_done_q;
+  logic              pending_q;
+  logic              bank_sel_q;
+  logic              swap_done_q;
 
   vgv_host_rail u_dut (
       .clk         (clk),

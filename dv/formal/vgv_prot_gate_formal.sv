@@ -2,52 +2,52 @@
 module vgv_prot_gate_formal
   import vgv_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input phase_mask_t                            stage_fault,
+    input logic        clk,
+    input logic        rst_n,
+    input phase_mask_t stage_fault,
 
     // FREE UNIT INPUTS
-    input logic            [ NUM_RAILS-1:0]       sample_valid,
-    input err_t            [ NUM_RAILS-1:0]       sample_err,
-    input logic            [ NUM_RAILS-1:0]       sample_stale,
-    input logic            [ NUM_RAILS-1:0]       sample_sense_fault,
-    input phase_mask_t                            phase_valid,
-    input cur_t            [NUM_PHASES-1:0]       phase_cur,
-    input logic            [ NUM_RAILS-1:0]       rail_valid,
-    input cur_sum_t        [ NUM_RAILS-1:0]       rail_cur,
-    input logic                                   vin_valid,
-    input vt_t                                    vin,
-    input logic                                   temp_valid,
-    input logic signed     [      VT_W-1:0]       temp,
-    input rail_state_e     [ NUM_RAILS-1:0]       rail_state,
-    input logic            [ NUM_RAILS-1:0]       rail_run,
-    input logic            [ NUM_RAILS-1:0]       rail_ss_done,
-    input logic            [ NUM_RAILS-1:0]       rail_ramp_busy,
-    input logic            [ NUM_RAILS-1:0]       rail_settled,
-    input dac_t            [ NUM_RAILS-1:0]       rail_dac,
-    input dac_t            [ NUM_RAILS-1:0]       rail_vref,
-    input pwm_cmd_e        [NUM_PHASES-1:0]       pwm_state,
-    input fine_t           [NUM_PHASES-1:0]       pwm_fine,
-    input phase_mask_t                            pwm_lead,
-    input phase_mask_t                            pwm_forced,
-    input phase_mask_t                            pwm_trail,
-    input phase_mask_t                            pwm_mid_on,
-    input phase_mask_t                            pwm_skipped,
-    input pwm_cfg_t        [ NUM_RAILS-1:0]       cfg_pwm,
-    input prot_cfg_t       [ NUM_RAILS-1:0]       cfg_prot,
-    input phase_cfg_t      [NUM_PHASES-1:0]       cfg_phase,
-    input prot_glb_cfg_t                          cfg_prot_glb,
-    input logic            [ NUM_RAILS-1:0]       cfg_fault_clear,
-    input logic                                   log_pop
+    input logic          [ NUM_RAILS-1:0] sample_valid,
+    input err_t          [ NUM_RAILS-1:0] sample_err,
+    input logic          [ NUM_RAILS-1:0] sample_stale,
+    input logic          [ NUM_RAILS-1:0] sample_sense_fault,
+    input phase_mask_t                    phase_valid,
+    input cur_t          [NUM_PHASES-1:0] phase_cur,
+    input logic          [ NUM_RAILS-1:0] rail_valid,
+    input cur_sum_t      [ NUM_RAILS-1:0] rail_cur,
+    input logic                           vin_valid,
+    input vt_t                            vin,
+    input logic                           temp_valid,
+    input logic signed   [      VT_W-1:0] temp,
+    input rail_state_e   [ NUM_RAILS-1:0] rail_state,
+    input logic          [ NUM_RAILS-1:0] rail_run,
+    input logic          [ NUM_RAILS-1:0] rail_ss_done,
+    input logic          [ NUM_RAILS-1:0] rail_ramp_busy,
+    input logic          [ NUM_RAILS-1:0] rail_settled,
+    input dac_t          [ NUM_RAILS-1:0] rail_dac,
+    input dac_t          [ NUM_RAILS-1:0] rail_vref,
+    input pwm_cmd_e      [NUM_PHASES-1:0] pwm_state,
+    input fine_t         [NUM_PHASES-1:0] pwm_fine,
+    input phase_mask_t                    pwm_lead,
+    input phase_mask_t                    pwm_forced,
+    input phase_mask_t                    pwm_trail,
+    input phase_mask_t                    pwm_mid_on,
+    input phase_mask_t                    pwm_skipped,
+    input pwm_cfg_t      [ NUM_RAILS-1:0] cfg_pwm,
+    input prot_cfg_t     [ NUM_RAILS-1:0] cfg_prot,
+    input phase_cfg_t    [NUM_PHASES-1:0] cfg_phase,
+    input prot_glb_cfg_t                  cfg_prot_glb,
+    input logic          [ NUM_RAILS-1:0] cfg_fault_clear,
+    input logic                           log_pop
 );
 
-  pwm_cmd_e    [NUM_PHASES-1:0] pwm_cmd;
-  fine_t       [NUM_PHASES-1:0] pwm_cmd_fine;
-  logic                         alert_oe;
+  pwm_cmd_e [NUM_PHASES-1:0] pwm_cmd;
+  fine_t [NUM_PHASES-1:0] pwm_cmd_fine;
+  logic alert_oe;
 
-  logic                         started_q = 1'b0;
-  phase_mask_t                  fault_q     [3];  // pin levels one to three cycles back
-  logic        [           2:0] run_q;  // reset released in each of those cycles
+  logic started_q = 1'b0;
+  phase_mask_t fault_q[3];  // pin levels one to three cycles back
+  logic [2:0] run_q;  // reset released in each of those cycles
 
   vgv_sample_if sample_if ();
   vgv_meas_if meas_if ();
