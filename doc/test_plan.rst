@@ -932,7 +932,314 @@ Not yet tested
   fails today for another reason (see the README).
 - The light-load current scaling and the late-result counter of ``vgv_afe`` are
   reached by ``top_phm_light`` but not compared with a model.
-- Coverage, formal proofs, layout and a gate-level run. These are not set up yet.
+- Coverage, layout and a gate-level run. These are not set up yet.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on small harnesses in ``dv/formal/``. Each harness
+instantiates one unit module, or the protection unit with the gate stage, with
+free inputs. It assumes only what the specification guarantees at those inputs
+and states each property as an immediate assertion, which is the form that Yosys
+takes. The same properties are written as concurrent assertions in the bound
+checkers of ``dv/check/``, so Verilator checks them in every test that
+instantiates the unit. A job passes only when sby reports PASS. A failed or
+undecided job, or one that runs past 300 s, fails the target.
+
+Every job is a full proof. The smtbmc jobs use k-induction with yices at the depth
+given in their ``.sby`` file, and the others use abc pdr. No job is bounded. The
+harnesses assume a reset in the first cycle and, where a unit needs them, the
+following input rules:
+
+- ``vgv_gate_phase``: the requested state is one of the three legal codes, and
+  both dead times are at least 32 fine steps, because the register file refuses
+  less. A dead time may change in any cycle, and each change at the pins is
+  checked against the setting of the cycle that decided it.
+- ``vgv_afe_tag_fifo``: no push into a full queue and no pop from an empty one.
+  The credit count of the sequencer provides this, and the ``afe_iadc`` job proves
+  it.
+- ``vgv_afe_iadc``: the ADC returns one response per accepted request, at least
+  one cycle later and in order, as the current-ADC port section of the interface
+  specification states.
+- ``vgv_host_apb``: the master keeps APB4 outside reset. It may abandon a
+  transfer at a reset.
+
+The queue and order properties follow one entry, chosen by a free input when it
+is pushed or accepted, and check that it leaves at the position its
+predecessors give it. Any entry may be chosen, so the check covers every entry.
+The ``afe_iadc`` job also proves six invariants of the credit count and the tag
+queue, read through the hierarchy, which let its induction close in three steps.
+The ``prot_gate`` job joins ``vgv_prot`` and ``vgv_gate`` with all 16 phases and
+every other input free, so the 3-cycle bound holds whatever else the protection
+unit decides in the same cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 34 16 18
+
+   * - Job
+     - Property
+     - Statement
+     - Proof
+     - Checker assertion
+   * - ``gate_phase``
+     - ``p_legal``, ``p_through_tri``
+     - The command is never 2'b11, and it never goes between HIGH and LOW
+       without TRI in between.
+     - k-induction, depth 24
+     - ``a_legal``, ``a_through_tri``
+   * - ``gate_phase``
+     - ``p_dead_rise``, ``p_dead_fall``
+     - A turn-on from TRI comes at least the dead time after the last turn-off,
+       counted in fine steps.
+     - k-induction, depth 24
+     - ``a_dead_rise``, ``a_dead_fall``
+   * - ``gate_phase``
+     - ``p_safe_off``, ``p_safe_tri``, ``p_disabled_tri``
+     - One cycle after a safe request the command is not HIGH, and it is TRI
+       unless the safe state is low. A disabled phase is TRI.
+     - k-induction, depth 24
+     - ``a_no_high_when_safe``, ``a_safe_tri``, ``a_disabled_tri``
+   * - ``prot_gate``
+     - ``p_stage_safe``
+     - A stage-fault pin high in cycle n leaves its phase TRI in cycle n+3.
+     - k-induction, depth 4
+     - ``a_pin_safe`` with ``a_safe_tri``
+   * - ``tag_fifo``
+     - ``p_empty``, ``p_in_order``
+     - The empty flag follows the count of pushes and pops, and every tag leaves
+       in push order with its value (four entries).
+     - pdr
+     - ``a_empty``, ``a_in_order``, ``a_no_overflow``, ``a_no_underflow``
+   * - ``afe_iadc``
+     - ``p_hold``
+     - A request that is not accepted stays valid with the same channel.
+     - k-induction, depth 3
+     - ``a_iadc_hold``
+   * - ``afe_iadc``
+     - ``p_credit``
+     - Outstanding and presented requests never exceed the 16 tags.
+     - k-induction, depth 3
+     - ``a_credit``
+   * - ``afe_iadc``
+     - ``p_matched``
+     - The response of every accepted request is matched to its own tag, in
+       order, and never counted as a mismatch.
+     - k-induction, depth 3
+     - ``a_result_in_order``
+   * - ``dpwm_phase``
+     - ``p_lead_per_crossing``
+     - Every leading edge not forced by the transient engine uses up a crossing
+       of the phase offset, so a phase fires at most once per period.
+     - pdr
+     - ``a_lead_per_crossing``
+   * - ``dpwm_phase``
+     - ``p_one_sample``, ``p_lead_state``
+     - The mid-on trigger fires at most once per pulse, and a leading edge
+       always shows HIGH.
+     - pdr
+     - ``a_mid_once``, ``a_lead_from_off``
+   * - ``host_apb``
+     - ``p_no_ready_in_reset``, ``p_one_wait``
+     - PREADY is low in reset. A transfer whose setup phase came outside reset
+       completes in its second access cycle and in no other cycle, and an
+       abandoned transfer never completes.
+     - pdr
+     - ``a_ready_low_in_reset``, ``a_ready_after_one_wait``,
+       ``a_ready_after_access``
+   * - ``host_apb``
+     - ``p_response``, ``p_one_request``
+     - PRDATA and PSLVERR at completion are those of the first access cycle,
+       which is the only cycle that sends the request to the register file.
+     - pdr
+     - ``a_response``, ``a_one_request``
+   * - ``host_rail``
+     - ``p_commit_copies``, ``p_active_held``, ``p_commit_at_wrap``
+     - A commit takes place only at a wrap and copies the whole shadow record to
+       the active record in one cycle. The active record changes at no other
+       time.
+     - k-induction, depth 2
+     - ``a_commit_copies``, ``a_active_at_wrap``, ``a_active_is_shadow``
+   * - ``host_rail``
+     - ``p_shadow_held``, ``p_swap_at_wrap``
+     - The shadow record holds while a commit is pending, and the active bank
+       flips exactly when a swap is applied.
+     - k-induction, depth 2
+     - ``a_shadow_frozen_while_pending``, ``a_bank_flips_at_wrap``,
+       ``a_swap_flips``
+
+The run of ``make formal`` on this landing, with four jobs in parallel on a
+shared machine, took the times below. The whole target took under one minute.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20
+
+   * - Job
+     - Engine
+     - Result
+     - Time (s)
+   * - ``afe_iadc``
+     - smtbmc yices
+     - PASS
+     - 7.5
+   * - ``dpwm_phase``
+     - abc pdr
+     - PASS
+     - 8.8
+   * - ``gate_phase``
+     - smtbmc yices
+     - PASS
+     - 43.0
+   * - ``host_apb``
+     - abc pdr
+     - PASS
+     - 4.7
+   * - ``host_rail``
+     - smtbmc yices
+     - PASS
+     - 16.6
+   * - ``prot_gate``
+     - smtbmc yices
+     - PASS
+     - 20.6
+   * - ``tag_fifo``
+     - abc pdr
+     - PASS
+     - 8.8
+
+The ordering of the phase table (offsets round(kP/N) ascending with the mask) has
+no formal job, because the build runs through a multiplier over 16 steps. It is
+checked for every period and count by ``phm_offsets`` and at the pins by the pin
+checker. The over-voltage and averaged fault paths to the gates are measured only
+in simulation, by the protection monitor.
+
+Deliberate faults in the proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make formal-faults`` checks that every proof can fail. It applies each row of
+``dv/formal/faults.tsv``, a one-line change, to a copy of ``rtl/`` and
+``dv/formal/`` and runs the row's job on the copy. A row counts as caught only
+when the job fails with a counterexample of the row's property. The copies check
+a base case of 24 steps, so that a fault which a short induction would leave
+undecided shows a trace. The ``afe_iadc`` copies leave out the six helper
+invariants, so that a fault shows on the property itself. Row F11 needs 17
+outstanding requests, which takes smtbmc longer than the 300 s limit, so it runs
+with abc pdr. The product is never changed. Every row was caught in the run on
+this landing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 48 24
+
+   * - Row
+     - Module
+     - Fault
+     - Failed property
+   * - F1
+     - ``vgv_gate_phase``
+     - The low-side turn-on of the safe state drives 2'b11.
+     - ``p_legal``
+   * - F2
+     - ``vgv_gate_phase``
+     - A change from HIGH goes to the requested state without TRI.
+     - ``p_through_tri``
+   * - F3
+     - ``vgv_gate_phase``
+     - A high-side turn-on is allowed one cycle early.
+     - ``p_dead_rise``
+   * - F4
+     - ``vgv_gate_phase``
+     - A low-side turn-on is allowed one cycle early.
+     - ``p_dead_fall``
+   * - F5
+     - ``vgv_gate_phase``
+     - A safe request turns off only a phase that is LOW.
+     - ``p_safe_off``
+   * - F6
+     - ``vgv_gate_phase``
+     - Every safe state turns the low side on.
+     - ``p_safe_tri``
+   * - F7
+     - ``vgv_gate_phase``
+     - The enable is ignored.
+     - ``p_disabled_tri``
+   * - F8
+     - ``vgv_afe_tag_fifo``
+     - The write pointer stalls on a push with a pop.
+     - ``p_in_order``
+   * - F9
+     - ``vgv_afe_tag_fifo``
+     - A pop does not lower the count.
+     - ``p_empty``
+   * - F10
+     - ``vgv_afe_iadc``
+     - A new request may replace one that waits for ready.
+     - ``p_hold``
+   * - F11
+     - ``vgv_afe_iadc``
+     - Requests are issued without credit.
+     - ``p_credit``
+   * - F12
+     - ``vgv_afe_iadc``
+     - A mismatched response does not retire its tag.
+     - ``p_matched``
+   * - F13
+     - ``vgv_dpwm_phase``
+     - A crossing stays pending after its leading edge.
+     - ``p_lead_per_crossing``
+   * - F14
+     - ``vgv_dpwm_phase``
+     - The mid-on trigger stays armed after it fires.
+     - ``p_one_sample``
+   * - F15
+     - ``vgv_dpwm_phase``
+     - A leading edge goes to the rest state instead of HIGH.
+     - ``p_lead_state``
+   * - F16
+     - ``vgv_host_apb``
+     - PREADY is not gated by reset.
+     - ``p_no_ready_in_reset``
+   * - F17
+     - ``vgv_host_apb``
+     - PREADY follows PSEL.
+     - ``p_one_wait``
+   * - F18
+     - ``vgv_host_apb``
+     - PRDATA takes the write data.
+     - ``p_response``
+   * - F19
+     - ``vgv_host_apb``
+     - Every access cycle sends a request.
+     - ``p_one_request``
+   * - F20
+     - ``vgv_host_rail``
+     - A commit copies only the modulator fields.
+     - ``p_commit_copies``
+   * - F21
+     - ``vgv_host_rail``
+     - The active record follows the shadow while a commit is pending.
+     - ``p_active_held``
+   * - F22
+     - ``vgv_host_rail``
+     - A commit does not wait for the wrap.
+     - ``p_commit_at_wrap``
+   * - F23
+     - ``vgv_host_rail``
+     - Shadow writes are not refused while a commit is pending.
+     - ``p_shadow_held``
+   * - F24
+     - ``vgv_host_rail``
+     - An applied swap does not flip the bank.
+     - ``p_swap_at_wrap``
+   * - F25
+     - ``vgv_prot``
+     - The synchronized stage flag does not reach the safe request.
+     - ``p_stage_safe``
+   * - F26
+     - ``vgv_gate_phase``
+     - A leading edge takes priority over a safe request.
+     - ``p_stage_safe``
 
 Mutants
 -------

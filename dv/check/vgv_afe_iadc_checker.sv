@@ -29,6 +29,10 @@ module vgv_afe_iadc_checker
     end
   end
 
+  a_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) model_q.size() + int'(req_valid) <= 16)
+  else $error("more requests open and presented than the 16 tags");
+
   a_result_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_seen_q |-> mismatch == !rsp_due_q)
   else $error("current result matched out of order");

@@ -7,7 +7,9 @@ module vgv_host_apb_checker (
     input logic pready,
     input logic pslverr,
     input logic [31:0] prdata,
-    input logic req_valid
+    input logic req_valid,
+    input logic [31:0] rsp_rdata,
+    input logic rsp_err
 );
 
   // APB REQUEST
@@ -20,6 +22,16 @@ module vgv_host_apb_checker (
 
   a_ready_after_one_wait :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |=> pready);
+
+  a_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |=> !req_valid);
+
+  a_response :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |=> prdata == $past(
+      rsp_rdata
+  ) && pslverr == $past(
+      rsp_err
+  ));
 
   a_ready_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready);
@@ -43,5 +55,7 @@ bind vgv_host_apb vgv_host_apb_checker u_checker (
     .pready   (pready),
     .pslverr  (pslverr),
     .prdata   (prdata),
-    .req_valid(req_valid)
+    .req_valid(req_valid),
+    .rsp_rdata(rsp_rdata),
+    .rsp_err  (rsp_err)
 );

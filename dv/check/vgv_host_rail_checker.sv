@@ -9,7 +9,9 @@ module vgv_host_rail_checker (
     input logic [64*32-1:0] active_q,
     input logic [64*32-1:0] shadow_q,
     input logic target_valid,
-    input logic fault_clear
+    input logic fault_clear,
+    input logic commit_done,
+    input logic swap_done
 );
 
   // COMMIT AND SWAP
@@ -25,6 +27,14 @@ module vgv_host_rail_checker (
       active_q
   ) |-> active_q == $past(
       shadow_q
+  ));
+
+  a_commit_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_done |=> active_q == $past(shadow_q));
+
+  a_swap_flips :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_done |=> bank_sel_q != $past(
+      bank_sel_q
   ));
 
   a_shadow_frozen_while_pending :
@@ -66,5 +76,7 @@ bind vgv_host_rail vgv_host_rail_checker u_checker (
     .active_q        (active_q),
     .shadow_q        (shadow_q),
     .target_valid    (target_valid),
-    .fault_clear     (fault_clear)
+    .fault_clear     (fault_clear),
+    .commit_done     (commit_done),
+    .swap_done       (swap_done)
 );
