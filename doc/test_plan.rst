@@ -971,7 +971,8 @@ The ``afe_iadc`` job also proves six invariants of the credit count and the tag
 queue, read through the hierarchy, which let its induction close in three steps.
 The ``prot_gate`` job joins ``vgv_prot`` and ``vgv_gate`` with all 16 phases and
 every other input free, so the 3-cycle bound holds whatever else the protection
-unit decides in the same cycles.
+unit decides in the same cycles. Its harness takes the error samples at the input
+of ``vgv_prot``, which is cycle n+1 for a sample at the port.
 
 .. list-table::
    :header-rows: 1
@@ -1005,6 +1006,15 @@ unit decides in the same cycles.
      - A stage-fault pin high in cycle n leaves its phase TRI in cycle n+3.
      - k-induction, depth 4
      - ``a_pin_safe`` with ``a_safe_tri``
+   * - ``prot_gate``
+     - ``p_ovp_safe``
+     - An over-voltage sample at the error port in cycle n leaves no enabled
+       phase of its rail HIGH in cycle n+3. The sample is judged by the rule of
+       the protection specification, Vout = ``dac`` - 2 ``err`` against
+       ``ovp_level`` of cycle n, or a full-scale sample outside stop.
+     - k-induction, depth 4
+     - ``a_ovp_down``, ``a_full_scale_ovp`` with ``a_rail_safe`` and
+       ``a_no_high_when_safe``
    * - ``tag_fifo``
      - ``p_empty``, ``p_in_order``
      - The empty flag follows the count of pushes and pops, and every tag leaves
@@ -1111,8 +1121,8 @@ shared machine, took the times below. The whole target took under one minute.
 The ordering of the phase table (offsets round(kP/N) ascending with the mask) has
 no formal job, because the build runs through a multiplier over 16 steps. It is
 checked for every period and count by ``phm_offsets`` and at the pins by the pin
-checker. The over-voltage and averaged fault paths to the gates are measured only
-in simulation, by the protection monitor.
+checker. The averaged fault paths to the gates are measured only in simulation,
+by the protection monitor.
 
 Deliberate faults in the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1240,6 +1250,10 @@ this landing.
      - ``vgv_gate_phase``
      - A leading edge takes priority over a safe request.
      - ``p_stage_safe``
+   * - F27
+     - ``vgv_prot_rail``
+     - The over-voltage compare takes the under-voltage margin.
+     - ``p_ovp_safe``
 
 Mutants
 -------

@@ -17,6 +17,8 @@ module vgv_prot_checker
     input logic            [ NUM_RAILS-1:0] ss_done,
     input logic            [ NUM_RAILS-1:0] sample_valid,
     input err_t            [ NUM_RAILS-1:0] err,
+    input dac_t            [ NUM_RAILS-1:0] dac,
+    input prot_cfg_t       [ NUM_RAILS-1:0] prot_cfg,
     input prot_rail_stat_t [ NUM_RAILS-1:0] stat,
     input logic                             alert_oe
 );
@@ -40,6 +42,24 @@ module vgv_prot_checker
 
   // SHUTDOWN AND POWER GOOD
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
+    dac_t dac_q;  // DAC code and level of the cycle before the sample
+    dac_t ovp_level_q;
+    logic live_q;  // that cycle was out of reset
+    logic signed [DAC_W+1:0] vout;
+
+    always_ff @(posedge clk) begin
+      dac_q       <= dac[r];
+      ovp_level_q <= prot_cfg[r].ovp_level;
+      live_q      <= rst_n;
+    end
+
+    assign vout = $signed({2'b00, dac_q}) - ((DAC_W + 2)'(err[r]) <<< 1);
+
+    a_ovp_down :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        live_q && sample_valid[r] && run[r] && (vout > $signed(
+        {2'b00, ovp_level_q}
+    )) |=> down[r]);
     a_full_scale_ovp :
     assert property (@(posedge clk) disable iff (!rst_n)
         sample_valid[r] && run[r] && (state[r] != RAIL_STOP) && (err[r] == err_t'(-256))
@@ -75,6 +95,8 @@ bind vgv_prot vgv_prot_checker u_prot_checker (
     .ss_done     (rail.ss_done),
     .sample_valid(sample.valid),
     .err         (sample.err),
+    .dac         (rail.dac),
+    .prot_cfg    (cfg.prot),
     .stat        (stat.prot),
     .alert_oe    (alert_oe)
 );

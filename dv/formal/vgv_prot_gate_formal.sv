@@ -48,6 +48,12 @@ module vgv_prot_gate_formal
   logic started_q = 1'b0;
   phase_mask_t fault_q[3];  // pin levels one to three cycles back
   logic [2:0] run_q;  // reset released in each of those cycles
+  dac_t [NUM_RAILS-1:0] dac_q;  // DAC code and level of the cycle before
+  dac_t [NUM_RAILS-1:0] ovp_level_q;
+  logic signed [DAC_W+1:0] vout[NUM_RAILS];  // output rebuilt in DAC units
+  logic [NUM_RAILS-1:0] over;
+  logic [NUM_RAILS-1:0] over_q;
+  phase_mask_t ovp_hit_q;  // phases that must be off now
 
   vgv_sample_if sample_if ();
   vgv_meas_if meas_if ();
@@ -144,12 +150,35 @@ module vgv_prot_gate_formal
     run_q      <= {run_q[1:0], rst_n};
   end
 
+  // OVER-VOLTAGE SAMPLES
+  // The sample reaches the unit in cycle n+1 and is judged against the DAC
+  // code and level of cycle n.
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
+    assign vout[r] = $signed({2'b00, dac_q[r]}) - ((DAC_W + 2)'(sample_err[r]) <<< 1);
+    assign over[r] = sample_valid[r] && rail_run[r]
+        && (((sample_err[r] == err_t'(-256)) && (rail_state[r] != RAIL_STOP))
+        || (vout[r] > $signed(
+        {2'b00, ovp_level_q[r]}
+    )));
+  end
+
+  always_ff @(posedge clk) begin
+    dac_q  <= rail_dac;
+    over_q <= over;
+    for (int r = 0; r < NUM_RAILS; r++) ovp_level_q[r] <= cfg_prot[r].ovp_level;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      ovp_hit_q[p] <= cfg_phase[p].enable && over_q[cfg_phase[p].rail];
+    end
+  end
+
   // PROPERTIES
-  // A pin seen high three cycles ago has its phase tri-state now.
+  // A pin seen high three cycles ago has its phase tri-state now, and no
+  // phase of a rail that took an over-voltage sample two cycles ago is high.
   for (genvar p = 0; p < NUM_PHASES; p++) begin : g_phase
     always_comb begin
       if (started_q && rst_n && (run_q == 3'b111)) begin
         p_stage_safe : assert (!fault_q[2][p] || (pwm_cmd[p] == PWM_TRI));
+        p_ovp_safe : assert (!ovp_hit_q[p] || (pwm_cmd[p] != PWM_HIGH));
       end
     end
   end
