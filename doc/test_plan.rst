@@ -1136,7 +1136,9 @@ undecided shows a trace. The ``afe_iadc`` copies leave out the six helper
 invariants, so that a fault shows on the property itself. Row F11 needs 17
 outstanding requests, which takes smtbmc longer than the 300 s limit, so it runs
 with abc pdr. The product is never changed. Every row was caught in the run on
-this landing.
+this landing. To see that the checker assertions fire as well, we ran F12 with
+``afe_smoke`` and F13 with ``dpwm_unit`` on copies of the tree, and
+``a_result_in_order`` and ``a_lead_per_crossing`` stopped the tests.
 
 .. list-table::
    :header-rows: 1

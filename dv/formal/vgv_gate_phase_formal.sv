@@ -12,7 +12,10 @@ module vgv_gate_phase_formal
     input logic     safe_low,
     input logic     enable,
     input dead_t    dead_rise,
-    input dead_t    dead_fall
+    input dead_t    dead_fall,
+    input logic     skipped,
+    input logic     active,
+    input logic     cut
 );
 
   // Sixteen cycles exceed the longest dead time, so the gap count saturates there.
@@ -35,6 +38,8 @@ module vgv_gate_phase_formal
   logic                rise;
   logic                fall;
 
+  // The cut-hold inputs (skipped, active, cut) connect implicitly, so the
+  // harness serves the gate phase with or without them.
   vgv_gate_phase u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -48,7 +53,8 @@ module vgv_gate_phase_formal
       .dead_rise(dead_rise),
       .dead_fall(dead_fall),
       .cmd_q    (cmd_q),
-      .fine_q   (fine_q)
+      .fine_q   (fine_q),
+      .*
   );
 
   // ENVIRONMENT
