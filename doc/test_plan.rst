@@ -972,7 +972,8 @@ queue, read through the hierarchy, which let its induction close in three steps.
 The ``prot_gate`` job joins ``vgv_prot`` and ``vgv_gate`` with all 16 phases and
 every other input free, so the 3-cycle bound holds whatever else the protection
 unit decides in the same cycles. Its harness takes the error samples at the input
-of ``vgv_prot``, which is cycle n+1 for a sample at the port.
+of ``vgv_prot``, which is cycle n+1 for a sample at the port. The sample register
+of ``vgv_afe`` in front of it is not part of the job.
 
 .. list-table::
    :header-rows: 1
