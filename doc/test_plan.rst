@@ -1080,7 +1080,7 @@ of ``vgv_afe`` in front of it is not part of the job.
        ``a_swap_flips``
 
 The run of ``make formal`` on this landing, with four jobs in parallel on a
-shared machine, took the times below. The whole target took under one minute.
+shared machine, took the times below and 26 s in all.
 
 .. list-table::
    :header-rows: 1
@@ -1093,31 +1093,31 @@ shared machine, took the times below. The whole target took under one minute.
    * - ``afe_iadc``
      - smtbmc yices
      - PASS
-     - 7.5
+     - 5.1
    * - ``dpwm_phase``
      - abc pdr
      - PASS
-     - 8.8
+     - 4.6
    * - ``gate_phase``
      - smtbmc yices
      - PASS
-     - 43.0
+     - 25.4
    * - ``host_apb``
      - abc pdr
      - PASS
-     - 4.7
+     - 3.4
    * - ``host_rail``
      - smtbmc yices
      - PASS
-     - 16.6
+     - 12.1
    * - ``prot_gate``
      - smtbmc yices
      - PASS
-     - 20.6
+     - 12.4
    * - ``tag_fifo``
      - abc pdr
      - PASS
-     - 8.8
+     - 8.5
 
 The ordering of the phase table (offsets round(kP/N) ascending with the mask) has
 no formal job, because the build runs through a multiplier over 16 steps. It is
