@@ -16,6 +16,7 @@ module vgv_afe_iadc_formal
     input phase_idx_t                   rsp_chan,
     input iadc_t                        rsp_data,
     input phase_cfg_t  [NUM_PHASES-1:0] phase_cfg,
+    input logic        [ NUM_RAILS-1:0] rail_stop,
     input logic                         watch        // pick the accepted request to follow
 );
 
@@ -45,6 +46,7 @@ module vgv_afe_iadc_formal
   logic                         tracked_rsp;
   logic                         tracked_rsp_q;
 
+  // Inputs that the sequencer may not have (rail_stop) connect implicitly.
   vgv_afe_iadc u_dut (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -68,7 +70,8 @@ module vgv_afe_iadc_formal
       .rail_cur   (rail_cur),
       .drop       (drop),
       .mismatch   (mismatch),
-      .late       (late)
+      .late       (late),
+      .*
   );
 
   // ENVIRONMENT

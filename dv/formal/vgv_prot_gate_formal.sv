@@ -7,38 +7,52 @@ module vgv_prot_gate_formal
     input phase_mask_t stage_fault,
 
     // FREE UNIT INPUTS
-    input logic          [ NUM_RAILS-1:0] sample_valid,
-    input err_t          [ NUM_RAILS-1:0] sample_err,
-    input logic          [ NUM_RAILS-1:0] sample_stale,
-    input logic          [ NUM_RAILS-1:0] sample_sense_fault,
-    input phase_mask_t                    phase_valid,
-    input cur_t          [NUM_PHASES-1:0] phase_cur,
-    input logic          [ NUM_RAILS-1:0] rail_valid,
-    input cur_sum_t      [ NUM_RAILS-1:0] rail_cur,
-    input logic                           vin_valid,
-    input vt_t                            vin,
-    input logic                           temp_valid,
-    input logic signed   [      VT_W-1:0] temp,
-    input rail_state_e   [ NUM_RAILS-1:0] rail_state,
-    input logic          [ NUM_RAILS-1:0] rail_run,
-    input logic          [ NUM_RAILS-1:0] rail_ss_done,
-    input logic          [ NUM_RAILS-1:0] rail_ramp_busy,
-    input logic          [ NUM_RAILS-1:0] rail_settled,
-    input dac_t          [ NUM_RAILS-1:0] rail_dac,
-    input dac_t          [ NUM_RAILS-1:0] rail_vref,
-    input pwm_cmd_e      [NUM_PHASES-1:0] pwm_state,
-    input fine_t         [NUM_PHASES-1:0] pwm_fine,
-    input phase_mask_t                    pwm_lead,
-    input phase_mask_t                    pwm_forced,
-    input phase_mask_t                    pwm_trail,
-    input phase_mask_t                    pwm_mid_on,
-    input phase_mask_t                    pwm_skipped,
-    input pwm_cfg_t      [ NUM_RAILS-1:0] cfg_pwm,
-    input prot_cfg_t     [ NUM_RAILS-1:0] cfg_prot,
-    input phase_cfg_t    [NUM_PHASES-1:0] cfg_phase,
-    input prot_glb_cfg_t                  cfg_prot_glb,
-    input logic          [ NUM_RAILS-1:0] cfg_fault_clear,
-    input logic                           log_pop
+    input logic          [ NUM_RAILS-1:0]      sample_valid,
+    input err_t          [ NUM_RAILS-1:0]      sample_err,
+    input logic          [ NUM_RAILS-1:0]      sample_stale,
+    input logic          [ NUM_RAILS-1:0]      sample_sense_fault,
+    input phase_mask_t                         phase_valid,
+    input cur_t          [NUM_PHASES-1:0]      phase_cur,
+    input logic          [ NUM_RAILS-1:0]      rail_valid,
+    input cur_sum_t      [ NUM_RAILS-1:0]      rail_cur,
+    input logic                                vin_valid,
+    input vt_t                                 vin,
+    input logic                                temp_valid,
+    input logic signed   [      VT_W-1:0]      temp,
+    input rail_state_e   [ NUM_RAILS-1:0]      rail_state,
+    input logic          [ NUM_RAILS-1:0]      rail_run,
+    input logic          [ NUM_RAILS-1:0]      rail_ss_done,
+    input logic          [ NUM_RAILS-1:0]      rail_ramp_busy,
+    input logic          [ NUM_RAILS-1:0]      rail_settled,
+    input dac_t          [ NUM_RAILS-1:0]      rail_dac,
+    input dac_t          [ NUM_RAILS-1:0]      rail_vref,
+    input pwm_cmd_e      [NUM_PHASES-1:0]      pwm_state,
+    input fine_t         [NUM_PHASES-1:0]      pwm_fine,
+    input phase_mask_t                         pwm_lead,
+    input phase_mask_t                         pwm_forced,
+    input phase_mask_t                         pwm_trail,
+    input phase_mask_t                         pwm_mid_on,
+    input phase_mask_t                         pwm_skipped,
+    input pwm_cfg_t      [ NUM_RAILS-1:0]      cfg_pwm,
+    input ref_cfg_t      [ NUM_RAILS-1:0]      cfg_refc,
+    input afe_rail_cfg_t [ NUM_RAILS-1:0]      cfg_afe_rail,
+    input comp_cfg_t     [ NUM_RAILS-1:0]      cfg_comp,
+    input phm_cfg_t      [ NUM_RAILS-1:0]      cfg_phm,
+    input atr_cfg_t      [ NUM_RAILS-1:0]      cfg_atr,
+    input prot_cfg_t     [ NUM_RAILS-1:0]      cfg_prot,
+    input coef_bank_t    [ NUM_RAILS-1:0][1:0] cfg_bank,
+    input logic          [ NUM_RAILS-1:0]      cfg_bank_sel,
+    input phase_cfg_t    [NUM_PHASES-1:0]      cfg_phase,
+    input afe_glb_cfg_t                        cfg_afe,
+    input bal_cfg_t                            cfg_bal,
+    input prot_glb_cfg_t                       cfg_prot_glb,
+    input tlm_cfg_t                            cfg_tlm,
+    input logic          [ NUM_RAILS-1:0]      cfg_rail_enable,
+    input logic          [ NUM_RAILS-1:0]      cfg_target_valid,
+    input dac_t          [ NUM_RAILS-1:0]      cfg_target,
+    input logic          [ NUM_RAILS-1:0]      cfg_fault_clear,
+    input logic                                cfg_tlm_clear,
+    input logic                                log_pop
 );
 
   pwm_cmd_e [NUM_PHASES-1:0] pwm_cmd;
@@ -91,24 +105,24 @@ module vgv_prot_gate_formal
   assign pwm_if.mid_on         = pwm_mid_on;
   assign pwm_if.skipped        = pwm_skipped;
   assign cfg_if.pwm            = cfg_pwm;
+  assign cfg_if.refc           = cfg_refc;
+  assign cfg_if.afe_rail       = cfg_afe_rail;
+  assign cfg_if.comp           = cfg_comp;
+  assign cfg_if.phm            = cfg_phm;
+  assign cfg_if.atr            = cfg_atr;
   assign cfg_if.prot           = cfg_prot;
+  assign cfg_if.bank           = cfg_bank;
+  assign cfg_if.bank_sel       = cfg_bank_sel;
   assign cfg_if.phase          = cfg_phase;
+  assign cfg_if.afe            = cfg_afe;
+  assign cfg_if.bal            = cfg_bal;
   assign cfg_if.prot_glb       = cfg_prot_glb;
+  assign cfg_if.tlm            = cfg_tlm;
+  assign cfg_if.rail_enable    = cfg_rail_enable;
+  assign cfg_if.target_valid   = cfg_target_valid;
+  assign cfg_if.target         = cfg_target;
   assign cfg_if.fault_clear    = cfg_fault_clear;
-  assign cfg_if.refc           = '0;
-  assign cfg_if.afe_rail       = '0;
-  assign cfg_if.comp           = '0;
-  assign cfg_if.phm            = '0;
-  assign cfg_if.atr            = '0;
-  assign cfg_if.bank           = '0;
-  assign cfg_if.bank_sel       = '0;
-  assign cfg_if.afe            = '0;
-  assign cfg_if.bal            = '0;
-  assign cfg_if.tlm            = '0;
-  assign cfg_if.rail_enable    = '0;
-  assign cfg_if.target_valid   = '0;
-  assign cfg_if.target         = '0;
-  assign cfg_if.tlm_clear      = 1'b0;
+  assign cfg_if.tlm_clear      = cfg_tlm_clear;
   assign stat_if.log_pop       = log_pop;
 
   vgv_prot u_prot (
