@@ -4,6 +4,7 @@ module vgv_prot_checker
 (
     input logic                             clk,
     input logic                             rst_n,
+    input phase_mask_t                      stage_fault,
     input phase_mask_t                      stage,
     input logic            [NUM_PHASES-1:0] phase_rail,
     input phase_mask_t                      enable,
@@ -16,6 +17,8 @@ module vgv_prot_checker
     input logic            [ NUM_RAILS-1:0] ss_done,
     input logic            [ NUM_RAILS-1:0] sample_valid,
     input err_t            [ NUM_RAILS-1:0] err,
+    input dac_t            [ NUM_RAILS-1:0] dac,
+    input prot_cfg_t       [ NUM_RAILS-1:0] prot_cfg,
     input prot_rail_stat_t [ NUM_RAILS-1:0] stat,
     input logic                             alert_oe
 );
@@ -32,10 +35,31 @@ module vgv_prot_checker
         safe[p] |-> stage[p] || (enable[p] && down[phase_rail[p]]));
     a_low_in_safe :
     assert property (@(posedge clk) disable iff (!rst_n) safe_low[p] |-> safe[p]);
+    a_pin_safe :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stage_fault[p] |-> ##2 safe[p] && !safe_low[p]);
   end
 
   // SHUTDOWN AND POWER GOOD
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
+    dac_t dac_q;  // DAC code and level of the cycle before the sample
+    dac_t ovp_level_q;
+    logic live_q;  // that cycle was out of reset
+    logic signed [DAC_W+1:0] vout;
+
+    always_ff @(posedge clk) begin
+      dac_q       <= dac[r];
+      ovp_level_q <= prot_cfg[r].ovp_level;
+      live_q      <= rst_n;
+    end
+
+    assign vout = $signed({2'b00, dac_q}) - ((DAC_W + 2)'(err[r]) <<< 1);
+
+    a_ovp_down :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        live_q && sample_valid[r] && run[r] && (vout > $signed(
+        {2'b00, ovp_level_q}
+    )) |=> down[r]);
     a_full_scale_ovp :
     assert property (@(posedge clk) disable iff (!rst_n)
         sample_valid[r] && run[r] && (state[r] != RAIL_STOP) && (err[r] == err_t'(-256))
@@ -58,6 +82,7 @@ endmodule
 bind vgv_prot vgv_prot_checker u_prot_checker (
     .clk         (clk),
     .rst_n       (rst_n),
+    .stage_fault (stage_fault),
     .stage       (stage),
     .phase_rail  (phase_rail),
     .enable      (phase_enable),
@@ -70,6 +95,8 @@ bind vgv_prot vgv_prot_checker u_prot_checker (
     .ss_done     (rail.ss_done),
     .sample_valid(sample.valid),
     .err         (sample.err),
+    .dac         (rail.dac),
+    .prot_cfg    (cfg.prot),
     .stat        (stat.prot),
     .alert_oe    (alert_oe)
 );
