@@ -8,6 +8,12 @@ module vgv_gate_checker
     input fine_t       [NUM_PHASES-1:0] pwm_fine,
     input phase_mask_t                  safe,
     input phase_mask_t                  safe_low,
+    input phase_mask_t                  cut,
+    input pwm_cmd_e    [NUM_PHASES-1:0] req,
+    input phase_mask_t                  lead,
+    input phase_mask_t                  forced,
+    input phase_mask_t                  skipped,
+    input phase_mask_t                  active,
     input phase_cfg_t  [NUM_PHASES-1:0] phase_cfg,
     input pwm_cfg_t    [ NUM_RAILS-1:0] pwm_cfg
 );
@@ -30,12 +36,19 @@ module vgv_gate_checker
     logic     fall;
     dead_t    dead_rise;
     dead_t    dead_fall;
+    logic     cut_q;  // own stage flag seen, schedule not moved on yet
+    longint   last_off;  // fine steps, including a turn-off shown in this cycle
+    logic     force_ready;  // forced edge that must turn the phase on next cycle
 
     assign now_fine = cycle_q * 32 + longint'(pwm_fine[k]);
     assign rise = (prev_q == PWM_TRI) && (pwm_cmd[k] == PWM_HIGH);
     assign fall = (prev_q == PWM_TRI) && (pwm_cmd[k] == PWM_LOW);
     assign dead_rise = pwm_cfg[phase_cfg[k].rail].dead_rise;
     assign dead_fall = pwm_cfg[phase_cfg[k].rail].dead_fall;
+    assign last_off = ((prev_q != PWM_TRI) && (pwm_cmd[k] == PWM_TRI)) ? now_fine : off_time_q;
+    assign force_ready = lead[k] && forced[k] && (pwm_cmd[k] == PWM_TRI) && !cut_q && !safe[k]
+        && phase_cfg[k].enable && (!off_seen_q
+        || (cycle_q + 1) * 32 + 31 - last_off >= longint'(dead_rise));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -44,7 +57,10 @@ module vgv_gate_checker
         off_time_q  <= 0;
         high_seen_q <= 1'b0;
         high_off_q  <= 0;
+        cut_q       <= 1'b0;
       end else begin
+        cut_q <= cut[k] || (cut_q && !(lead[k] && !forced[k]) && !skipped[k]
+            && (active[k] || (req[k] == PWM_HIGH)));
         prev_q <= pwm_cmd[k];
         if ((prev_q != PWM_TRI) && (pwm_cmd[k] == PWM_TRI)) begin
           off_seen_q <= 1'b1;
@@ -89,6 +105,17 @@ module vgv_gate_checker
     a_safe_tri :
     assert property (@(posedge clk) disable iff (!rst_n)
         safe[k] && !safe_low[k] |=> pwm_cmd[k] == PWM_TRI);
+    a_cut_until_lead :
+    assert property (@(posedge clk) disable iff (!rst_n) cut_q |-> pwm_cmd[k] != PWM_HIGH);
+    a_forced_on :
+    assert property (@(posedge clk) disable iff (!rst_n) force_ready |=> pwm_cmd[k] == PWM_HIGH);
+    c_cut_forced :
+    cover property (@(posedge clk) disable iff (!rst_n) cut_q && !safe[k] && lead[k] && forced[k]);
+    c_cut_shed_end :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        cut_q && !cut[k] && !active[k] && (req[k] != PWM_HIGH));
+    c_forced_after_hold :
+    cover property (@(posedge clk) disable iff (!rst_n) force_ready && !active[k]);
     a_disabled_tri :
     assert property (@(posedge clk) disable iff (!rst_n)
         !safe[k] && !phase_cfg[k].enable |=> pwm_cmd[k] == PWM_TRI);
@@ -103,6 +130,12 @@ bind vgv_gate vgv_gate_checker u_checker (
     .pwm_fine (pwm_fine),
     .safe     (safe_if.safe),
     .safe_low (safe_if.safe_low),
+    .cut      (safe_if.cut),
+    .req      (pwm_if.state),
+    .lead     (pwm_if.lead),
+    .forced   (pwm_if.forced),
+    .skipped  (pwm_if.skipped),
+    .active   (pwm_if.active),
     .phase_cfg(cfg_if.phase),
     .pwm_cfg  (cfg_if.pwm)
 );

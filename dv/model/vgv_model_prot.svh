@@ -97,6 +97,7 @@
   typedef struct {
     phase_mask_t          safe;
     phase_mask_t          safe_low;
+    phase_mask_t          cut;
     logic [NUM_RAILS-1:0] shutdown;
     logic [NUM_RAILS-1:0] pgood;
     logic                 alert;
@@ -184,6 +185,7 @@
     for (int r = 0; r < rails; r++) down[r] = rail_down(s, in, r);
     o.safe = s.sync2;
     o.safe_low = '0;
+    o.cut = s.sync2;
     for (int p = 0; p < NUM_PHASES; p++) begin
       automatic int r = phase_rail(in.phase[p], rail1_en);
       if (r < 0 || !down[r]) continue;
@@ -347,4 +349,29 @@
     end
     n.time_count = s.time_count + 1;
     return n;
+  endfunction
+
+  // CUT HOLD AT THE GATE
+  // A phase whose own stage flag cut its pulse ignores forced leading edges. The
+  // hold ends at the phase's next scheduled leading edge or skipped period, and
+  // for a phase outside the applied mask once the modulator stops requesting
+  // HIGH. A safe request from a rail that is down is not a cut.
+  function automatic logic cut_hold_next(logic held, logic flag, logic lead, logic forced,
+                                         logic skipped, logic active, logic high_requested);
+    if (flag) return 1'b1;
+    if (!held || (lead && !forced) || skipped) return 1'b0;
+    return active || high_requested;
+  endfunction
+
+  // CUT PULSE RESTART
+  // A phase in the mask that was cut turns on again only at a leading edge of
+  // its own schedule, a whole number of periods after its last scheduled
+  // turn-on, and never at a forced turn-on. Times are in fine steps, and one
+  // cycle either way is accepted.
+  function automatic logic cut_restart_ok(longint turn_on, logic forced, longint scheduled,
+                                          longint cut, int period);
+    longint span = 32 * longint'(period);
+    longint offset = (turn_on - scheduled) % span;
+    if (forced || turn_on <= cut || turn_on - scheduled < span - 32) return 1'b0;
+    return offset <= 32 || offset >= span - 32;
   endfunction

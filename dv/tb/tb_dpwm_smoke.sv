@@ -255,6 +255,7 @@ module tb_dpwm_smoke;
     rail_if.vref = '0;
     safe_if.safe = '0;
     safe_if.safe_low = '0;
+    safe_if.cut = '0;
     safe_if.shutdown = '0;
     safe_if.pgood = '0;
     for (int k = 0; k < Phases; k++) prev_cmd[k] = PWM_TRI;

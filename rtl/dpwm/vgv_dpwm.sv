@@ -171,6 +171,8 @@ module vgv_dpwm
       end
     end
 
+    assign pwm_if.active[k] = mask_q[rail][k];
+
     vgv_dpwm_phase u_phase (
         .clk      (clk),
         .rst_n    (rst_n),

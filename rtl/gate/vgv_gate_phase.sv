@@ -8,8 +8,11 @@ module vgv_gate_phase
     input  fine_t    req_fine,
     input  logic     lead,
     input  logic     forced,
+    input  logic     skipped,
+    input  logic     active,
     input  logic     safe,
     input  logic     safe_low,
+    input  logic     cut,
     input  logic     enable,
     input  dead_t    dead_rise,
     input  dead_t    dead_fall,
@@ -22,6 +25,7 @@ module vgv_gate_phase
 
   logic signed [SinceW-1:0] since_q;  // fine steps from the last turn-off to this cycle
   logic                     hold_q;  // off until the next leading edge
+  logic                     cut_q;  // off until the next scheduled leading edge
 
   logic signed [SinceW-1:0] since_step;
   logic signed [SinceW-1:0] need_rise;
@@ -35,6 +39,8 @@ module vgv_gate_phase
   logic                     turn_off;
   logic                     hold_next;
   logic                     lead_restart;
+  logic                     scheduled;
+  logic                     cut_next;
 
   // DEAD TIME
   // need = dead - (since + 32), the wait into the next cycle
@@ -52,6 +58,14 @@ module vgv_gate_phase
     if (!need_fall[SinceW-1] && (need_fall[FINE_W-1:0] > req_fine))
       fall_fine = need_fall[FINE_W-1:0];
   end
+
+  // CUT HOLD
+  // A phase cut by its own stage flag ignores forced edges until its schedule
+  // moves on, so the transient engine cannot turn the stage on again in the
+  // period of its over-current. A phase outside the mask has no schedule, and
+  // its cut ends once the modulator stops requesting the forced pulse.
+  assign scheduled = lead && !forced;
+  assign cut_next  = cut || (cut_q && !scheduled && !skipped && (active || (req == PWM_HIGH)));
 
   // COMMAND
   always_comb begin
@@ -72,7 +86,7 @@ module vgv_gate_phase
         cmd_next = PWM_TRI;
         turn_off = 1'b1;
       end
-    end else if (!enable || (hold_q && !lead)) begin
+    end else if (!enable || (hold_q && !lead) || (cut_q && !scheduled)) begin
       hold_next = 1'b1;
       if (cmd_q != PWM_TRI) begin
         cmd_next = PWM_TRI;
@@ -115,10 +129,12 @@ module vgv_gate_phase
       fine_q  <= '0;
       since_q <= SinceMax;
       hold_q  <= 1'b1;
+      cut_q   <= 1'b0;
     end else begin
       cmd_q  <= cmd_next;
       fine_q <= (cmd_next != cmd_q) ? fine_next : '0;
       hold_q <= hold_next;
+      cut_q  <= cut_next;
       if (lead_restart) since_q <= '0;
       else if (turn_off) since_q <= -$signed({5'b0, fine_next});
       else since_q <= since_step;

@@ -10,7 +10,8 @@ interface vgv_pwm_if;
   phase_mask_t               trail;  // strobe at each trailing edge
   phase_mask_t               mid_on;  // current-sample trigger, once per pulse
   phase_mask_t               skipped;  // strobe when a period's pulse is skipped
+  phase_mask_t               active;  // in the applied mask of its rail
 
-  modport dpwm(output state, fine, lead, forced, trail, mid_on, skipped);
-  modport sink(input state, fine, lead, forced, trail, mid_on, skipped);
+  modport dpwm(output state, fine, lead, forced, trail, mid_on, skipped, active);
+  modport sink(input state, fine, lead, forced, trail, mid_on, skipped, active);
 endinterface

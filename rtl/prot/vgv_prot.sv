@@ -174,6 +174,7 @@ module vgv_prot
   for (genvar p = 0; p < NUM_PHASES; p++) begin : g_safe
     assign safe.safe[p]     = stage[p] || (phase_enable[p] && down[phase_rail[p]]);
     assign safe.safe_low[p] = !stage[p] && phase_enable[p] && down_low[phase_rail[p]];
+    assign safe.cut[p]      = stage[p];
   end
 
   assign safe.shutdown = down;

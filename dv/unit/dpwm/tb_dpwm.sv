@@ -83,7 +83,10 @@ module tb_dpwm #(
     phase_mask_t               lead;
     phase_mask_t               safe;
     phase_mask_t               safe_low;
+    phase_mask_t               cut;
+    phase_mask_t               skipped;
     phase_mask_t               active;
+    phase_mask_t               in_mask;
     logic [NUM_RAILS-1:0]      skip;
     pwm_cfg_t                  pwm[NUM_RAILS];
   } snapshot_t;
@@ -131,6 +134,7 @@ module tb_dpwm #(
   fine_t gate_fine[NUM_PHASES];
   longint gate_off_time[NUM_PHASES];
   logic gate_hold[NUM_PHASES];
+  logic gate_cut[NUM_PHASES];  // cut by the stage flag, forced edges ignored
 
   // Pin intervals
   longint pin_on_time[NUM_PHASES];
@@ -156,6 +160,8 @@ module tb_dpwm #(
   int unsigned max_on_hits = 0;
   int unsigned min_edge_hits = 0;
   int unsigned turn_ons = 0;
+  int unsigned cut_refused = 0;  // forced edges met by a cut phase
+  int unsigned cut_shed_ends = 0;  // cuts of shed phases ended by the pulse
 
   function automatic int rand_range(int low, int high);
     return low + int'($urandom() % (high - low + 1));
@@ -244,6 +250,7 @@ module tb_dpwm #(
     rail_if.vref = '0;
     safe_if.safe = '0;
     safe_if.safe_low = '0;
+    safe_if.cut = '0;
     safe_if.shutdown = '0;
     safe_if.pgood = '0;
   endtask
@@ -272,6 +279,7 @@ module tb_dpwm #(
       gate_fine[k] = '0;
       gate_off_time[k] = NEVER;
       gate_hold[k] = 1'b1;
+      gate_cut[k] = 1'b0;
       pin_on_time[k] = NEVER;
       pin_prev[k] = PWM_TRI;
       pin_last_off[k] = NEVER;
@@ -335,9 +343,13 @@ module tb_dpwm #(
     prev.lead = pwm_if.lead;
     prev.safe = safe_if.safe;
     prev.safe_low = safe_if.safe_low;
+    prev.cut = safe_if.cut;
+    prev.skipped = pwm_if.skipped;
     prev.skip = ontime_if.skip;
-    for (int k = 0; k < NUM_PHASES; k++)
-      prev.active[k] = cfg_if.phase[k].enable && mask_now[rail_of(k)][k];
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      prev.in_mask[k] = mask_now[rail_of(k)][k];
+      prev.active[k]  = cfg_if.phase[k].enable && prev.in_mask[k];
+    end
   endtask
 
   // STIMULUS OF ONE CYCLE
@@ -649,7 +661,7 @@ module tb_dpwm #(
         cmd = PWM_TRI;
         gate_off_time[k] = start;
       end
-    end else if (prev.lead[k] && force_before[r] && cmd == PWM_TRI) begin
+    end else if (prev.lead[k] && force_before[r] && cmd == PWM_TRI && !gate_cut[k]) begin
       // A forced leading edge from TRI turns on once dead_rise has passed since the last turn-off
       longint need;
       gate_hold[k] = 1'b0;
@@ -658,15 +670,19 @@ module tb_dpwm #(
         cmd  = PWM_HIGH;
         fine = fine_t'(need < 0 ? 0 : need);
       end
-    end else if (gate_hold[k]) begin
+    end else if (gate_hold[k] || gate_cut[k]) begin
       if (cmd != PWM_TRI) begin
         cmd = PWM_TRI;
         gate_off_time[k] = start;
       end
-      if (prev.lead[k]) begin
+      // A cut phase waits for a scheduled leading edge, any other held phase for any edge
+      if (prev.lead[k] && !(gate_cut[k] && force_before[r])) begin
         gate_hold[k] = 1'b0;
         gate_off_time[k] = start;
+      end else begin
+        gate_hold[k] = 1'b1;
       end
+      if (prev.lead[k] && force_before[r] && gate_cut[k]) cut_refused++;
     end else if (prev.lead[k]) begin
       // A leading edge always counts as a turn-off, even from TRI
       cmd = PWM_TRI;
@@ -690,6 +706,17 @@ module tb_dpwm #(
       end
     end
 
+    if (gate_cut[k] && !prev.cut[k] && !prev.in_mask[k] && prev.state[k] != PWM_HIGH)
+      cut_shed_ends++;
+    gate_cut[k] = vgv_model_pkg::cut_hold_next(
+        gate_cut[k],
+        prev.cut[k],
+        prev.lead[k],
+        prev.lead[k] && force_before[r],
+        prev.skipped[k],
+        prev.in_mask[k],
+        prev.state[k] == PWM_HIGH
+    );
     gate_cmd[k]  = cmd;
     gate_fine[k] = fine;
     if (pwm_cmd[k] !== cmd || pwm_fine[k] !== fine) begin
@@ -722,10 +749,14 @@ module tb_dpwm #(
     pwm_cmd_e now;
     pwm_cmd_e was;
     longint   at;
+    logic     touched;
     r   = rail_of(k);
     now = pwm_cmd[k];
     was = pin_prev[k];
     at  = cycle * 32 + pwm_fine[k];
+    // A turn-off made by a request of the previous cycle is a cut as well
+    touched = prev.safe[k] || prev.force_on[r] || prev.blank[r] || !prev.run[r] ||
+        !cfg_if.phase[k].enable || cycle < quiet_until[r];
 
     if (now == pwm_cmd_e'(2'b11)) fail($sformatf("phase %0d command 11", k));
     if (now == was && pwm_fine[k] != 0) fail($sformatf("phase %0d fine code without a change", k));
@@ -750,14 +781,14 @@ module tb_dpwm #(
     if (was != PWM_TRI && now == PWM_TRI) begin
       longint length;
       length = at - pin_on_time[k];
-      if (was == PWM_HIGH && !pin_cut[k]) begin
+      if (was == PWM_HIGH && !pin_cut[k] && !touched) begin
         if (length < longint'(cfg_if.pwm[r].min_on) * 32)
           fail($sformatf("phase %0d high for %0d fine steps, below min on", k, length));
         if (length > longint'(max_on_of(r)))
           fail($sformatf(
                "phase %0d high for %0d fine steps, above max on %0d", k, length, max_on_of(r)));
       end
-      if (was == PWM_LOW && !pin_cut[k] && !prev.de[r] && pwm_if.state[k] == PWM_HIGH &&
+      if (was == PWM_LOW && !pin_cut[k] && !touched && !prev.de[r] && pwm_if.state[k] == PWM_HIGH &&
           length < longint'(cfg_if.pwm[r].min_off) * 32)
         fail($sformatf("phase %0d low for %0d fine steps, below min off", k, length));
       pin_last_off[k] = at;
@@ -766,9 +797,7 @@ module tb_dpwm #(
       pin_on_time[k] = at;
       pin_cut[k] = 1'b0;
     end
-    if (prev.safe[k] || prev.force_on[r] || prev.blank[r] || !prev.run[r] ||
-        !cfg_if.phase[k].enable || cycle < quiet_until[r])
-      pin_cut[k] = 1'b1;
+    if (touched) pin_cut[k] = 1'b1;
 
     // Safe state in the cycle after a safe request
     if (prev.safe[k] && (now == PWM_HIGH || (!prev.safe_low[k] && now != PWM_TRI)))
@@ -849,13 +878,60 @@ module tb_dpwm #(
         k = rand_range(0, NUM_PHASES - 1);
         safe_if.safe[k] = 1'b1;
         safe_if.safe_low[k] = $urandom() % 2 == 1;
+        safe_if.cut[k] = !safe_if.safe_low[k] && $urandom() % 2 == 1;
         safe_events++;
       end
       step();
       for (int k = 0; k < NUM_PHASES; k++)
-      if (safe_if.safe[k] && $urandom() % 12 == 0) safe_if.safe[k] = 1'b0;
+      if (safe_if.safe[k] && $urandom() % 12 == 0) begin
+        safe_if.safe[k] = 1'b0;
+        safe_if.cut[k]  = 1'b0;
+      end
     end
     safe_if.safe = '0;
+    safe_if.cut  = '0;
+  endtask
+
+  // A stage flag as protection shows it: safe together with cut
+  task automatic stage_flag(int k, int length);
+    safe_if.safe[k] = 1'b1;
+    safe_if.cut[k]  = 1'b1;
+    safe_events++;
+    steps(length);
+    safe_if.safe[k] = 1'b0;
+    safe_if.cut[k]  = 1'b0;
+  endtask
+
+  // Stage flags on rail r before and inside insertion events, on phases in the
+  // mask and on shed ones
+  task automatic cut_transients(int r, int events);
+    phase_mask_t phases;
+    if (!ATR_EN) return;
+    phases = rail_phases(r);
+    repeat (events) begin
+      int first;
+      int second;
+      int length;
+      int split;
+      do first = rand_range(0, NUM_PHASES - 1); while (!phases[first]);
+      do second = rand_range(0, NUM_PHASES - 1); while (!phases[second] || second == first);
+      length = rand_range(12, 80);
+      split  = rand_range(2, length - 6);
+      steps(rand_range(0, int'(period_now[r])));
+      stage_flag(first, rand_range(1, 4));
+      steps(rand_range(0, 40));
+      atr_if.force_on[r] = 1'b1;
+      forced++;
+      steps(split);
+      stage_flag(second, rand_range(1, 4));
+      while (atr_if.force_on[r] && length > split) begin
+        step();
+        length--;
+      end
+      atr_if.force_on[r] = 1'b0;
+      quiet_until[r] = cycle + 2 * PERIOD_MAX;
+      steps(rand_range(2, 2 * int'(period_now[r])));
+    end
   endtask
 
   task automatic transient(int r, logic blank, int length);
@@ -897,6 +973,7 @@ module tb_dpwm #(
     OP_TIMING,
     OP_SAFE,
     OP_TRANSIENT,
+    OP_CUT,
     OP_RESET
   } op_e;
 
@@ -915,6 +992,7 @@ module tb_dpwm #(
         OP_TIMING: new_timing(op_args[0], op_args[1], op_args[2], op_args[3], op_args[4], op_args[5]);
         OP_SAFE: safe_pulses(op_args[0]);
         OP_TRANSIENT: transient(op_args[0], op_args[1][0], op_args[2]);
+        OP_CUT: cut_transients(op_args[0], op_args[1]);
         default: reset_dut(op_args[0]);
       endcase
       op_busy = 1'b0;
@@ -1033,6 +1111,14 @@ module tb_dpwm #(
       run(OP_PERIODS, 2);
     end
 
+    begin_phase("cut under force");
+    table_for(0, 11'd640, 16'h000f);
+    run(OP_PERIODS, 2);
+    run(OP_CUT, 0, 12);
+    table_for(0, 11'd640, rail_phases(0));
+    run(OP_CUT, 0, 12);
+    run(OP_PERIODS, 2);
+
     begin_phase("light load");
     if (LIGHT_LOAD_EN) begin
       table_for(1, 11'd400, rail_phases(1), 1'b1);
@@ -1055,6 +1141,10 @@ module tb_dpwm #(
     $display("applies %0d, reloads checked %0d, DE returns %0d, safe %0d, forced %0d, blanked %0d",
              applies, reloads_checked, de_returns, safe_events, forced, blanked);
     $display("edges at max on %0d, at min %0d, turn-ons %0d", max_on_hits, min_edge_hits, turn_ons);
+    $display("forced edges refused to a cut phase %0d, shed cuts ended %0d", cut_refused,
+             cut_shed_ends);
+    if (ATR_EN && (cut_refused == 0 || cut_shed_ends == 0))
+      fail("no forced edge met a cut phase, or no shed cut ended");
     if (pulses == 0 || skips == 0 || passed_edges == 0 || mid_by_half == 0 ||
         mid_by_trail == 0 || reloads_checked == 0 || de_returns == 0 || safe_events == 0 ||
         max_on_hits == 0 || min_edge_hits == 0)

@@ -275,6 +275,8 @@ module tb_prot
       what = {what, $sformatf(" safe %04x/%04x", safe_if.safe, expected.safe)};
     if (safe_if.safe_low !== expected.safe_low)
       what = {what, $sformatf(" safe_low %04x/%04x", safe_if.safe_low, expected.safe_low)};
+    if (safe_if.cut !== expected.cut)
+      what = {what, $sformatf(" cut %04x/%04x", safe_if.cut, expected.cut)};
     if (safe_if.shutdown !== expected.shutdown)
       what = {what, $sformatf(" shutdown %b/%b", safe_if.shutdown, expected.shutdown)};
     if (safe_if.pgood !== expected.pgood)
