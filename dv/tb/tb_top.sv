@@ -279,6 +279,7 @@ module tb_top
       .err_data,
       .pwm_cmd,
       .pwm_fine,
+      .stage_fault,
       .frozen(atr_frozen),
       .settle(atr_settle),
       .in_event(atr_in_event)
@@ -841,6 +842,7 @@ module tb_top
   `include "tb_top_phm_directed.svh"
   `include "tb_top_phm_add_tests.svh"
   `include "tb_top_audit_tests.svh"
+  `include "tb_top_cbc_tests.svh"
 
   initial begin
     for (int r = 0; r < NUM_RAILS; r++) begin

@@ -101,21 +101,36 @@ end
 
 // CUT PULSES
 // A pulse cut by a stage flag must not start again before the phase's next
-// leading edge. That edge is normally one period after the cut pulse began.
-// After a table apply it is at the phase's new offset in the new period, and
-// during a transient event it is the forced turn-on, so an earlier restart is
-// accepted only once every other phase of the rail that fired in the period
-// before the cut has turned on again, as it does in one period of the order.
-localparam int CUT_SETTLE = 4;  // cycles for the rest of a forced turn-on to show
+// scheduled leading edge, normally one period after the cut pulse began.
+// After a table apply that edge is at the phase's new offset in the new
+// period, so an earlier restart is accepted only once every other phase of the
+// rail that fired in the period before the cut has turned on again, as it does
+// in one period of the order. A forced turn-on is never such an edge, so no
+// cut phase may turn on while an insertion event of its rail runs, and the
+// period is counted from the last turn-on outside an event. A phase cut inside
+// one event may be forced by a later one, because a shed phase has no schedule
+// and its cut ends with its forced pulse.
+localparam int CUT_SETTLE = 4;  // cycles from a restart to its judgement
 
 longint lead_time[NUM_PHASES] = '{default: -1};
 longint flag_cycle[NUM_PHASES] = '{default: -100};  // last cycle with the pin high
 longint cut_lead[NUM_PHASES] = '{default: -1};
 longint restart_at[NUM_PHASES] = '{default: -1};
+bit restart_forced[NUM_PHASES] = '{default: 1'b0};  // restart inside an insertion event
+longint cut_event[NUM_PHASES] = '{default: -1};  // entry of the event that held the cut
+longint restart_event[NUM_PHASES] = '{default: -1};
 phase_mask_t cut_others[NUM_PHASES];
 pwm_cmd_e cut_last[NUM_PHASES] = '{default: PWM_TRI};
 int cut_period[NUM_PHASES] = '{default: 640};
 longint cuts_checked = 0;
+longint insert_seen[NUM_RAILS] = '{default: -1000};  // last cycle inside an insertion
+
+// Forced turn-ons can show at the pins a few cycles after the event has ended.
+localparam int INSERT_TAIL = 16;
+
+function automatic bit inserting(int rail);
+  return atr_in_event[rail] && atr_mon.last_kind[rail] == vgv_model_pkg::ATR_INSERT;
+endfunction
 
 function automatic int rail_of_phase(int phase);
   return (rail_used[1] && setup[1].phases[phase]) ? 1 : 0;
@@ -123,6 +138,7 @@ endfunction
 
 always @(posedge clk) begin
   automatic longint now = ended_cycle() * 32;
+  for (int r = 0; r < NUM_RAILS; r++) if (inserting(r)) insert_seen[r] = ended_cycle();
   for (int p = 0; p < NUM_PHASES; p++) begin
     if (!rst_n) begin
       lead_time[p]  = -1;
@@ -132,6 +148,7 @@ always @(posedge clk) begin
       automatic longint at = now + longint'(pwm_fine[p]);
       if (cut_last[p] == PWM_HIGH && ended_cycle() - flag_cycle[p] <= 4 && restart_at[p] < 0) begin
         cut_lead[p]   = lead_time[p];
+        cut_event[p]  = inserting(rail_of_phase(p)) ? atr_mon.last_entry[rail_of_phase(p)] : -1;
         cut_others[p] = '0;
         for (int q = 0; q < NUM_PHASES; q++)
         if (q != p && rail_of_phase(q) == rail_of_phase(p) && setup[rail_of_phase(p)].phases[q] &&
@@ -139,19 +156,32 @@ always @(posedge clk) begin
           cut_others[p][q] = 1'b1;
       end
       if (pwm_cmd[p] == PWM_HIGH) begin
-        if (cut_lead[p] >= 0 && restart_at[p] < 0) restart_at[p] = at;
-        lead_time[p] = at;
+        automatic int rail = rail_of_phase(p);
+        if (cut_lead[p] >= 0 && restart_at[p] < 0) begin
+          restart_at[p] = at;
+          restart_forced[p] = inserting(rail);
+          restart_event[p] = atr_mon.last_entry[rail];
+        end
+        if (ended_cycle() > insert_seen[rail] + INSERT_TAIL) lead_time[p] = at;
       end
     end
     if (stage_fault[p]) flag_cycle[p] = ended_cycle();
     cut_last[p] = pwm_cmd[p];
   end
 
-  // judge each restart once the other phases of a forced turn-on have shown
+  // judge each restart a few cycles after it shows
   for (int p = 0; p < NUM_PHASES; p++) begin
     if (!rst_n || restart_at[p] < 0 || now < restart_at[p] + 32 * CUT_SETTLE) continue;
     cuts_checked++;
-    if (restart_at[p] < cut_lead[p] + 32 * longint'(cut_period[p]) - 64) begin
+    if (restart_forced[p] && cut_event[p] >= 0 && restart_event[p] != cut_event[p]) begin
+      // forced again by a later event
+    end else if (restart_forced[p]) begin
+      tb_error($sformatf(
+               "phase %0d turned on again during an insertion event %0d fine steps after its cut pulse began",
+               p,
+               restart_at[p] - cut_lead[p]
+               ));
+    end else if (restart_at[p] < cut_lead[p] + 32 * longint'(cut_period[p]) - 64) begin
       automatic phase_mask_t missing = '0;
       for (int q = 0; q < NUM_PHASES; q++)
       if (cut_others[p][q] && lead_time[q] <= cut_lead[p]) missing[q] = 1'b1;

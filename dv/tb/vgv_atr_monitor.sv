@@ -10,6 +10,7 @@ module vgv_atr_monitor
     input  err_t     [  NUM_RAILS-1:0] err_data,
     input  pwm_cmd_e [ NUM_PHASES-1:0] pwm_cmd,
     input  fine_t    [ NUM_PHASES-1:0] pwm_fine,
+    input  logic     [ NUM_PHASES-1:0] stage_fault,
     output logic     [  NUM_RAILS-1:0] frozen,    // a port sample now runs a frozen frame
     output logic     [  NUM_RAILS-1:0] settle,    // a port sample now holds the integrator
     output logic     [  NUM_RAILS-1:0] in_event   // from the entry sample to the exit
@@ -39,6 +40,7 @@ module vgv_atr_monitor
   longint      stale_exits [NUM_RAILS] = '{default: 0};
   longint      frozen_samples[NUM_RAILS] = '{default: 0};
   longint      lapsed      [NUM_RAILS] = '{default: 0};  // forced edges lost to min off
+  longint      held        [NUM_RAILS] = '{default: 0};  // forced edges refused to a cut phase
   longint      last_entry  [NUM_RAILS] = '{default: -1};  // port cycle n of the last entry
   longint      last_exit   [NUM_RAILS] = '{default: -1};  // first cycle with the outputs low
   atr_kind_e   last_kind   [NUM_RAILS] = '{default: ATR_NONE};
@@ -50,6 +52,7 @@ module vgv_atr_monitor
   fine_t       trail_fine  [NUM_PHASES];
   longint      turnoff_time[NUM_PHASES];  // fine steps of the last change to TRI
   longint      high_since  [NUM_PHASES];  // first cycle of the present HIGH, -1 when not HIGH
+  bit          cut         [NUM_PHASES];  // stage flag seen since the last turn-on
 
   // OPEN MEASUREMENTS
   typedef struct {
@@ -80,6 +83,7 @@ module vgv_atr_monitor
       trail_fine[p] = '0;
       turnoff_time[p] = -1_000_000;
       high_since[p] = -1;
+      cut[p] = 1'b0;
     end
   endfunction
 
@@ -146,7 +150,10 @@ module vgv_atr_monitor
           automatic int extension = int'(t.deadline[p] - (t.start + TARGET));
           automatic int raw;
           if (extension < 0) extension = 0;
-          if (pwm_cmd[p] != PWM_HIGH) begin
+          if (pwm_cmd[p] != PWM_HIGH && cut[p]) begin
+            // A phase cut by its stage flag waits for its own scheduled leading edge.
+            held[t.rail]++;
+          end else if (pwm_cmd[p] != PWM_HIGH) begin
             tb_error($sformatf(
                      "ATR rail %0d phase %0d is %s at n+%0d after the sample of cycle %0d, HIGH due by n+%0d",
                      t.rail,
@@ -211,8 +218,12 @@ module vgv_atr_monitor
             high_since[p]  = -1;
           end
           if (pwm_cmd[p] == PWM_TRI) turnoff_time[p] = cycle * 32 + longint'(pwm_fine[p]);
-          if (pwm_cmd[p] == PWM_HIGH) high_since[p] = cycle;
+          if (pwm_cmd[p] == PWM_HIGH) begin
+            high_since[p] = cycle;
+            cut[p] = 1'b0;
+          end
         end
+        if (stage_fault[p]) cut[p] = 1'b1;
         last_cmd[p] = pwm_cmd[p];
       end
       for (int k = open.size() - 1; k >= 0; k--) if (step_timing(k)) open.delete(k);
@@ -260,6 +271,8 @@ module vgv_atr_monitor
         "ATR monitor: %0d/%0d insertions, %0d/%0d unloads, %0d/%0d exits (%0d/%0d stale), raw latency %0d",
         insertions[0], insertions[1], unloads[0], unloads[1], exits[0], exits[1], stale_exits[0],
         stale_exits[1], worst_raw);
+    if (held[0] + held[1] > 0)
+      $display("ATR monitor: %0d/%0d forced edges held off after a stage flag", held[0], held[1]);
     if (lapsed[0] + lapsed[1] > 0)
       $display("ATR monitor: %0d/%0d forced edges lapsed in min off", lapsed[0], lapsed[1]);
     foreach (open[k])
