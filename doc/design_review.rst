@@ -64,12 +64,17 @@ fails today, the README lists it with its reason.
        dead time. A stage flag that cleared restarted the cut pulse in the same
        period.
      - The override drives the dead-time state of the gate. After release the phase
-       stays off until its next leading edge and turns on through TRI. A cut pulse is
-       not restarted in its period.
-     - ``dpwm_unit`` (safe override and release with the dead-time checker),
+       stays off until its next leading edge and turns on through TRI. A pulse cut
+       by the phase's own stage flag is not restarted in its period, also not by a
+       forced turn-on of the transient engine. Only that phase waits for its next
+       scheduled edge, and every other phase is forced as before.
+     - ``dpwm_unit`` (safe override and release with the dead-time checker, and
+       stage flags around forced turn-ons on phases in the mask and shed),
        ``top_prot_random`` (random fault set and release under traffic with the
-       dead-time checker on) and ``top_prot_stage_each`` (a stage flag pulsed mid
-       on-time, the cut pulse not restarted in its period).
+       dead-time checker on), ``top_prot_stage_each`` (a stage flag pulsed mid
+       on-time, the cut pulse not restarted in its period), ``top_cbc_force_cut``
+       and ``top_cbc_shed_cut`` (flags before and inside insertion events), and
+       ``top_bal_hold_drop`` (a phase held since reset is forced).
    * - DR-5
      - high
      - A restart after hiccup or latch-off reused compensator and transient state

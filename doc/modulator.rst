@@ -52,7 +52,8 @@ vgv_dpwm:
      - ``force_on``, ``blank`` and ``blank_low`` per rail
    * - ``pwm_if`` (vgv_pwm_if.dpwm)
      - out
-     - requested state, fine code and pulse strobes per phase
+     - requested state, fine code, pulse strobes and mask bit (``active``) per
+       phase
    * - ``cfg_if`` (vgv_cfg_if.unit)
      - in
      - ``pwm``, ``phm`` and ``phase`` records
@@ -76,10 +77,11 @@ vgv_gate:
      - clock, synchronous active-low reset
    * - ``pwm_if`` (vgv_pwm_if.sink)
      - in
-     - ``state``, ``fine``, ``lead`` and ``forced`` per phase
+     - ``state``, ``fine``, ``lead``, ``forced``, ``skipped`` and ``active`` per
+       phase
    * - ``safe_if`` (vgv_safe_if.sink)
      - in
-     - ``safe`` and ``safe_low`` per phase
+     - ``safe``, ``safe_low`` and ``cut`` per phase
    * - ``cfg_if`` (vgv_cfg_if.unit)
      - in
      - ``pwm`` and ``phase`` records
@@ -484,12 +486,23 @@ The inputs are taken in this order of priority:
    request. It clears in a cycle in which ``pwm_if.lead[k]`` is high, and the
    leading edge is then handled as above, so the first turn-on follows the
    last turn-off by at least ``dead_rise``.
+#. Cut. ``safe_if.cut[k]`` sets the cut flag. While it is set the phase is
+   held as above, and a leading edge releases it only when ``pwm_if.forced[k]``
+   is low. A forced leading edge leaves the phase TRI with its hold flag set.
+   The cut flag clears in a cycle without ``safe_if.cut[k]`` in which
+   ``pwm_if.lead[k]`` is high and ``pwm_if.forced[k]`` low, or
+   ``pwm_if.skipped[k]`` is high, or ``pwm_if.active[k]`` is low and the
+   requested state is not HIGH. In the last two cases the hold flag stays set.
 #. The leading edge and the requested state, as above.
 
 After a safe request or a disable is released, the phase therefore stays off
 until its next leading edge. A pulse cut by a stage flag is not restarted in
 its period, because the modulator's leading edge for that period has already
-been used.
+been used and a forced edge of the transient engine does not release the cut.
+A phase held for any other reason is forced as usual.
+``pwm_if.active[k]`` is the bit of phase k in the mask in effect for its rail,
+so a shed phase has no scheduled edge, and its cut ends once its forced pulse
+is no longer requested (Protection, Cycle-by-cycle limit).
 
 .. list-table:: Protection timing
    :header-rows: 1
@@ -525,6 +538,9 @@ The bound checkers vgv_dpwm_checker and vgv_gate_checker assert:
 - every turn-on of the high side follows its last turn-off by at least
   ``min_off`` cycles,
 - no HIGH command in the cycle after ``safe`` or a low ``enable``,
+- no HIGH command while the cut flag is set, and a HIGH command in the cycle
+  after a forced leading edge on a TRI phase that is not cut, not safe and
+  enabled, once ``dead_rise`` allows it,
 - the safe state in the cycle after ``safe``,
 - exactly one ``mid_on`` per pulse, between ``lead`` and ``trail``,
 - every edge register written lies between min_edge and max_on of the write

@@ -47,7 +47,8 @@ Ports
      - ``prot``, ``prot_glb``, ``phase`` and ``fault_clear``
    * - ``safe`` (vgv_safe_if.prot)
      - out
-     - ``safe`` and ``safe_low`` per phase, ``shutdown`` and ``pgood`` per rail
+     - ``safe``, ``safe_low`` and ``cut`` per phase, ``shutdown`` and ``pgood``
+       per rail
    * - ``stat`` (vgv_stat_if.prot_out)
      - out, in
      - rail status, synchronized pins, fault-log head, count and write strobe out,
@@ -142,16 +143,39 @@ Cycle-by-cycle limit
 
 The synchronized flag of phase p requests the safe state of that phase in the same
 cycle, so a pin that is high in cycle n puts the command in its safe state at n+3.
-This happens in every rail state and whether or not the phase is enabled. The gate
-holds the phase off until its next leading edge, so a pulse cut by the flag is not
-restarted in its period, and the next pulse passes through TRI for the dead time.
+This happens in every rail state and whether or not the phase is enabled. The same
+flag reaches the gate as ``safe.cut[p]``, and the gate then keeps the phase off
+until its schedule moves on. A pulse cut by the flag is therefore not restarted in
+its period, and the next pulse passes through TRI for the dead time.
 
-The period ends at whichever leading edge the modulator makes next. After a table
-apply that edge is at the phase's new offset in the new period, which can come
-less than one old period after the cut pulse began. During a transient event it
-can be the forced turn-on, which stands for the period's pulse (Modulator and
-output stage, Transient inputs), so an insertion event turns a cut phase on again
-with the others.
+The cut ends at the phase's next scheduled leading edge, which is a leading edge
+that the modulator makes at the phase's own offset. A skipped period at that
+offset ends it too, although no pulse follows. After a table apply the next
+scheduled edge is at the phase's new offset in the new period, which can come less
+than one old period after the cut pulse began. A forced turn-on of the transient
+engine is not a scheduled edge and does not end the cut, so a stage that has just
+reported over-current is not turned on again by an insertion event in the same
+period.
+
+Only the phase whose own flag was seen is held this way. A phase that is off after
+reset, a disable or a rail shutdown waits for its next leading edge of either kind
+(Modulator and output stage, Enables and protection), and an insertion event
+forces it with the 4-cycle latency of the specification. These cases follow from
+the rule:
+
+- A cut phase that an insertion event finds off stays off for the whole event,
+  because its crossings are dropped while force is high. It turns on again at its
+  first scheduled leading edge after the event.
+- A phase outside the applied mask (a shed phase) has no scheduled edge. Its cut
+  ends in the first cycle without the flag in which the modulator does not request
+  HIGH. For a shed phase flagged during its forced pulse this is the end of that
+  pulse, after the event. The phase then stays TRI like any shed phase, and the
+  next event forces it with the others.
+- A phase dropped from the mask while it is cut is treated as shed from the cycle
+  of the apply.
+- A rail that goes down makes no leading edges. The cut of its phases ends at the
+  first offset reached after the restart, fired or skipped, which comes before the
+  transient engine is armed at the end of soft start.
 
 For the count each phase keeps a seen bit, set in every cycle in which the
 synchronized flag is high. In a cycle with ``pwm.lead[p]`` high the period ends:
@@ -194,6 +218,9 @@ decision for it is shown. Then:
      - 1 when p is on a rail that is down with cause OVP, its ``ovp_low`` is set,
        and the flag of p is low. The low side of the phase then turns on after
        ``dead_fall``
+   * - ``safe.cut[p]``
+     - 1 while the synchronized flag of p is high, always together with
+       ``safe[p]``
    * - ``safe.shutdown[r]``
      - 1 while the rail is down
 
@@ -443,6 +470,20 @@ build with every option at 0.
        period neither stops the rail nor raises the alert or a log entry.
      - pass
      - pass
+   * - ``top_cbc_force_cut``
+     - Phase 2 is flagged in its last scheduled pulse before an insertion and
+       phase 1 in mid event. Both are safe by n+3, the engine's forced edge leaves
+       phase 2 off, every other phase stays HIGH until the event ends, and each cut
+       phase turns on again only at a scheduled leading edge, a whole number of
+       periods after its last one. The reduced build checks the two cuts alone.
+     - pass
+     - pass
+   * - ``top_cbc_shed_cut``
+     - Phase 12 is enabled outside a fixed count of 12 and forced by an insertion.
+       Flagged inside the event, it is safe by n+3 and stays off for six periods,
+       and the next event forces it at n+4.
+     - pass
+     - not run
    * - ``top_prot_cbc_latch``
      - A flag held on phase 3 latches rail 0 off with cause CBC and phase 3, the
        rail stays off after the flag clears, the log entry reads back and pops,

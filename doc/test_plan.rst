@@ -92,7 +92,8 @@ Tests
      - Modulator and gate against the edge model: edge values and timing, in-cycle
        update, min on and off with dead time at their extremes, max duty, skip,
        mid-on trigger under duty dither, offsets, table apply with edge reload, off
-       states, dead time, safe override and release.
+       states, dead time, safe override and release, and stage flags before and
+       inside forced turn-ons on phases in the mask and on shed phases.
    * - ``host_directed``
      - both
      - Reset values, access types, unmapped addresses, ranges and strobes, phase
@@ -802,6 +803,14 @@ it, and says what is left unchecked where a test covers a case only in part.
    * - Stage flag pulsed in mid on-time
      - ``top_prot_stage_each``, ``top_prot_stage_cut``
      - The pulse is cut by n+3 and not restarted in its period.
+   * - Stage flags around an insertion event
+     - ``top_cbc_force_cut``, ``top_cbc_shed_cut``, ``dpwm_unit``
+     - One phase is flagged in its last scheduled pulse before the load step and
+       another in mid event. Both are safe by n+3, the other phases stay forced,
+       and each cut phase turns on again only at its own scheduled leading edge.
+       The reduced build has no engine and checks the two cuts alone. A shed
+       phase flagged during its forced pulse stays off for six periods and is
+       forced at n+4 by the next event (default build only).
    * - Short that clears after the first retry, and one that stays
      - ``top_prot_short``, ``top_prot_hiccup``
      - Return through soft start, and latch-off after the retries.
@@ -850,6 +859,18 @@ The tests written for these cases gave the results below in ``make test``.
      - ``protection_latency`` 3 and ``transient_latency`` 4 cycles. After the
        hiccup restart the output rings from 0.76 to 0.815 V with the engine
        firing on it, so it misses the 8 mV band.
+   * - ``top_cbc_force_cut``
+     - pass
+     - pass
+     - ``cbc_force_cut_latency`` 3 cycles, ``transient_latency`` 4 cycles for the
+       phases that were not cut. Both cut phases restarted 20480 fine steps (one
+       period) after their last scheduled turn-on. This row and the next are from
+       each test's own make target, not from a full run
+   * - ``top_cbc_shed_cut``
+     - pass
+     -
+     - ``cbc_shed_cut_latency`` 3 cycles, ``cbc_shed_forced_again`` 4 cycles
+       (default build only, as it needs the engine)
    * - ``top_prot_fault_each``
      - pass
      - pass

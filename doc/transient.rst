@@ -291,7 +291,13 @@ offset and the phases do not restart in step. When blank falls, a phase left LOW
 if the rail is in diode-emulation mode and stays LOW otherwise.
 
 Protection overrides force and blank at the output stage, as for any other
-request.
+request. A phase whose pulse was cut by its own stage flag is not forced. The
+output stage keeps it off until its next scheduled leading edge, and a forced edge
+does not end that cut (Protection, Cycle-by-cycle limit). The phase counts as
+forced for the rail, but its pins stay in the safe state, and the 4-cycle bound
+applies to the other phases only. Every other phase is forced within the bound,
+including a phase that is held off after reset, a disable or a rail restart and
+a shed phase whose cut has ended.
 
 Compensator freeze and handback
 -------------------------------
