@@ -258,10 +258,6 @@ Weaknesses:
   Vout/Vin from a reciprocal table cured the sag but read Vin in 0.32 V steps,
   which left `top_prot_ovp` outside its 6 mV band after the restarts, so it was
   not merged.
-- A transient force-on can turn on again a phase whose stage flag cut its pulse in
-  the same period, which the protection note allows. A gate hold released only at
-  a scheduled leading edge cured it but also kept shed phases from being forced
-  (`top_bal_hold_drop`), so it was not merged.
 - After a hiccup restart the total-OCP sum keeps a phase's last reading from before
   the fault until that phase is sampled again, so total OCP can trip again at once.
 - The edge checker counts, without failing the test, an edge change on a rail that
