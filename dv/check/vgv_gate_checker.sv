@@ -37,28 +37,42 @@ module vgv_gate_checker
     dead_t    dead_rise;
     dead_t    dead_fall;
     logic     cut_q;  // own stage flag seen, schedule not moved on yet
+    longint   restart_time_q;  // turn-off counted at a leading edge
+    logic     restart;
     longint   last_off;  // fine steps, including a turn-off shown in this cycle
     logic     force_ready;  // forced edge that must turn the phase on next cycle
+    logic     force_ready_q;
 
     assign now_fine = cycle_q * 32 + longint'(pwm_fine[k]);
     assign rise = (prev_q == PWM_TRI) && (pwm_cmd[k] == PWM_HIGH);
     assign fall = (prev_q == PWM_TRI) && (pwm_cmd[k] == PWM_LOW);
     assign dead_rise = pwm_cfg[phase_cfg[k].rail].dead_rise;
     assign dead_fall = pwm_cfg[phase_cfg[k].rail].dead_fall;
-    assign last_off = ((prev_q != PWM_TRI) && (pwm_cmd[k] == PWM_TRI)) ? now_fine : off_time_q;
+    // Every leading edge but a forced one from TRI, or one refused to a cut phase,
+    // counts as a turn-off at the start of the next cycle.
+    assign restart = lead[k] && !safe[k] && phase_cfg[k].enable
+        && !(forced[k] && (cut_q || (pwm_cmd[k] == PWM_TRI)));
+    always_comb begin
+      last_off = off_seen_q ? off_time_q : -1_000_000;
+      if ((prev_q != PWM_TRI) && (pwm_cmd[k] == PWM_TRI)) last_off = now_fine;
+      if (restart_time_q > last_off) last_off = restart_time_q;
+    end
     assign force_ready = lead[k] && forced[k] && (pwm_cmd[k] == PWM_TRI) && !cut_q && !safe[k]
-        && phase_cfg[k].enable && (!off_seen_q
-        || (cycle_q + 1) * 32 + 31 - last_off >= longint'(dead_rise));
+        && phase_cfg[k].enable && ((cycle_q + 1) * 32 + 31 - last_off >= longint'(dead_rise));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        prev_q      <= PWM_TRI;
-        off_seen_q  <= 1'b0;
-        off_time_q  <= 0;
-        high_seen_q <= 1'b0;
-        high_off_q  <= 0;
-        cut_q       <= 1'b0;
+        prev_q         <= PWM_TRI;
+        off_seen_q     <= 1'b0;
+        off_time_q     <= 0;
+        high_seen_q    <= 1'b0;
+        high_off_q     <= 0;
+        cut_q          <= 1'b0;
+        restart_time_q <= -1_000_000;
+        force_ready_q  <= 1'b0;
       end else begin
+        force_ready_q <= force_ready;
+        if (restart) restart_time_q <= (cycle_q + 1) * 32;
         cut_q <= cut[k] || (cut_q && !(lead[k] && !forced[k]) && !skipped[k]
             && (active[k] || (req[k] == PWM_HIGH)));
         prev_q <= pwm_cmd[k];
@@ -108,14 +122,14 @@ module vgv_gate_checker
     a_cut_until_lead :
     assert property (@(posedge clk) disable iff (!rst_n) cut_q |-> pwm_cmd[k] != PWM_HIGH);
     a_forced_on :
-    assert property (@(posedge clk) disable iff (!rst_n) force_ready |=> pwm_cmd[k] == PWM_HIGH);
+    assert property (@(posedge clk) disable iff (!rst_n) force_ready_q |-> pwm_cmd[k] == PWM_HIGH);
     c_cut_forced :
     cover property (@(posedge clk) disable iff (!rst_n) cut_q && !safe[k] && lead[k] && forced[k]);
     c_cut_shed_end :
     cover property (@(posedge clk) disable iff (!rst_n)
         cut_q && !cut[k] && !active[k] && (req[k] != PWM_HIGH));
     c_forced_after_hold :
-    cover property (@(posedge clk) disable iff (!rst_n) force_ready && !active[k]);
+    cover property (@(posedge clk) disable iff (!rst_n) force_ready_q && !active[k]);
     a_disabled_tri :
     assert property (@(posedge clk) disable iff (!rst_n)
         !safe[k] && !phase_cfg[k].enable |=> pwm_cmd[k] == PWM_TRI);
