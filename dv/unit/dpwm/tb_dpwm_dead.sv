@@ -621,6 +621,7 @@ module tb_dpwm_dead
     rail_if.vref = '0;
     safe_if.safe = '0;
     safe_if.safe_low = '0;
+    safe_if.cut = '0;
     safe_if.shutdown = '0;
     safe_if.pgood = '0;
   endtask
