@@ -1046,6 +1046,14 @@ of ``vgv_afe`` in front of it is not part of the job.
        unless the safe state is low. A disabled phase is TRI.
      - k-induction, depth 24
      - ``a_no_high_when_safe``, ``a_safe_tri``, ``a_disabled_tri``
+   * - ``gate_phase``
+     - ``p_cut_hold``
+     - A phase cut by its own stage flag is not turned on before its next
+       scheduled leading edge or skipped period, or, outside the mask, before
+       the forced pulse is no longer requested. The job also proves that the
+       cut register of the gate follows this rule (``p_cut_state``).
+     - k-induction, depth 24
+     - ``a_cut_until_lead``
    * - ``prot_gate``
      - ``p_stage_safe``
      - A stage-fault pin high in cycle n leaves its phase TRI in cycle n+3.
@@ -1301,6 +1309,10 @@ this landing. To see that the checker assertions fire as well, we ran F12 with
      - ``vgv_prot_rail``
      - The over-voltage compare takes the under-voltage margin.
      - ``p_ovp_safe``
+   * - F28
+     - ``vgv_gate_phase``
+     - The cut register no longer holds the phase off.
+     - ``p_cut_hold``
 
 Mutants
 -------

@@ -37,9 +37,8 @@ module vgv_gate_phase_formal
   logic     [GapW+5:0] since_off;  // fine steps from the turn-off to the change now
   logic                rise;
   logic                fall;
+  logic                cut_held_q;  // cut by the stage flag, no scheduled edge since
 
-  // The cut-hold inputs (skipped, active, cut) connect implicitly, so the
-  // harness serves the gate phase with or without them.
   vgv_gate_phase u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -47,14 +46,16 @@ module vgv_gate_phase_formal
       .req_fine (req_fine),
       .lead     (lead),
       .forced   (forced),
+      .skipped  (skipped),
+      .active   (active),
       .safe     (safe),
       .safe_low (safe_low),
+      .cut      (cut),
       .enable   (enable),
       .dead_rise(dead_rise),
       .dead_fall(dead_fall),
       .cmd_q    (cmd_q),
-      .fine_q   (fine_q),
-      .*
+      .fine_q   (fine_q)
   );
 
   // ENVIRONMENT
@@ -65,6 +66,7 @@ module vgv_gate_phase_formal
     assume (req != pwm_cmd_e'(2'b11));
     assume (dead_rise >= dead_t'(DEAD_TIME_MIN));
     assume (dead_fall >= dead_t'(DEAD_TIME_MIN));
+    assume (!cut || safe);  // the flag that cuts a phase also requests its safe state
   end
 
   // REFERENCE TIMING
@@ -99,6 +101,18 @@ module vgv_gate_phase_formal
   assign rise = (prev_q == PWM_TRI) && (cmd_q == PWM_HIGH);
   assign fall = (prev_q == PWM_TRI) && (cmd_q == PWM_LOW);
 
+  // CUT HOLD
+  // The cut ends at a scheduled leading edge or a skipped period, and for a
+  // phase outside the mask once the forced pulse is no longer requested.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cut_held_q <= 1'b0;
+    end else begin
+      cut_held_q <= cut || (cut_held_q && !(lead && !forced) && !skipped
+          && (active || (req == PWM_HIGH)));
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (reset_seen_q && rst_n) begin
@@ -111,6 +125,8 @@ module vgv_gate_phase_formal
       p_safe_off : assert (!safe_q || (cmd_q != PWM_HIGH));
       p_safe_tri : assert (!(safe_q && !safe_low_q) || (cmd_q == PWM_TRI));
       p_disabled_tri : assert (!(!safe_q && !enable_q) || (cmd_q == PWM_TRI));
+      p_cut_hold : assert (!cut_held_q || (cmd_q != PWM_HIGH));
+      p_cut_state : assert (cut_held_q == u_dut.cut_q);
     end
   end
 
