@@ -7,6 +7,7 @@ SLANG      ?= slang
 YOSYS      ?= yosys
 export TMPDIR ?= /tmp
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export COVERAGE ?= 1
 
 BUILDS     := default min
 PARAMS_default :=
@@ -22,7 +23,7 @@ CHECK_F    := dv/check/checkers.f
 TESTS :=
 include $(sort $(wildcard dv/mk/*.mk))
 
-.PHONY: all lint test elab clean
+.PHONY: all lint test elab coverage clean
 all: lint test elab
 
 # LINT
@@ -71,6 +72,13 @@ test:
 	@$(MAKE) --no-print-directory -j $(JOBS) $(BENCH_BINS) $(TEST_RUNS)
 	@scripts/summary.sh $(TEST_RUNS)
 
+# COVERAGE: the counts that the last test run left, merged per build and
+# over both builds
+SIM_RUNS := $(foreach t,$(TEST_ORDER),$(if $(filter cmd,$($(t).top)),,\
+  $(foreach b,$(call test_builds,$(t)),$(BUILD)/test/$(b)/$(t).result)))
+coverage:
+	@python3 scripts/coverage.py $(BUILD)/test $(SIM_RUNS)
+
 test-%: FORCE
 	@$(MAKE) --no-print-directory -j $(JOBS) $(foreach b,$(call test_builds,$*),$(BUILD)/test/$(b)/$*.result)
 	@scripts/summary.sh $(foreach b,$(call test_builds,$*),$(BUILD)/test/$(b)/$*.result)
@@ -100,4 +108,4 @@ MUTANT_UNITS := host afe ref comp phm dpwm gate atr bal prot tlm
 
 .PHONY: mutants
 mutants:
-	python3 scripts/mutants.py run --work $(BUILD)/mutants $(MUTANT_UNITS)
+	COVERAGE=0 python3 scripts/mutants.py run --work $(BUILD)/mutants $(MUTANT_UNITS)

@@ -5,11 +5,19 @@ top="$1" flist="$2" params="$3" dir="$4"
 mkdir -p "$dir"
 log="$dir/build.log"
 
-# Up to date when no source is newer than the binary
-if [ -x "$dir/sim" ] && [ -z "$(find rtl dv -newer "$dir/sim" -type f | head -1)" ]; then
+# Coverage counters on the RTL and the cover points of the checkers
+cover=""
+if [ "${COVERAGE:-1}" = 1 ]; then
+  cover="--coverage-line --coverage-user dv/coverage/coverage.vlt"
+fi
+
+# Up to date when no source is newer than the binary and the options match
+if [ -x "$dir/sim" ] && [ -z "$(find rtl dv -newer "$dir/sim" -type f | head -1)" ] &&
+  [ "$(cat "$dir/options" 2> /dev/null)" = "$params $cover" ]; then
   exit 0
 fi
 rm -f "$dir/sim" "$dir/build.secs"
+echo "$params $cover" > "$dir/options"
 start=$(date +%s)
 
 if [ ! -f "$flist" ]; then
@@ -22,7 +30,7 @@ fi
 # compile takes VERILATOR_JOBS or every core.
 verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique -O1 --output-split 20000 --output-split-cfuncs 2000 \
-  -Irtl -Idv -f rtl/vgv.f -f dv/check/checkers.f -f "$flist" \
+  $cover -Irtl -Idv -f rtl/vgv.f -f dv/check/checkers.f -f "$flist" \
   --top-module "$top" $params -Mdir "$dir" -o sim > "$log" 2>&1 || exit 0
 
 jobs="-j${VERILATOR_JOBS:-$(nproc)}"

@@ -8,7 +8,7 @@ dir="$out/$build/$name"
 result="$out/$build/$name.result"
 bench="$out/$build/bench_$top"
 mkdir -p "$dir"
-rm -f "$result"
+rm -f "$result" "$dir/coverage.dat"
 timeout="${TEST_TIMEOUT:-1800}"
 
 if [ "$top" != "cmd" ] && [ ! -x "$bench/sim" ]; then
@@ -22,7 +22,7 @@ if [ "$top" = "cmd" ]; then
   TEST_DIR="$dir" timeout "$timeout" bash -c "$flist" > "$dir/run.log" 2>&1
 else
   timeout "$timeout" "$bench/sim" +verilator+rand+reset+2 +verilator+seed+1 \
-    ${args//\$TEST_DIR/$dir} > "$dir/run.log" 2>&1
+    +verilator+coverage+file+"$dir/coverage.dat" ${args//\$TEST_DIR/$dir} > "$dir/run.log" 2>&1
 fi
 rc=$?
 if [ $rc -eq 0 ] && [ -n "$post" ]; then

@@ -1,0 +1,226 @@
+#!/usr/bin/env python3
+"""Merge the coverage counts of the last test run and check them.
+
+usage: coverage.py TESTDIR RESULT...  (one .result file per simulated test)
+"""
+import collections
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+BOUND = 90.0
+EXCLUSIONS = "dv/coverage/exclusions.txt"
+KNOWN = "dv/known_failures.txt"
+errors = []
+
+
+def read_known():
+    known = {}
+    for line in open(KNOWN):
+        if line.strip() and not line.startswith("#"):
+            name, _, reason = line.rstrip("\n").partition("\t")
+            known[name] = reason
+    return known
+
+
+def read_exclusions():
+    spans = []
+    for number, line in enumerate(open(EXCLUSIONS), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.rstrip("\n").split("\t")
+        match = re.fullmatch(r"(\d+)(?:-(\d+))?", fields[1]) if len(fields) == 3 else None
+        if not match or not fields[2].strip():
+            errors.append(f"{EXCLUSIONS}:{number}: expected file, lines and reason")
+            continue
+        first = int(match[1])
+        spans.append([fields[0], first, int(match[2] or first), 0])
+    return spans
+
+
+def read_info(path, spans):
+    """Line and branch counts of the RTL from an lcov file, less the exclusions."""
+    lines, branches = {}, {}
+    source = None
+    for record in open(path):
+        kind, _, value = record.strip().partition(":")
+        if kind == "SF":
+            source = os.path.relpath(value)
+        elif kind in ("DA", "BRDA") and source.startswith("rtl/"):
+            fields = value.split(",")
+            line = int(fields[0])
+            span = next((s for s in spans if s[0] == source and s[1] <= line <= s[2]), None)
+            if span:
+                span[3] += 1
+                continue
+            table, key = (lines, (source, line)) if kind == "DA" else (branches, (source, *fields[:3]))
+            table[key] = table.get(key, 0) + int(fields[-1])
+        elif kind not in ("TN", "DA", "BRDA", "BRF", "BRH", "end_of_record"):
+            errors.append(f"{path}: line not understood: {record.strip()}")
+    return lines, branches
+
+
+def unit_of(key):
+    return key[0].split("/")[1]
+
+
+def figures(table):
+    """Hit and total per unit, and in total."""
+    counts = collections.defaultdict(lambda: [0, 0])
+    for key, count in table.items():
+        for name in (unit_of(key), "total"):
+            counts[name][0] += count > 0
+            counts[name][1] += 1
+    return counts
+
+
+def percent(pair):
+    return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
+
+
+def user_points(path):
+    """Cover point counts by module and label, summed over instances."""
+    points = collections.Counter()
+    for record in open(path):
+        match = re.fullmatch(r"C '(.*)' (\d+)\n", record)
+        if not match:
+            if not record.startswith("#"):
+                errors.append(f"{path}: line not understood: {record.strip()}")
+            continue
+        fields = dict(item.split("\x02", 1) for item in match[1].split("\x01")[1:])
+        if fields["t"] == "user":
+            points[fields["page"].split("/", 1)[1] + "." + fields["o"]] += int(match[2])
+    return points
+
+
+def declared_points():
+    names = set()
+    for name in sorted(os.listdir("dv/check")):
+        module = None
+        for line in open(os.path.join("dv/check", name)):
+            found = re.match(r"\s*module\s+(\w+)", line)
+            module = found[1] if found else module
+            found = re.match(r"\s*(\w+)\s*:\s*cover property", line)
+            if found:
+                names.add(f"{module}.{found[1]}")
+    return names
+
+
+def main():
+    testdir, results = sys.argv[1], sys.argv[2:]
+    tool = shutil.which("verilator_coverage")
+    if not tool:
+        sys.exit("coverage: verilator_coverage not found")
+    known = read_known()
+    spans = read_exclusions()
+    outdir = os.path.join(os.path.dirname(os.path.abspath(testdir)), "coverage")
+    os.makedirs(outdir, exist_ok=True)
+
+    # Data files of the passing runs
+    data = collections.defaultdict(list)
+    for result in results:
+        build = os.path.basename(os.path.dirname(result))
+        run = f"{build}/{os.path.basename(result)[:-7]}"
+        counts = os.path.join(result[:-7], "coverage.dat")
+        if not os.path.exists(result):
+            errors.append(f"no result for {run}, run make test first")
+        elif not open(result).read().startswith("PASS"):
+            print(f"not counted: {run} did not pass")
+        elif not os.path.exists(counts):
+            errors.append(f"no coverage data for {run}")
+        else:
+            data[build].append(counts)
+    if not data:
+        errors.append("no coverage data")
+
+    # Merge per build, then over both
+    tables = {}
+    for build in sorted(data) + ["merged"]:
+        inputs = data[build] if build != "merged" else [f"{outdir}/{b}.dat" for b in sorted(data)]
+        merged = f"{outdir}/{build}.dat"
+        command = [tool, "--write", merged, "--write-info", f"{outdir}/{build}.info", *inputs]
+        if subprocess.run(command, stdout=subprocess.DEVNULL).returncode != 0:
+            errors.append(f"verilator_coverage failed on {build}")
+            continue
+        for span in spans:
+            span[3] = 0
+        tables[build] = read_info(f"{outdir}/{build}.info", spans)
+    for span in spans:
+        if span[3] == 0:
+            errors.append(f"{EXCLUSIONS}: {span[0]} {span[1]}-{span[2]} excludes nothing")
+    if errors or "merged" not in tables:
+        sys.exit("coverage: FAILED\n  " + "\n  ".join(errors))
+
+    # Figures per unit and build
+    builds = [b for b in tables]
+    table = {b: [figures(t) for t in tables[b]] for b in builds}
+    units = sorted(table["merged"][0], key=lambda u: (u == "total", u))
+    print("lines and branches covered, percent (points):")
+    print(f"  {'unit':8}" + "".join(f"{b + ' lines':>22}{b + ' branches':>22}" for b in builds))
+    for unit in units:
+        cells = ""
+        for b in builds:
+            for kind in table[b]:
+                pair = kind.get(unit, [0, 0])
+                cells += f"{percent(pair):>11.1f} ({pair[0]:>4}/{pair[1]:>4})"
+        print(f"  {unit:8}{cells}")
+
+    # Least covered files and largest uncovered runs of lines, merged
+    lines, branches = tables["merged"]
+    files = collections.defaultdict(lambda: [0, 0])
+    for key, count in lines.items():
+        files[key[0]][0] += count > 0
+        files[key[0]][1] += 1
+    print("least covered files (lines, merged):")
+    for name, pair in sorted(files.items(), key=lambda f: percent(f[1]))[:10]:
+        print(f"  {percent(pair):5.1f}  {pair[1] - pair[0]:4} missed  {name}")
+    blocks, start = [], None
+    for key in sorted(lines) + [("", 0)]:
+        if lines.get(key, 1) == 0 and start and start[0] == key[0]:
+            start[2] += 1
+            start[3] = key[1]
+        else:
+            if start:
+                blocks.append(start)
+            start = [key[0], key[1], 1, key[1]] if lines.get(key, 1) == 0 else None
+    with open(f"{outdir}/uncovered.txt", "w") as handle:
+        for block in blocks:
+            handle.write(f"{block[0]}:{block[1]}-{block[3]}\t{block[2]} lines\n")
+        for key in sorted(k for k, count in branches.items() if count == 0):
+            handle.write(f"{key[0]}:{key[1]}\tbranch {key[3]}\n")
+    print(f"largest uncovered blocks (all in {outdir}/uncovered.txt):")
+    for block in sorted(blocks, key=lambda b: -b[2])[:12]:
+        print(f"  {block[2]:4} lines  {block[0]}:{block[1]}-{block[3]}")
+
+    # Cover points of the test plan
+    failed = False
+    points = user_points(f"{outdir}/merged.dat")
+    print("cover points (hits over both builds):")
+    for name in sorted(declared_points() | set(points)):
+        known_miss = known.get(f"coverage/{name}")
+        print(f"  {points.get(name, 0):10}  {name}" + (f"  (known: {known_miss})" if known_miss else ""))
+        if name not in points:
+            print(f"coverage: {name} is in no bench")
+            failed = True
+        elif points[name] == 0 and not known_miss:
+            print(f"coverage: {name} never hit")
+            failed = True
+
+    # Merged figures against the bound
+    for kind, pair in zip(("lines", "branches"), table["merged"]):
+        figure = percent(pair["total"])
+        if figure >= BOUND:
+            print(f"coverage/{kind}: {figure:.1f} % bound {BOUND:.0f}")
+        elif f"coverage/{kind}" in known:
+            print(f"known miss coverage/{kind}: {figure:.1f} % bound {BOUND:.0f} ({known[f'coverage/{kind}']})")
+        else:
+            print(f"coverage/{kind}: {figure:.1f} % below the bound of {BOUND:.0f}")
+            failed = True
+    print("coverage: FAILED" if failed else "coverage: PASSED")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
