@@ -16,3 +16,15 @@ dv/check/vgv_host_fvid_checker.sv
 dv/check/vgv_prot_checker.sv
 dv/check/vgv_prot_log_checker.sv
 dv/check/vgv_atr_checker.sv
+dv/check/vgv_afe_err_cover.sv
+dv/check/vgv_afe_iadc_cover.sv
+dv/check/vgv_atr_rail_cover.sv
+dv/check/vgv_comp_fast_cover.sv
+dv/check/vgv_comp_rail_cover.sv
+dv/check/vgv_dpwm_cover.sv
+dv/check/vgv_dpwm_phase_cover.sv
+dv/check/vgv_host_cover.sv
+dv/check/vgv_host_rail_cover.sv
+dv/check/vgv_phm_rail_cover.sv
+dv/check/vgv_prot_rail_cover.sv
+dv/check/vgv_ref_cover.sv
