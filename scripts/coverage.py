@@ -40,26 +40,49 @@ def read_exclusions():
     return spans
 
 
+def excluded(spans, source, line):
+    span = next((s for s in spans if s[0] == source and s[1] <= line <= s[2]), None)
+    if span:
+        span[3] += 1
+    return span is not None
+
+
 def read_info(path, spans):
-    """Line and branch counts of the RTL from an lcov file, less the exclusions."""
-    lines, branches = {}, {}
+    """Line counts of the RTL from an lcov file, less the exclusions."""
+    lines = {}
     source = None
     for record in open(path):
         kind, _, value = record.strip().partition(":")
         if kind == "SF":
             source = os.path.relpath(value)
-        elif kind in ("DA", "BRDA") and source.startswith("rtl/"):
-            fields = value.split(",")
-            line = int(fields[0])
-            span = next((s for s in spans if s[0] == source and s[1] <= line <= s[2]), None)
-            if span:
-                span[3] += 1
-                continue
-            table, key = (lines, (source, line)) if kind == "DA" else (branches, (source, *fields[:3]))
-            table[key] = table.get(key, 0) + int(fields[-1])
+        elif kind == "DA" and source.startswith("rtl/"):
+            line, count = map(int, value.split(",")[:2])
+            if not excluded(spans, source, line):
+                lines[(source, line)] = lines.get((source, line), 0) + count
         elif kind not in ("TN", "DA", "BRDA", "BRF", "BRH", "end_of_record"):
             errors.append(f"{path}: line not understood: {record.strip()}")
-    return lines, branches
+    return lines
+
+
+def read_data(path, spans):
+    """Branch arms of the RTL by place, and cover points by module and label,
+    each summed over instances and benches."""
+    branches, points = {}, collections.Counter()
+    for record in open(path):
+        match = re.fullmatch(r"C '(.*)' (\d+)\n", record)
+        if not match:
+            if not record.startswith("#"):
+                errors.append(f"{path}: line not understood: {record.strip()}")
+            continue
+        fields = dict(item.split("\x02", 1) for item in match[1].split("\x01")[1:])
+        count = int(match[2])
+        if fields["t"] == "user":
+            points[fields["page"].split("/", 1)[1] + "." + fields["o"]] += count
+        elif fields["t"] == "branch" and fields["f"].startswith("rtl/"):
+            if not excluded(spans, fields["f"], int(fields["l"])):
+                key = (fields["f"], int(fields["l"]), fields["n"], fields["o"])
+                branches[key] = branches.get(key, 0) + count
+    return branches, points
 
 
 def unit_of(key):
@@ -80,21 +103,6 @@ def percent(pair):
     return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
 
 
-def user_points(path):
-    """Cover point counts by module and label, summed over instances."""
-    points = collections.Counter()
-    for record in open(path):
-        match = re.fullmatch(r"C '(.*)' (\d+)\n", record)
-        if not match:
-            if not record.startswith("#"):
-                errors.append(f"{path}: line not understood: {record.strip()}")
-            continue
-        fields = dict(item.split("\x02", 1) for item in match[1].split("\x01")[1:])
-        if fields["t"] == "user":
-            points[fields["page"].split("/", 1)[1] + "." + fields["o"]] += int(match[2])
-    return points
-
-
 def declared_points():
     names = set()
     for name in sorted(os.listdir("dv/check")):
@@ -109,7 +117,7 @@ def declared_points():
 
 
 def main():
-    testdir, results = sys.argv[1], sys.argv[2:]
+    testdir, results = sys.argv[1], list(dict.fromkeys(sys.argv[2:]))
     tool = shutil.which("verilator_coverage")
     if not tool:
         sys.exit("coverage: verilator_coverage not found")
@@ -146,7 +154,9 @@ def main():
             continue
         for span in spans:
             span[3] = 0
-        tables[build] = read_info(f"{outdir}/{build}.info", spans)
+        lines = read_info(f"{outdir}/{build}.info", spans)
+        branches, points = read_data(merged, spans)
+        tables[build] = (lines, branches)
     for span in spans:
         if span[3] == 0:
             errors.append(f"{EXCLUSIONS}: {span[0]} {span[1]}-{span[2]} excludes nothing")
@@ -164,7 +174,7 @@ def main():
         for b in builds:
             for kind in table[b]:
                 pair = kind.get(unit, [0, 0])
-                cells += f"{percent(pair):>11.1f} ({pair[0]:>4}/{pair[1]:>4})"
+                cells += f"{percent(pair):>11.1f} ({pair[0]:>4}/{pair[1]:>4})" if pair[1] else f"{'-':>22}"
         print(f"  {unit:8}{cells}")
 
     # Least covered files and largest uncovered runs of lines, merged
@@ -196,7 +206,6 @@ def main():
 
     # Cover points of the test plan
     failed = False
-    points = user_points(f"{outdir}/merged.dat")
     print("cover points (hits over both builds):")
     for name in sorted(declared_points() | set(points)):
         known_miss = known.get(f"coverage/{name}")
