@@ -922,8 +922,244 @@ The coverage run will collect these points, and every one must be hit:
   sample, and an event held off by the lockout;
 - phase add and drop, and entry to and exit from light load.
 
-Coverage is not collected yet. ``comp_unit`` counts its own required cases and
-fails when one is missed.
+Each point is a ``cover property`` in a module of ``dv/check/`` that is bound to
+the unit beside its checker, and ``make coverage`` prints it as the module name
+followed by the label. The corner cases of the requirements have a point each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Cover points
+   * - ``vgv_ref_cover``
+     - ``c_rail0_off_softstart``, ``c_rail0_softstart_regulate``,
+       ``c_rail0_softstart_stop``, ``c_rail0_regulate_stop``,
+       ``c_rail0_stop_off``, ``c_rail0_softstart_fault``,
+       ``c_rail0_regulate_fault``, ``c_rail0_stop_fault``,
+       ``c_rail0_fault_off``, the same nine for rail 1 (``c_rail1_...``),
+       ``c_rail1_off_wait``, ``c_rail1_wait_softstart``, ``c_rail1_wait_off``,
+       and ``c_vid_reversal_load_line`` (a target on the far side of the
+       reference while a ramp runs with a nonzero load-line term)
+   * - ``vgv_afe_err_cover``
+     - ``c_stale_rise`` (a lost error sample), ``c_stale_resume``, and
+       ``c_accept_age_0`` to ``c_accept_age_11``, a sample accepted in each
+       cycle of the default 12-cycle window. Accepted samples are at least 8
+       cycles apart, so ages 0 to 6 need a sample right after a window end.
+   * - ``vgv_afe_iadc_cover``
+     - ``c_iadc_backpressure`` (request held by ``iadc_req_ready``),
+       ``c_iadc_sixteen_outstanding`` (a request waiting with all 16 tags out),
+       ``c_iadc_tag_mismatch``, ``c_iadc_late_result``, ``c_iadc_drop``
+   * - ``vgv_comp_fast_cover``
+     - ``c_coincident_samples``, ``c_ontime_clamp_high``,
+       ``c_ontime_clamp_zero``, ``c_ontime_skip``, and ``c_swap_at_entry``
+       (the new bank and the freeze of a transient entry registered in the
+       same cycle)
+   * - ``vgv_comp_rail_cover``
+     - ``c_integ_bound_high``, ``c_integ_bound_low``
+   * - ``vgv_host_rail_cover``
+     - ``c_commit_and_swap``, and ``c_commit_setup_less``,
+       ``c_commit_setup``, ``c_commit_setup_more`` for a wrap 7, 8 and 9
+       cycles after the commit write
+   * - ``vgv_host_cover``
+     - ``c_err_unmapped``, ``c_err_read_only``, ``c_err_pending``,
+       ``c_err_active_bank``, ``c_err_rail_on``, ``c_err_range``, and
+       ``c_strobe_1`` to ``c_strobe_14`` for every partial strobe pattern
+   * - ``vgv_dpwm_cover``
+     - ``c_apply_period``, ``c_apply_count``, ``c_apply_period_count``, and
+       ``c_apply_period_add`` (a new period in the table of a phase add)
+   * - ``vgv_dpwm_phase_cover``
+     - ``c_edge_move_ahead``, ``c_edge_move_passed``, ``c_mid_on_half``,
+       ``c_mid_on_trail``
+   * - ``vgv_prot_rail_cover``
+     - ``c_fault_cbc``, ``c_fault_ocp``, ``c_fault_tocp``, ``c_fault_ovp``,
+       ``c_fault_uvp``, ``c_fault_otp``, ``c_fault_uvlo``, ``c_fault_sense``,
+       ``c_safe_tri``, ``c_safe_low``, ``c_hiccup_end``, ``c_hiccup_retry``,
+       ``c_latch_after_retries``, ``c_latch_off``
+   * - ``vgv_atr_rail_cover``
+     - ``c_atr_insertion``, ``c_atr_unload``, ``c_atr_lockout_hold``,
+       ``c_atr_exit_band``, ``c_atr_exit_time``, ``c_atr_exit_stale``
+   * - ``vgv_phm_rail_cover``
+     - ``c_phase_add``, ``c_phase_drop``, ``c_light_entry``,
+       ``c_light_exit``, and ``c_drop_in_unload`` (a drop due at a wrap while
+       an unload event holds it)
+
+Verilator merges the points of one label across the iterations of a generate
+loop, so a point that must be hit on each rail has a label per rail.
+``comp_unit`` also counts its own required cases and fails when one is missed.
+
+Coverage
+--------
+
+Every testbench that ``make test`` builds carries Verilator's line, branch and
+user coverage counters (``--coverage-line --coverage-user``), and each simulated
+test writes its counts to ``coverage.dat`` in its own directory. ``make
+coverage`` then merges the counts of the passing tests with
+``verilator_coverage``, first per build and then over both builds, and prints the
+line and branch figures per unit, the least covered files, the largest uncovered
+blocks and the count of every cover point. The full list of uncovered lines and
+branches is written next to the merged data (``coverage/uncovered.txt`` in the
+build folder). ``make test COVERAGE=0`` builds the benches without counters, and
+``make mutants`` does so for its copies.
+
+The rules of the count:
+
+- Only files under ``rtl/`` are counted. The configuration
+  ``dv/coverage/coverage.vlt`` turns the counters off for ``dv/``, which leaves
+  the cover statements of the bound modules on.
+- A line is covered when a point on it has a count in some passing test. A
+  branch is one arm of an ``if`` or of a conditional operator, as Verilator
+  places its branch points. Case items count as lines.
+- A failing test stops through ``$fatal`` before its counts are written, so it
+  adds nothing.
+- The reduced build does not generate the logic that its parameters remove. The
+  merged figure is the union of both builds, so that logic is counted from the
+  default build and the rest from both. The merged figure is the one compared
+  with 90%, because it counts every line of the RTL once.
+- Exclusions are listed in ``dv/coverage/exclusions.txt`` as file, lines and
+  reason. An exclusion that no longer matches a point fails the target.
+- The target fails when verilator_coverage is missing, when a registered test has
+  no result, when a passing test has no data file, or when a line of a data file
+  cannot be read. A figure below 90% fails it unless ``dv/known_failures.txt``
+  lists ``coverage/lines`` or ``coverage/branches`` with the figure and the
+  reason, and a cover point with no hit fails it unless the list names
+  ``coverage/<module>.<label>``.
+
+The figures below are from ``make test`` and ``make coverage`` on this landing.
+The test step gave 160 passes and the 8 known failures, so 157 simulated runs
+were counted. The merged figures are compared with the 90% bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Unit
+     - Default lines
+     - Default branches
+     - Reduced lines
+     - Reduced branches
+     - Merged lines
+     - Merged branches
+   * - afe
+     - 99.3
+     - 96.5
+     - 98.5
+     - 91.3
+     - 99.3
+     - 96.5
+   * - atr
+     - 100.0
+     - 100.0
+     -
+     -
+     - 100.0
+     - 100.0
+   * - bal
+     - 99.5
+     - 98.6
+     - 99.5
+     - 98.6
+     - 99.5
+     - 98.6
+   * - common
+     - 100.0
+     - 83.3
+     - 100.0
+     - 83.3
+     - 100.0
+     - 83.3
+   * - comp
+     - 100.0
+     - 100.0
+     - 99.2
+     - 98.0
+     - 100.0
+     - 100.0
+   * - dpwm
+     - 100.0
+     - 100.0
+     - 98.3
+     - 98.1
+     - 100.0
+     - 100.0
+   * - gate
+     - 100.0
+     - 91.7
+     - 91.8
+     - 87.5
+     - 100.0
+     - 91.7
+   * - host
+     - 99.3
+     - 97.9
+     - 98.0
+     - 98.2
+     - 99.3
+     - 98.6
+   * - phm
+     - 99.5
+     - 97.7
+     - 99.0
+     - 96.3
+     - 100.0
+     - 98.8
+   * - pkg
+     - 100.0
+     -
+     - 100.0
+     -
+     - 100.0
+     -
+   * - prot
+     - 100.0
+     - 96.7
+     - 100.0
+     - 96.7
+     - 100.0
+     - 96.7
+   * - ref
+     - 99.0
+     - 95.5
+     - 98.2
+     - 88.6
+     - 99.1
+     - 95.5
+   * - tlm
+     - 100.0
+     - 100.0
+     - 98.1
+     - 92.5
+     - 100.0
+     - 100.0
+   * - Total
+     - 99.6 (2238/2246)
+     - 97.8 (747/764)
+     - 98.7 (2001/2027)
+     - 95.4 (664/696)
+     - 99.7 (2252/2259)
+     - 98.0 (749/764)
+
+Note that Verilator places line points on procedural statements only, so a
+continuous assignment is not counted, and the figures are high for that reason
+as well. The lines still missed in the merged figure are the Vin clamp at zero
+and the temperature clamp of ``vgv_afe_vt``, the Iout and reference readings of
+the fast-VID telemetry command, the default arm of the I2C byte counter (a byte
+after the PEC), the gain saturation of ``vgv_bal`` and the DAC clamp at full
+scale of ``vgv_ref``. Most missed branches are the unused arm of a saturation
+or of an enable that the tests never drop. Eight cover points were not hit, and
+``dv/known_failures.txt`` lists each with its reason: a sample accepted at age
+8, 16 current-ADC requests outstanding with another waiting, a wrap 9 cycles
+after a commit write, a due drop inside an unload event, and a stop during
+soft start and a fault during a stop, on each rail.
+
+The counters cost the top bench about 14% more verilation time (45.1 s of CPU
+against 39.6 s) and 3% more generated C++ (53.2 MB against 51.6 MB). The run
+time of a top-level test rose by 4% to 60% of CPU time in single runs of
+``top_closed_loop`` (8.3 s to 8.8 s), ``top_vid`` (11.4 s to 11.9 s) and
+``top_atr_steps`` (16.4 s and 19.1 s to 26.4 s and 25.2 s). These runs were
+made on a shared machine under load, so we keep the counters in every bench
+rather than build a second set, which would double the build time of the test
+step. ``.ci/run`` with the coverage step was not run.
 
 Not yet tested
 --------------
@@ -932,7 +1168,7 @@ Not yet tested
   fails today for another reason (see the README).
 - The light-load current scaling and the late-result counter of ``vgv_afe`` are
   reached by ``top_phm_light`` but not compared with a model.
-- Coverage, formal proofs, layout and a gate-level run. These are not set up yet.
+- Formal proofs, layout and a gate-level run. These are not set up yet.
 
 Mutants
 -------

@@ -268,8 +268,13 @@ Weaknesses:
   the model holds stopped. `top_prot_hiccup` and `top_prot_cbc_latch` show one
   each, at a hiccup restart that the tests do not announce to the checker.
 - `+seed` does not change the fault sequence of `top_prot_random`.
-- Coverage and formal, which the requirements add to CI now that every unit runs
-  at the top level, are not set up, and neither are layout and gate-level runs.
+- Formal, which the requirements add to CI now that every unit runs at the top
+  level, is not set up, and neither are layout and gate-level runs.
+- `make coverage` finds eight cover points of the test plan that no test hits,
+  listed in `dv/known_failures.txt` with their reasons: a sample accepted at
+  age 8, 16 current-ADC requests outstanding with another waiting, a wrap 9
+  cycles after a commit write, a due drop inside an unload event, and a stop
+  during soft start and a fault during a stop on each rail.
 
 Mutants (deliberate test bugs, `make mutants`): 30 rows across the eleven units.
 The last run from a clean clone killed 24 rows and proved M04, M21, M31 and M40
