@@ -1152,14 +1152,48 @@ or of an enable that the tests never drop. Eight cover points were not hit, and
 after a commit write, a due drop inside an unload event, and a stop during
 soft start and a fault during a stop, on each rail.
 
-The counters cost the top bench about 14% more verilation time (45.1 s of CPU
-against 39.6 s) and 3% more generated C++ (53.2 MB against 51.6 MB). The run
-time of a top-level test rose by 4% to 60% of CPU time in single runs of
-``top_closed_loop`` (8.3 s to 8.8 s), ``top_vid`` (11.4 s to 11.9 s) and
-``top_atr_steps`` (16.4 s and 19.1 s to 26.4 s and 25.2 s). These runs were
-made on a shared machine under load, so we keep the counters in every bench
-rather than build a second set, which would double the build time of the test
-step. ``.ci/run`` with the coverage step was not run.
+The cost was measured on the default top bench, built twice side by side from
+an empty compiler cache with two jobs each:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Measure
+     - Without counters
+     - With counters
+     - Change
+   * - Build, wall time
+     - 552 s
+     - 570 s
+     - +3%
+   * - Build, CPU time
+     - 700 s
+     - 734 s
+     - +5%
+   * - Generated C++
+     - 51.6 MB
+     - 53.2 MB
+     - +3%
+   * - ``top_closed_loop``, CPU time
+     - 8.3 s
+     - 8.8 s
+     - +6%
+   * - ``top_vid``, CPU time
+     - 11.4 s
+     - 11.9 s
+     - +4%
+   * - ``top_atr_steps``, CPU time
+     - 16.4 s, 19.1 s
+     - 26.4 s, 25.2 s
+     - +32% to +60%
+
+The runs were single runs on a shared machine under load, so the run figures
+carry a few percent of noise. A separate coverage run would build every bench a
+second time, at about the full build time above per bench. We keep the counters
+in every bench of ``make test`` instead, at a few percent of the build and up to
+60% of the run time of a test. ``make coverage`` itself takes about 5 s, and
+``.ci/run`` with the coverage step was not run.
 
 Not yet tested
 --------------

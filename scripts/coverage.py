@@ -1,8 +1,5 @@
 #!/usr/bin/env python3
-"""Merge the coverage counts of the last test run and check them.
-
-usage: coverage.py TESTDIR RESULT...  (one .result file per simulated test)
-"""
+"""Merge and check the coverage counts of the last test run: coverage.py TESTDIR RESULT..."""
 import collections
 import os
 import re
