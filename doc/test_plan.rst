@@ -1025,9 +1025,11 @@ The rules of the count:
   reason, and a cover point with no hit fails it unless the list names
   ``coverage/<module>.<label>``.
 
-The figures below are from ``make test`` and ``make coverage`` on this landing.
-The test step gave 160 passes and the 8 known failures, so 157 simulated runs
-were counted. The merged figures are compared with the 90% bound.
+The figures below are from the runs of ``make test`` on this landing and from
+``make coverage`` over their data. The runs were made in several invocations
+over one build folder, because a full disk stopped the first. They gave 160
+passes and the 8 known failures, so 157 simulated runs were counted. The merged
+figures are compared with the 90% bound.
 
 .. list-table::
    :header-rows: 1
@@ -1139,9 +1141,8 @@ were counted. The merged figures are compared with the 90% bound.
      - 99.7 (2252/2259)
      - 98.0 (749/764)
 
-Note that Verilator places line points on procedural statements only, so a
-continuous assignment is not counted, and the figures are high for that reason
-as well. The lines still missed in the merged figure are the Vin clamp at zero
+Note that Verilator places line points on procedural statements only, so
+continuous assignments are not counted. The lines still missed in the merged figure are the Vin clamp at zero
 and the temperature clamp of ``vgv_afe_vt``, the Iout and reference readings of
 the fast-VID telemetry command, the default arm of the I2C byte counter (a byte
 after the PEC), the gain saturation of ``vgv_bal`` and the DAC clamp at full
