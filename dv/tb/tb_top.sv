@@ -292,6 +292,7 @@ module tb_top
       .err_data,
       .frozen(atr_frozen),
       .settle(atr_settle),
+      .run   (dut.rail_if.run),
       .edge_q(edge_probe)
   );
 

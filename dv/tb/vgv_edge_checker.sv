@@ -9,6 +9,7 @@ module vgv_edge_checker
     input err_t  [ NUM_RAILS-1:0] err_data,
     input logic  [ NUM_RAILS-1:0] frozen,     // the sample falls in a transient event
     input logic  [ NUM_RAILS-1:0] settle,     // the sample holds the integrator after an event
+    input logic  [ NUM_RAILS-1:0] run,
     input time_t [NUM_PHASES-1:0] edge_q
 );
 
@@ -97,6 +98,13 @@ module vgv_edge_checker
       tb_error($sformatf("edge check rail %0d: the edges never showed the rail running", rail));
     candidates[rail] = kept;
     start_open[rail] = 1'b0;
+  endfunction
+
+  // Protection restarts a rail after its off time or a clear, through the
+  // normal start, so run rising reopens the start window.
+  function automatic void restart(int rail);
+    start_open[rail] = 1'b1;
+    start_deadline[rail] = cycle + START_WINDOW;
   endfunction
 
   function automatic void stop(int rail);
@@ -314,10 +322,14 @@ module vgv_edge_checker
       if (match) kept.push_back(options[k]);
     end
     checked[rail]++;
+    // A restart after a stop reopens the start window (see restart), so a
+    // sample that matches no reading is an error, on a stopped rail as well.
     if (kept.size() == 0) begin
+      automatic bit reported = 1'b0;
       mismatches++;
       foreach (options[k])
       if (options[k].running) begin
+        reported = 1'b1;
         tb_error($sformatf(
                  "edge check rail %0d: sample %0d of cycle %0d, edge_q %0d at n+%0d (%0d before), model %0d (%0d before), reading %0d of %0d, change %0d",
                  rail,
@@ -334,6 +346,15 @@ module vgv_edge_checker
                  ));
         break;
       end
+      if (!reported)
+        tb_error($sformatf(
+                 "edge check rail %0d: edge_q %0d (%0d before) at n+%0d of the sample of cycle %0d, but every reading holds the rail stopped",
+                 rail,
+                 seen,
+                 held,
+                 sample.due - sample.port_cycle,
+                 sample.port_cycle
+                 ));
       // carry on from the closest running reading so that one fault is not reported forever
       begin
         automatic int best = -1;
@@ -360,6 +381,15 @@ module vgv_edge_checker
     if (kept.size() > largest_set) largest_set = kept.size();
     candidates[rail] = kept;
   endfunction
+
+  // RESTARTS
+  logic [NUM_RAILS-1:0] run_before = '0;
+
+  always @(posedge clk) begin
+    for (int r = 0; r < NUM_RAILS; r++)
+    if (rst_n && run[r] && !run_before[r] && candidates[r].size() != 0) restart(r);
+    run_before <= rst_n ? run : '0;
+  end
 
   always @(posedge clk) begin
     automatic pending_t sample;
