@@ -637,9 +637,11 @@ A transfer cut by reset is lost:
 
 From the first cycle after reset every port works normally. An APB setup phase in
 that cycle starts a transfer that completes as any other, and an error sample in
-that cycle is captured. After reset both rails are off, and the DAC code of each
-rail follows the measured output until the rail is enabled (pre-bias tracking, in
-Sense, reference and phase table).
+that cycle is captured. After reset both rails are off. A rail that is enabled
+before the first Vin result at or above ``uvlo_on`` is held in fault until that
+result and then starts through soft start (Protection, Fault decisions). The DAC
+code of each rail follows the measured output until the rail starts (pre-bias
+tracking, in Sense, reference and phase table).
 
 Where requests meet
 ===================

@@ -116,8 +116,8 @@ at d+1. A phase is "on rail r" when ``cfg.phase[p].enable`` is 1 and
      - both rails
    * - UVLO
      - ``meas.vin_valid``
-     - set at ``vin`` < ``uvlo_off``, cleared at ``vin`` >= ``uvlo_on``, both
-       unsigned 12-bit
+     - set from reset and at ``vin`` < ``uvlo_off``, cleared at ``vin`` >=
+       ``uvlo_on``, both unsigned 12-bit
      - v+1
      - both rails
 
@@ -133,9 +133,29 @@ where the DAC ramps down faster than an unloaded output can follow and the error
 saturates in normal operation. In stop a sample at -256 counts only through the
 level compare, which then uses a lower bound of the output.
 
-Between the two UVLO levels and the two OTP levels the state holds. Both states
-are clear after reset. Vin is first measured one poll interval after reset, so
-rails that are enabled before then start without a Vin check.
+Between the two UVLO levels and the two OTP levels the state holds. OTP is clear
+after reset. UVLO is set after reset, because Vin is unknown until its first
+result, and no rail may start on an unknown Vin. Until a result has been below
+``uvlo_off`` we call this the Vin wait:
+
+- a rail whose ``CTRL.ENABLE`` is set is down, as for a set UVLO state, so a
+  rail enabled before the first result stays in fault and its phases in TRI. A
+  rail that is not enabled stays off, which keeps the phase assignment writable
+  (it is refused while a rail is on);
+- no fault has been measured, so the Vin wait sets no flag, writes no log entry,
+  leaves the cause at 0 and does not hold the release of a rail (Responses);
+- the first result at or above ``uvlo_on`` ends it. The decision is shown at v+1,
+  ``shutdown`` falls in that cycle, and an enabled rail then starts through soft
+  start;
+- a result below ``uvlo_off`` sets UVLO as a measured fault, which sets the flag
+  and writes a log entry for each built rail, and a result between the levels
+  leaves the Vin wait in place.
+
+The first Vin request is presented ``vt_interval`` cycles after reset, so with the
+reset value the rails start about 10 us after reset at the earliest. With
+``vt_interval`` at 0 no Vin result arrives and an enabled rail stays down until
+polling is enabled and a result at or above ``uvlo_on`` arrives. A later write of 0 leaves
+the UVLO state as the last result set it.
 
 Cycle-by-cycle limit
 ~~~~~~~~~~~~~~~~~~~~
@@ -178,8 +198,8 @@ or a rail that is not in use, raises no fault.
 Safe state
 ----------
 
-A rail is down in a cycle in which its shutdown is held or a new rail or global
-decision for it is shown. Then:
+A rail is down in a cycle in which its shutdown is held, the Vin wait holds it,
+or a new rail or global decision for it is shown. Then:
 
 .. list-table::
    :header-rows: 1
@@ -293,7 +313,8 @@ no part in the retry count and need no ``fault_clear``. When both states have
 cleared, each rail is released unless its own latch or hiccup timer holds it, and
 the rails start again in their normal order. A global fault that starts while a
 rail is held by its latch or hiccup timer sets its flag and leaves the cause of the
-rail alone.
+rail alone. The Vin wait after reset holds every enabled rail in the same way but
+starts no shutdown, so the first measured UVLO or OTP starts one, with its log entries.
 
 Power good and alert
 --------------------
@@ -395,9 +416,10 @@ Bits      Field        Content
 Reset and build options
 -----------------------
 
-While ``rst_n`` is low every state above is cleared: no rail is down, ``safe``,
-``safe_low``, ``shutdown``, ``pgood`` and ``alert_oe`` are 0, the counts and flags
-are 0, the time counter is 0 and the log is empty. The synchronizer flops are reset
+While ``rst_n`` is low every state above is cleared and the Vin wait is set. No
+rail is enabled, so no rail is down, ``safe``, ``safe_low``, ``shutdown``,
+``pgood`` and ``alert_oe`` are 0, the counts and flags are 0, the time counter is
+0 and the log is empty. The synchronizer flops are reset
 to 0, so a pin that is high during reset requests the safe state from cycle 2.
 
 With ``RAIL1_EN`` at 0 no logic is built for rail 1. Its ``shutdown``, ``pgood``
@@ -413,6 +435,8 @@ The bound checkers (vgv_prot_checker and vgv_prot_log_checker) assert that:
 - ``safe_low`` is requested only with ``safe`` and never for a flagged phase,
 - a full-scale sample of a running rail outside stop takes the rail down in the
   next cycle,
+- every enabled rail is down until a Vin result at or above ``uvlo_on`` has
+  arrived since reset,
 - ``pgood`` is low in the cycle after the rail is down and is high only after a
   cycle with ``ss_done``, and a latched rail is down,
 - ``alert_oe`` equals the OR of the flags of both rails,

@@ -384,6 +384,10 @@ TLM_PVALLEY      23:0   POUT_VALLEY     RO      0      1 mW, signed
 The status registers show the unit outputs of the same cycle and reset to 0
 because the units reset their outputs. PGOOD comes from vgv_safe_if, the other
 STATUS fields from vgv_rail_if. The status of rail 1 reads 0 with RAIL1_EN at 0.
+STATUS.STATE of a rail that is enabled before the first Vin result at or above
+UVLO_ON reads 5 (fault) until that result, because protection holds an enabled
+rail down while Vin is unknown (Protection, Fault decisions). PROT_STAT shows no
+cause or flag for this wait.
 
 The reset values of the coefficient banks are 0, so an enabled rail produces no
 duty until a bank is written and swapped in. The usual start-up is to write

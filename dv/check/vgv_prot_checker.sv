@@ -1,9 +1,15 @@
 // Assertions on the protection outputs and the fault-log FIFO.
 module vgv_prot_checker
   import vgv_pkg::*;
-(
+#(
+    parameter bit RAIL1_EN = 1'b1
+) (
     input logic                             clk,
     input logic                             rst_n,
+    input logic                             vin_valid,
+    input vt_t                              vin,
+    input vt_t                              uvlo_on,
+    input logic            [ NUM_RAILS-1:0] rail_enable,
     input phase_mask_t                      stage,
     input logic            [NUM_PHASES-1:0] phase_rail,
     input phase_mask_t                      enable,
@@ -48,6 +54,18 @@ module vgv_prot_checker
     assert property (@(posedge clk) disable iff (!rst_n) stat[r].latched |-> down[r]);
   end
 
+  // NO START ON AN UNKNOWN VIN
+  logic vin_good_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) vin_good_q <= 1'b0;
+    else if (vin_valid && (vin >= uvlo_on)) vin_good_q <= 1'b1;
+  end
+
+  a_down_until_vin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !vin_good_q |-> (down[0] || !rail_enable[0]) && (down[1] || !rail_enable[1] || !RAIL1_EN));
+
   // ALERT
   a_alert_flags :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -55,9 +73,15 @@ module vgv_prot_checker
 
 endmodule
 
-bind vgv_prot vgv_prot_checker u_prot_checker (
+bind vgv_prot vgv_prot_checker #(
+    .RAIL1_EN(RAIL1_EN)
+) u_prot_checker (
     .clk         (clk),
     .rst_n       (rst_n),
+    .vin_valid   (meas.vin_valid),
+    .vin         (meas.vin),
+    .uvlo_on     (cfg.prot_glb.uvlo_on),
+    .rail_enable (cfg.rail_enable),
     .stage       (stage),
     .phase_rail  (phase_rail),
     .enable      (phase_enable),

@@ -1,4 +1,4 @@
-# PROTECTION AGAINST THE MODEL, TWO SEEDS
+# PROTECTION AGAINST THE MODEL, TWO SEEDS, AND ONE WITH THE RAILS ENABLED
 TESTS += prot_unit prot_unit_b
 prot_unit.top := tb_prot
 prot_unit.f := dv/unit/prot/tb_prot.f
@@ -6,3 +6,7 @@ prot_unit.args := +seed=1 +cycles=200000
 prot_unit_b.top := tb_prot
 prot_unit_b.f := dv/unit/prot/tb_prot.f
 prot_unit_b.args := +seed=77 +cycles=200000
+prot_unit_vin.top := tb_prot
+prot_unit_vin.f := dv/unit/prot/tb_prot.f
+prot_unit_vin.args := +seed=3 +cycles=200000 +enable
+TESTS += prot_unit_vin

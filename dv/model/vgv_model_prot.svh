@@ -56,6 +56,7 @@
     prot_glb_cfg_t          glb;
     phase_cfg_t             phase[NUM_PHASES];
     logic [NUM_RAILS-1:0]   fault_clear;
+    logic [NUM_RAILS-1:0]   rail_enable;
     logic                   log_pop;
   } prot_in_t;
 
@@ -70,6 +71,7 @@
     phase_idx_t   trip_phase[NUM_RAILS][2];  // lowest tripping phase for CBC and OCP
     logic         otp;
     logic         uvlo;
+    logic         vin_wait;  // no Vin at or above uvlo_on since reset
     logic         global_before;  // OTP or UVLO shown in the previous cycle
     // responses
     logic         latched[NUM_RAILS];
@@ -130,6 +132,7 @@
     end
     s.otp = 1'b0;
     s.uvlo = 1'b0;
+    s.vin_wait = 1'b1;
     s.global_before = 1'b0;
     for (int k = 0; k < LOG_DEPTH; k++) s.log_mem[k] = '0;
     s.log_head = 0;
@@ -161,8 +164,11 @@
     return s.latched[rail] || s.timer[rail] != 0 || s.global_before;
   endfunction
 
+  // Until Vin is known an enabled rail is down, but that is no fault: it sets
+  // no flag, holds no release and starts no shutdown.
   function automatic logic rail_down(prot_state_t s, prot_in_t in, int rail);
-    return s.latched[rail] || s.timer[rail] != 0 || s.decided[rail] != '0 || s.otp || s.uvlo;
+    return s.latched[rail] || s.timer[rail] != 0 || s.decided[rail] != '0 || s.otp || s.uvlo ||
+        (s.vin_wait && in.rail_enable[rail]);
   endfunction
 
   function automatic logic rail_starts(prot_state_t s, prot_in_t in, int rail);
@@ -272,7 +278,10 @@
     end
     if (in.vin_valid) begin
       if (in.vin < in.glb.uvlo_off) n.uvlo = 1'b1;
-      else if (in.vin >= in.glb.uvlo_on) n.uvlo = 1'b0;
+      else if (in.vin >= in.glb.uvlo_on) begin
+        n.uvlo = 1'b0;
+        n.vin_wait = 1'b0;
+      end
     end
     n.global_before = s.otp || s.uvlo;
 

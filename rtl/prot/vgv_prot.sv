@@ -98,11 +98,15 @@ module vgv_prot
   // ---------------------------------------------------------------------
   logic otp_q;
   logic uvlo_q;
+  logic vin_wait_q;  // no Vin result at or above uvlo_on since reset
 
+  // Vin is unknown until its first result, so an enabled rail is held down
+  // from reset by vin_wait_q. It is not a measured fault and sets no flag.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      otp_q  <= 1'b0;
-      uvlo_q <= 1'b0;
+      otp_q      <= 1'b0;
+      uvlo_q     <= 1'b0;
+      vin_wait_q <= 1'b1;
     end else begin
       if (meas.temp_valid) begin
         if (meas.temp >= $signed(cfg.prot_glb.otp_level)) otp_q <= 1'b1;
@@ -110,7 +114,10 @@ module vgv_prot
       end
       if (meas.vin_valid) begin
         if (meas.vin < cfg.prot_glb.uvlo_off) uvlo_q <= 1'b1;
-        else if (meas.vin >= cfg.prot_glb.uvlo_on) uvlo_q <= 1'b0;
+        else if (meas.vin >= cfg.prot_glb.uvlo_on) begin
+          uvlo_q     <= 1'b0;
+          vin_wait_q <= 1'b0;
+        end
       end
     end
   end
@@ -147,6 +154,7 @@ module vgv_prot
           .ocp_hit     (ocp_hit & on_rail[r]),
           .otp         (otp_q),
           .uvlo        (uvlo_q),
+          .vin_wait    (vin_wait_q && cfg.rail_enable[r]),
           .down        (down[r]),
           .down_low    (down_low[r]),
           .start       (start[r]),

@@ -28,6 +28,7 @@ module vgv_prot_rail
     // GLOBAL FAULTS
     input logic otp,
     input logic uvlo,
+    input logic vin_wait, // enabled while Vin is unknown, held without a fault
 
     // RESULTS
     output logic                  down,         // safe request for every phase of the rail
@@ -173,7 +174,7 @@ module vgv_prot_rail
       ((cfg.retries != '0) && (retry_q == cfg.retries) && !fault_clear);
   assign off_time = {(cfg.hiccup_time == '0) ? 16'd1 : cfg.hiccup_time, 8'h00};
   assign cause_now = start ? start_cause : cause_q;
-  assign down = rail_trip || global_down || hold;
+  assign down = rail_trip || global_down || hold || vin_wait;
   assign down_low = down && cfg.ovp_low && (cause_now == FAULT_OVP);
 
   always_ff @(posedge clk) begin

@@ -48,6 +48,7 @@ module tb_prot
   prot_state_t model;
   int seed = 1;
   int cycles_to_run = 200_000;
+  bit drive_enable = 1'b0;  // +enable drives CTRL.ENABLE, which the Vin wait needs
   longint cycle = 0;
   longint mismatches = 0;
   bit checking = 1'b0;
@@ -82,6 +83,7 @@ module tb_prot
   int unsigned resets_in_traffic = 0;
   int unsigned flag_cuts = 0;
   int unsigned stop_full_scale = 0;
+  int unsigned vin_waits = 0;
 
   // CONFIGURATION
   int segment = 0;
@@ -166,6 +168,7 @@ module tb_prot
         in.state[r] = in.ss_done[r] ? RAIL_REGULATE : RAIL_SOFTSTART;
       end
       if (chance(1)) enabled[r] = !enabled[r];
+      in.rail_enable[r] = drive_enable && enabled[r];
       if ($urandom_range(0, 7) == 0) in.dac[r] = dac_t'($urandom_range(1500, 1700));
     end
 
@@ -254,6 +257,7 @@ module tb_prot
       rail_if.vref[r] = in.dac[r];
       cfg_if.prot[r] = in.prot[r];
       cfg_if.fault_clear[r] = in.fault_clear[r];
+      cfg_if.rail_enable[r] = in.rail_enable[r];
     end
     for (int p = 0; p < NUM_PHASES; p++) begin
       meas_if.phase_valid[p] = in.phase_valid[p];
@@ -310,6 +314,7 @@ module tb_prot
     if (next.log_dropped != model.log_dropped) drops++;
     if (in.log_pop && model.log_count != 0) pops++;
     if (expected.safe_low != '0) low_safe++;
+    if (model.vin_wait && in.rail_enable != '0) vin_waits++;
     if ((model.sync2 & ~expected.shutdown[0]) != '0) flag_cuts++;
     for (int r = 0; r < NUM_RAILS; r++)
       if (in.state[r] == RAIL_STOP && in.sample_valid[r] && in.err[r] == err_t'(-256)) stop_full_scale++;
@@ -321,6 +326,7 @@ module tb_prot
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("cycles=%d", cycles_to_run));
+    drive_enable = $test$plusargs("enable");
     void'($urandom(seed));
     under_seed = seed;
     in = '{default: '0};
@@ -349,7 +355,6 @@ module tb_prot
     cfg_if.afe = '0;
     cfg_if.bal = '0;
     cfg_if.tlm = '0;
-    cfg_if.rail_enable = '0;
     cfg_if.target_valid = '0;
     cfg_if.target = '0;
     cfg_if.tlm_clear = 1'b0;
@@ -395,6 +400,7 @@ module tb_prot
     $display("latches %0d, hiccup ends %0d, log drops %0d, pops %0d, low-side safe %0d cycles",
              latches, hiccup_ends, drops, pops, low_safe);
     $display("pgood rises %0d, cycles with a cut by a flag %0d", pgood_rises, flag_cuts);
+    $display("cycles with an enabled rail in the Vin wait %0d", vin_waits);
     for (int k = 1; k < 9; k++) if (starts_by_cause[k] == 0) missing = {missing, $sformatf(" cause %0d", k)};
     if (latches == 0) missing = {missing, " latch"};
     if (hiccup_ends == 0) missing = {missing, " hiccup end"};
@@ -404,6 +410,7 @@ module tb_prot
     if (pgood_rises == 0) missing = {missing, " pgood rise"};
     if (resets_in_traffic == 0) missing = {missing, " reset in traffic"};
     if (stop_full_scale == 0) missing = {missing, " full-scale sample in stop"};
+    if (drive_enable && vin_waits == 0) missing = {missing, " Vin wait"};
     if (missing != "") tb_error({"cases never reached:", missing});
     tb_finish();
   endtask
