@@ -274,6 +274,10 @@ without being counted, until a table apply brings the phase back into a mask. Wi
 a table apply (a unit bench that never acknowledges one) no phase is ever
 parked.
 
+Every phase of a rail that is shut down or does not run is zeroed and parked by
+the same rule until the rail runs again (Sense, reference and phase table, Stopped
+rails).
+
 Late current results
 --------------------
 

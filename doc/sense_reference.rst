@@ -42,6 +42,12 @@ Ports
    * - ``pwm`` (vgv_pwm_if.sink)
      - in
      - ``mid_on`` and ``trail`` strobes per phase
+   * - ``rail`` (vgv_rail_if.sink)
+     - in
+     - ``run`` per rail
+   * - ``safe`` (vgv_safe_if.sink)
+     - in
+     - ``shutdown`` per rail
    * - ``sample`` (vgv_sample_if.afe)
      - out
      - trimmed sample, ``stale`` and ``sense_fault`` per rail
@@ -151,6 +157,25 @@ A phase belongs to rail r when its ``phase`` record has ``enable`` set and
 phases that belong to rail r, with the values of n+4, and ``rail_valid[r]``
 pulses when phase p belongs to rail r. Phases that belong to no rail still get
 ``phase_cur`` but enter no sum. The sum cannot overflow its 16 bits.
+
+Stopped rails
+~~~~~~~~~~~~~
+
+A phase of a rail that does not switch carries no current, so its last reading
+must not stay in the rail sum. A rail is stopped in a cycle in which its
+``shutdown`` is high or its ``run`` is low, and the rail of phase p is the
+``rail`` field of its ``phase`` record. When the rail of phase p becomes stopped
+in cycle s, ``phase_cur[p]`` is written 0 with ``phase_valid[p]`` at s+1, and
+``rail_cur`` follows at s+3. While the rail stays stopped, every result of the
+phase is discarded without being counted, including one that is already in the
+trim pipeline. This is the rule of a dropped phase (Phase manager, light load and
+current balance, Dropped phases), and the two zeros can meet in one cycle.
+
+Averaged OCP, total OCP, balance, the load line, the phase manager and telemetry
+see the zero as they see any result. After a hiccup restart the rail sum therefore
+holds only currents measured since the restart, and a load that fell during the
+off time cannot trip total OCP again on a reading from before the fault. Every rail
+is stopped in reset, so no zero is written when reset ends.
 
 Vin and temperature
 ~~~~~~~~~~~~~~~~~~~

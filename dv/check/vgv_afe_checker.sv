@@ -17,7 +17,10 @@ module vgv_afe_checker
     input logic                          vt_rsp_valid,
     input logic        [  NUM_RAILS-1:0] sample_valid,
     input phase_mask_t                   phase_valid,
-    input phase_mask_t                   zero
+    input phase_mask_t                   zero,
+    input cur_t        [ NUM_PHASES-1:0] phase_cur,
+    input logic        [  NUM_RAILS-1:0] rail_stop,
+    input phase_cfg_t  [ NUM_PHASES-1:0] phase_cfg
 );
 
   localparam int QUEUE_DEPTH = NUM_PHASES;
@@ -129,6 +132,17 @@ module vgv_afe_checker
     else $error("rail %0d: samples closer than 8 cycles", r);
   end
 
+
+  // STOPPED RAILS READ ZERO
+  for (genvar p = 0; p < NUM_PHASES; p++) begin : g_stop
+    logic stop;
+    assign stop = rail_stop[phase_cfg[p].rail];
+
+    a_stopped_zero :
+    assert property (@(posedge clk) disable iff (!rst_n) stop && $past(stop) |-> phase_cur[p] == '0)
+    else $error("phase %0d: current %0d on a stopped rail", p, phase_cur[p]);
+  end
+
 endmodule
 
 bind vgv_afe vgv_afe_checker u_afe_checker (
@@ -147,5 +161,8 @@ bind vgv_afe vgv_afe_checker u_afe_checker (
     .vt_rsp_valid  (vt_rsp_valid),
     .sample_valid  (sample.valid),
     .phase_valid   (meas.phase_valid),
-    .zero          (u_iadc.zero)
+    .zero          (u_iadc.zero),
+    .phase_cur     (meas.phase_cur),
+    .rail_stop     (rail_stop),
+    .phase_cfg     (cfg.phase)
 );

@@ -91,9 +91,8 @@ task automatic test_prot_each_fault();
     end
 
     // total OCP with the phase level out of reach
-    // The rail sum keeps the full-scale reading of the phase until the phase is
-    // sampled again, so the rail latches here and returns only after the level
-    // is back at its reset value.
+    // The rail latches here and returns only after the level is back at its
+    // reset value.
     wait_pgood(r, 300.0, seen);
     empty_log();
     prot_setup[r].ocp_level = 4095;

@@ -28,6 +28,8 @@ module vgv_afe
     input  vt_t  vt_rsp_data,
 
     vgv_pwm_if.sink     pwm,
+    vgv_rail_if.sink    rail,
+    vgv_safe_if.sink    safe,
     vgv_table_if.mon    tbl,
     vgv_ontime_if.mon   ontime,
     vgv_sample_if.afe   sample,
@@ -90,9 +92,12 @@ module vgv_afe
   );
 
   // CURRENT ADC
-  phase_mask_t req_drop;
-  logic        iadc_mismatch;
-  logic        iadc_late;
+  phase_mask_t                 req_drop;
+  logic                        iadc_mismatch;
+  logic                        iadc_late;
+  logic        [NUM_RAILS-1:0] rail_stop;
+
+  assign rail_stop = safe.shutdown | ~rail.run;
 
   vgv_afe_iadc u_iadc (
       .clk        (clk),
@@ -104,6 +109,7 @@ module vgv_afe
       .rail_scale (rail_scale),
       .enter      (enter),
       .leave      (leave),
+      .rail_stop  (rail_stop),
       .req_valid  (iadc_req_valid),
       .req_ready  (iadc_req_ready),
       .req_chan   (iadc_req_chan),

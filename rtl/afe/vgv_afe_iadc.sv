@@ -15,6 +15,7 @@ module vgv_afe_iadc
     input scale_t      [NUM_RAILS-1:0] rail_scale,
     input phase_mask_t                 enter,
     input phase_mask_t                 leave,
+    input logic        [NUM_RAILS-1:0] rail_stop,   // rail shut down or not running
 
     // CURRENT ADC
     output logic       req_valid,
@@ -167,26 +168,38 @@ module vgv_afe_iadc
   // ---------------------------------------------------------------------
   scale_t [NUM_PHASES-1:0] scale_q;
   phase_mask_t parked_q;
+  phase_mask_t stopped;
+  phase_mask_t stopped_q;
+  phase_mask_t discard;
   phase_mask_t zero;
 
+  // A stopped rail carries no current, so its phases are zeroed and parked
+  // like dropped phases until the rail runs again.
   always_comb begin
     zero = leave;
     for (int p = 0; p < NUM_PHASES; p++) begin
+      stopped[p] = rail_stop[phase_cfg[p].rail];
       if (skipped[p] && rail_light[phase_cfg[p].rail]) zero[p] = 1'b1;
+      if (stopped[p] && !stopped_q[p]) zero[p] = 1'b1;
     end
   end
 
+  assign discard = parked_q | stopped_q;
+
+  // Every rail is stopped in reset, so no zero is written when it ends.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      scale_q  <= '{default: SCALE_ONE};
-      parked_q <= '0;
+      scale_q   <= '{default: SCALE_ONE};
+      parked_q  <= '0;
+      stopped_q <= '1;
     end else begin
       for (int p = 0; p < NUM_PHASES; p++) begin
         if (mid_on[p]) begin
           scale_q[p] <= rail_light[phase_cfg[p].rail] ? rail_scale[phase_cfg[p].rail] : SCALE_ONE;
         end
       end
-      parked_q <= (parked_q | leave) & ~enter;
+      parked_q  <= (parked_q | leave) & ~enter;
+      stopped_q <= stopped;
     end
   end
 
@@ -216,7 +229,7 @@ module vgv_afe_iadc
       diff_q       <= '0;
       gain_q       <= '0;
     end else begin
-      diff_valid_q <= match && !late && !parked_q[rsp_chan_q];
+      diff_valid_q <= match && !late && !discard[rsp_chan_q];
       diff_chan_q  <= rsp_chan_q;
       diff_q       <= $signed({2'b00, rsp_data_q}) - DIFF_W'(phase_cfg[rsp_chan_q].iadc_offset);
       gain_q       <= GAIN_W'(gain_scaled >> 10);
@@ -237,8 +250,8 @@ module vgv_afe_iadc
   end
 
   // A result already in the pipeline when its phase is parked must not
-  // overwrite the zero written at the drop.
-  assign prod_write = prod_valid_q && !parked_q[prod_chan_q];
+  // overwrite the zero written at the drop or the stop.
+  assign prod_write = prod_valid_q && !discard[prod_chan_q];
 
   // Shift and saturate
   assign scaled = prod_q >>> 10;

@@ -133,6 +133,8 @@ module vgv_top
       .vt_rsp_chan(vt_rsp_chan),
       .vt_rsp_data(vt_rsp_data),
       .pwm(pwm_if.sink),
+      .rail(rail_if.sink),
+      .safe(safe_if.sink),
       .tbl(table_if.mon),
       .ontime(ontime_if.mon),
       .sample(sample_if.afe),

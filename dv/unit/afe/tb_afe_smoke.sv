@@ -28,6 +28,8 @@ module tb_afe_smoke
   vt_t vt_rsp_data;
 
   vgv_pwm_if pwm ();
+  vgv_rail_if rail ();
+  vgv_safe_if safe ();
   vgv_table_if tbl ();
   vgv_ontime_if ontime ();
   vgv_sample_if sample ();
@@ -53,6 +55,8 @@ module tb_afe_smoke
       .vt_rsp_chan   (vt_rsp_chan),
       .vt_rsp_data   (vt_rsp_data),
       .pwm           (pwm.sink),
+      .rail          (rail.sink),
+      .safe          (safe.sink),
       .tbl           (tbl.mon),
       .ontime        (ontime.mon),
       .sample        (sample.afe),
@@ -147,6 +151,8 @@ module tb_afe_smoke
     pwm.trail = '0;
     pwm.lead = '0;
     pwm.skipped = '0;
+    rail.run = '1;
+    safe.shutdown = '0;
     tbl.req = '0;
     tbl.ack = '0;
     tbl.mask = '0;
