@@ -81,6 +81,11 @@ task automatic balance_run(string what, int weight[NUM_PHASES], int knee, int sl
     end
   join
   edges.phases[0] = '0;
+
+  // Switch the mask one cycle after a sample opens its window, before any edge
+  // moves for it, so no open window sees the mask change.
+  @(posedge clk iff err_valid[0]);
+  @(posedge clk);
   loop_mask[0] = 16'h0001;
   for (int p = 0; p < NUM_PHASES; p++)
   if (setup[0].phases[p]) wr(phase_reg(p, P_BAL), 32'(weight[p]) | (32'd512 << 16));
