@@ -282,6 +282,12 @@ Tests
        temperature, stops of a rail, and reset in traffic. Every cause, a latch, a
        hiccup end, a low-side safe state, a log overflow, a pop and a full-scale
        sample in stop must be reached.
+   * - ``prot_unit_vin``
+     - both
+     - The same comparison on a third seed with ``CTRL.ENABLE`` driven from the
+       random rail enables, so that after each reset an enabled rail meets the
+       Vin wait. The two runs above keep the enables at 0, as before the Vin wait
+       existed, so that their random traffic is unchanged.
    * - ``top_prot_stage_each``
      - both
      - A stage flag in mid on-time on every active phase. The pulse is cut by n+3,
@@ -318,6 +324,22 @@ Tests
        rail, each alone on a rail in regulation. The pins are timed from the
        current-ADC response or the error sample, and the cause, phase and rail are
        read back from PROT_STAT and the log before a fault clear restarts the rail.
+   * - ``top_prot_start_vin``
+     - both
+     - Rails enabled right after the phase assignment, with the first Vin poll
+       about 50 us after reset. No gate leaves TRI and the rails stay in fault before the
+       Vin result, then start through soft start with no flag or log entry. After a
+       second reset a first result below ``uvlo_off`` keeps the rails down with the
+       UVLO flag, cause and log entries that the reference model gives, and the
+       rails start when Vin recovers.
+   * - ``top_prot_start_tocp``
+     - both
+     - Total OCP at 150 A with hiccup, first from a load step to 200 A and then
+       from a full-scale reading of one phase. Each overload is gone in the off
+       time (load cut to 5 A, reading restored). The restart reaches power good
+       without a second shutdown, and the rail shows one log entry and cause TOCP
+       with a retry count of 0. In the second case the stale reading alone is
+       above the level.
    * - ``top_host_i2c``
      - both
      - I2C reads and writes both ways, a wrong PEC, a wrong target address, refused
@@ -808,6 +830,16 @@ it, and says what is left unchecked where a test covers a case only in part.
    * - OTP and UVLO on both rails
      - ``top_prot_global_order``, ``top_prot_global``
      - Both rails down, one log entry per rail, and the restart in order.
+   * - Rail enabled before the first Vin result, and a first result below
+       ``uvlo_off``
+     - ``top_prot_start_vin``, bound checker of ``vgv_prot``
+     - The checker asserts in every test that every enabled rail is down until a
+       Vin result at or above ``uvlo_on`` has arrived since reset.
+   * - Phase currents of a stopped rail, restart after total OCP
+     - ``top_prot_start_tocp``, bound checker of ``vgv_afe``
+     - The checker asserts in every test that a phase of a rail stopped for a
+       second cycle reads 0. The test shows that a reading from before the fault
+       cannot trip total OCP at the restart.
    * - Over-voltage of a shorted high side in a VID step down at light load,
        restart into a charged output
      - ``top_ovp_high_side_short``, ``top_restart_charged``, ``top_reset``

@@ -841,6 +841,7 @@ module tb_top
   `include "tb_top_phm_directed.svh"
   `include "tb_top_phm_add_tests.svh"
   `include "tb_top_audit_tests.svh"
+  `include "tb_top_prot_start_tests.svh"
 
   initial begin
     for (int r = 0; r < NUM_RAILS; r++) begin

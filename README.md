@@ -233,9 +233,8 @@ Weaknesses:
   cycle before the blank.
 - Power good has no deglitch, and the 50 mV default band is narrower than the load
   step peaks of about 72 mV.
-- UVLO is clear after reset, so a rail enabled before the first Vin poll starts
-  unchecked. Tracking is limited to 50 mV/us, so a restart after a fast fall begins
-  above the output.
+- Tracking is limited to 50 mV/us, so a restart after a fast fall begins above the
+  output.
 - The I2C target has no bus timeout, and fast-VID has no glitch filter beyond the
   synchronizer.
 - PREADY is the only output that is not straight from a flop: it is gated with the
@@ -262,8 +261,6 @@ Weaknesses:
   the same period, which the protection note allows. A gate hold released only at
   a scheduled leading edge cured it but also kept shed phases from being forced
   (`top_bal_hold_drop`), so it was not merged.
-- After a hiccup restart the total-OCP sum keeps a phase's last reading from before
-  the fault until that phase is sampled again, so total OCP can trip again at once.
 - The edge checker counts, without failing the test, an edge change on a rail that
   the model holds stopped. `top_prot_hiccup` and `top_prot_cbc_latch` show one
   each, at a hiccup restart that the tests do not announce to the checker.
