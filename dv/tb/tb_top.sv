@@ -617,8 +617,23 @@ module tb_top
     return cfg;
   endfunction
 
+  // A rail enabled before the first Vin result waits for it in fault, which
+  // the start window of the edge checker does not allow for.
+  bit vin_known = 1'b0;
+
+  always @(posedge clk)
+    if (!rst_n) vin_known = 1'b0;
+    else if (vt_rsp_valid && vt_rsp_chan == 1'b0) vin_known = 1'b1;
+
+  task automatic wait_vin_known();
+    if (vin_known) return;
+    wait (vin_known);
+    cycles(8);
+  endtask
+
   // Enables a rail with the edge checker following it from its first sample
   task automatic enable_rail(int rail);
+    wait_vin_known();
     protection.stopping[rail] = 1'b0;
     edges.phases[rail] = setup[rail].phases;
     edges.start(rail, edge_config(rail));

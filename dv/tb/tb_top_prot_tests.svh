@@ -385,6 +385,7 @@ task automatic test_prot_sequence();
   for (int r = 0; r < NUM_RAILS; r++) wait_not_pending(r);
 
   // rail 1 alone waits, and a disable takes it back to off
+  wait_vin_known();
   wr(rail_reg(1, R_CTRL), 32'b1);
   for (int k = 0; k < 8; k++) begin
     cycles(100);
