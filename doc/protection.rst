@@ -493,6 +493,13 @@ regulation. It reads the cause, phase and rail back from PROT_STAT and the log, 
 times the pins from the current-ADC response (decision at n+5 for OCP and n+7 for
 total OCP) or from the error sample. It passes in both builds.
 
+Two top-level tests cover the start. ``top_prot_start_vin`` enables the rails
+before the first Vin result and checks the Vin wait, and a first result below
+``uvlo_off``, against the reference model. ``top_prot_start_tocp`` checks that a
+hiccup restart after total OCP, with the overload gone in the off time, does not
+trip again. Both pass in both builds, and ``prot_unit_vin`` runs the unit against
+the model with the rails enabled.
+
 Measured with these tests:
 
 .. list-table::

@@ -837,8 +837,8 @@ it, and says what is left unchecked where a test covers a case only in part.
        Vin result at or above ``uvlo_on`` has arrived since reset.
    * - Phase currents of a stopped rail, restart after total OCP
      - ``top_prot_start_tocp``, bound checker of ``vgv_afe``
-     - The checker asserts in every test that a phase of a rail stopped for a
-       second cycle reads 0. The test shows that a reading from before the fault
+     - The checker asserts in every test that a phase reads 0 once its rail has
+       been stopped for two cycles. The test shows that a reading from before the fault
        cannot trip total OCP at the restart.
    * - Over-voltage of a shorted high side in a VID step down at light load,
        restart into a charged output

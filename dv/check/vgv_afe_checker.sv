@@ -134,13 +134,19 @@ module vgv_afe_checker
 
 
   // STOPPED RAILS READ ZERO
+  // The stop history is registered here, so that the property compares
+  // registers only.
   for (genvar p = 0; p < NUM_PHASES; p++) begin : g_stop
-    logic stop;
-    assign stop = rail_stop[phase_cfg[p].rail];
+    logic [1:0] stop_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) stop_q <= '0;
+      else stop_q <= {stop_q[0], rail_stop[phase_cfg[p].rail]};
+    end
 
     a_stopped_zero :
-    assert property (@(posedge clk) disable iff (!rst_n) stop && $past(stop) |-> phase_cur[p] == '0)
-    else $error("phase %0d: current %0d on a stopped rail", p, phase_cur[p]);
+    assert property (@(posedge clk) disable iff (!rst_n) stop_q == 2'b11 |-> phase_cur[p] == '0)
+    else $error("phase %0d: current %0d on stopped rail %0d", p, phase_cur[p], phase_cfg[p].rail);
   end
 
 endmodule
