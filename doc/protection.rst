@@ -135,8 +135,8 @@ level compare, which then uses a lower bound of the output.
 
 Between the two UVLO levels and the two OTP levels the state holds. OTP is clear
 after reset. UVLO is set after reset, because Vin is unknown until its first
-result, and no rail may start on an unknown Vin. Until a result has been below
-``uvlo_off`` we call this the Vin wait:
+result, and no rail may start on an unknown Vin. From reset until the first result
+at or above ``uvlo_on`` we call this the Vin wait:
 
 - a rail whose ``CTRL.ENABLE`` is set is down, as for a set UVLO state, so a
   rail enabled before the first result stays in fault and its phases in TRI. A
@@ -147,15 +147,15 @@ result, and no rail may start on an unknown Vin. Until a result has been below
 - the first result at or above ``uvlo_on`` ends it. The decision is shown at v+1,
   ``shutdown`` falls in that cycle, and an enabled rail then starts through soft
   start;
-- a result below ``uvlo_off`` sets UVLO as a measured fault, which sets the flag
-  and writes a log entry for each built rail, and a result between the levels
-  leaves the Vin wait in place.
+- a result below ``uvlo_off`` during the wait also sets UVLO as a measured fault,
+  which sets the flag and writes a log entry for each built rail. A result
+  between the levels changes nothing.
 
 The first Vin request is presented ``vt_interval`` cycles after reset, so with the
 reset value the rails start about 10 us after reset at the earliest. With
 ``vt_interval`` at 0 no Vin result arrives and an enabled rail stays down until
-polling is enabled and a result at or above ``uvlo_on`` arrives. A later write of 0 leaves
-the UVLO state as the last result set it.
+polling is enabled and a result at or above ``uvlo_on`` arrives. A later write of
+0 leaves the UVLO state as the last result set it.
 
 Cycle-by-cycle limit
 ~~~~~~~~~~~~~~~~~~~~
@@ -314,7 +314,8 @@ cleared, each rail is released unless its own latch or hiccup timer holds it, an
 the rails start again in their normal order. A global fault that starts while a
 rail is held by its latch or hiccup timer sets its flag and leaves the cause of the
 rail alone. The Vin wait after reset holds every enabled rail in the same way but
-starts no shutdown, so the first measured UVLO or OTP starts one, with its log entries.
+starts no shutdown, so the first measured UVLO or OTP starts one, with its log
+entries.
 
 Power good and alert
 --------------------
@@ -419,8 +420,8 @@ Reset and build options
 While ``rst_n`` is low every state above is cleared and the Vin wait is set. No
 rail is enabled, so no rail is down, ``safe``, ``safe_low``, ``shutdown``,
 ``pgood`` and ``alert_oe`` are 0, the counts and flags are 0, the time counter is
-0 and the log is empty. The synchronizer flops are reset
-to 0, so a pin that is high during reset requests the safe state from cycle 2.
+0 and the log is empty. The synchronizer flops are reset to 0, so a pin that is
+high during reset requests the safe state from cycle 2.
 
 With ``RAIL1_EN`` at 0 no logic is built for rail 1. Its ``shutdown``, ``pgood``
 and status read 0, and a global fault writes one log entry.
