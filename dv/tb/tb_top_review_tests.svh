@@ -261,6 +261,10 @@ task automatic test_vid_down_light();
   slew_code[0] = 50;
   slew.largest_step[0] = 0;
   wr(rail_reg(0, R_TARGET), 32'd1000);
+
+  // A write that completes in an update cycle reaches the ramp only at the
+  // next update, so the reference is taken two cycles after the write.
+  cycles(2);
   previous = vref_probe[0];
   limit = ended_cycle() + (LIGHT_LOAD_EN ? 1600 : 40) * 320;
   while (ended_cycle() < limit) begin
