@@ -117,8 +117,8 @@ at d+1. A phase is "on rail r" when ``cfg.phase[p].enable`` is 1 and
      - both rails
    * - UVLO
      - ``meas.vin_valid``
-     - set at ``vin`` < ``uvlo_off``, cleared at ``vin`` >= ``uvlo_on``, both
-       unsigned 12-bit
+     - set from reset and at ``vin`` < ``uvlo_off``, cleared at ``vin`` >=
+       ``uvlo_on``, both unsigned 12-bit
      - v+1
      - both rails
 
@@ -134,9 +134,29 @@ where the DAC ramps down faster than an unloaded output can follow and the error
 saturates in normal operation. In stop a sample at -256 counts only through the
 level compare, which then uses a lower bound of the output.
 
-Between the two UVLO levels and the two OTP levels the state holds. Both states
-are clear after reset. Vin is first measured one poll interval after reset, so
-rails that are enabled before then start without a Vin check.
+Between the two UVLO levels and the two OTP levels the state holds. OTP is clear
+after reset. UVLO is set after reset, because Vin is unknown until its first
+result, and no rail may start on an unknown Vin. From reset until the first result
+at or above ``uvlo_on`` we call this the Vin wait:
+
+- a rail whose ``CTRL.ENABLE`` is set is down, as for a set UVLO state, so a
+  rail enabled before the first result stays in fault and its phases in TRI. A
+  rail that is not enabled stays off, which keeps the phase assignment writable
+  (it is refused while a rail is on);
+- no fault has been measured, so the Vin wait sets no flag, writes no log entry,
+  leaves the cause at 0 and does not hold the release of a rail (Responses);
+- the first result at or above ``uvlo_on`` ends it. The decision is shown at v+1,
+  ``shutdown`` falls in that cycle, and an enabled rail then starts through soft
+  start;
+- a result below ``uvlo_off`` during the wait also sets UVLO as a measured fault,
+  which sets the flag and writes a log entry for each built rail. A result
+  between the levels changes nothing.
+
+The first Vin request is presented ``vt_interval`` cycles after reset, so with the
+reset value the rails start about 10 us after reset at the earliest. With
+``vt_interval`` at 0 no Vin result arrives and an enabled rail stays down until
+polling is enabled and a result at or above ``uvlo_on`` arrives. A later write of
+0 leaves the UVLO state as the last result set it.
 
 Cycle-by-cycle limit
 ~~~~~~~~~~~~~~~~~~~~
@@ -202,8 +222,8 @@ or a rail that is not in use, raises no fault.
 Safe state
 ----------
 
-A rail is down in a cycle in which its shutdown is held or a new rail or global
-decision for it is shown. Then:
+A rail is down in a cycle in which its shutdown is held, the Vin wait holds it,
+or a new rail or global decision for it is shown. Then:
 
 .. list-table::
    :header-rows: 1
@@ -320,7 +340,9 @@ no part in the retry count and need no ``fault_clear``. When both states have
 cleared, each rail is released unless its own latch or hiccup timer holds it, and
 the rails start again in their normal order. A global fault that starts while a
 rail is held by its latch or hiccup timer sets its flag and leaves the cause of the
-rail alone.
+rail alone. The Vin wait after reset holds every enabled rail in the same way but
+starts no shutdown, so the first measured UVLO or OTP starts one, with its log
+entries.
 
 Power good and alert
 --------------------
@@ -422,10 +444,11 @@ Bits      Field        Content
 Reset and build options
 -----------------------
 
-While ``rst_n`` is low every state above is cleared: no rail is down, ``safe``,
-``safe_low``, ``shutdown``, ``pgood`` and ``alert_oe`` are 0, the counts and flags
-are 0, the time counter is 0 and the log is empty. The synchronizer flops are reset
-to 0, so a pin that is high during reset requests the safe state from cycle 2.
+While ``rst_n`` is low every state above is cleared and the Vin wait is set. No
+rail is enabled, so no rail is down, ``safe``, ``safe_low``, ``shutdown``,
+``pgood`` and ``alert_oe`` are 0, the counts and flags are 0, the time counter is
+0 and the log is empty. The synchronizer flops are reset to 0, so a pin that is
+high during reset requests the safe state from cycle 2.
 
 With ``RAIL1_EN`` at 0 no logic is built for rail 1. Its ``shutdown``, ``pgood``
 and status read 0, and a global fault writes one log entry.
@@ -440,6 +463,8 @@ The bound checkers (vgv_prot_checker and vgv_prot_log_checker) assert that:
 - ``safe_low`` is requested only with ``safe`` and never for a flagged phase,
 - a full-scale sample of a running rail outside stop takes the rail down in the
   next cycle,
+- every enabled rail is down until a Vin result at or above ``uvlo_on`` has
+  arrived since reset,
 - ``pgood`` is low in the cycle after the rail is down and is high only after a
   cycle with ``ss_done``, and a latched rail is down,
 - ``alert_oe`` equals the OR of the flags of both rails,
@@ -509,6 +534,13 @@ active phase, and total OCP and UVP on each rail, one at a time on a rail in
 regulation. It reads the cause, phase and rail back from PROT_STAT and the log, and
 times the pins from the current-ADC response (decision at n+5 for OCP and n+7 for
 total OCP) or from the error sample. It passes in both builds.
+
+Two top-level tests cover the start. ``top_prot_start_vin`` enables the rails
+before the first Vin result and checks the Vin wait, and a first result below
+``uvlo_off``, against the reference model. ``top_prot_start_tocp`` checks that a
+hiccup restart after total OCP, with the overload gone in the off time, does not
+trip again. Both pass in both builds, and ``prot_unit_vin`` runs the unit against
+the model with the rails enabled.
 
 Measured with these tests:
 

@@ -17,7 +17,10 @@ module vgv_afe_checker
     input logic                          vt_rsp_valid,
     input logic        [  NUM_RAILS-1:0] sample_valid,
     input phase_mask_t                   phase_valid,
-    input phase_mask_t                   zero
+    input phase_mask_t                   zero,
+    input cur_t        [ NUM_PHASES-1:0] phase_cur,
+    input logic        [  NUM_RAILS-1:0] rail_stop,
+    input phase_cfg_t  [ NUM_PHASES-1:0] phase_cfg
 );
 
   localparam int QUEUE_DEPTH = NUM_PHASES;
@@ -129,6 +132,23 @@ module vgv_afe_checker
     else $error("rail %0d: samples closer than 8 cycles", r);
   end
 
+
+  // STOPPED RAILS READ ZERO
+  // The stop history is registered here, so that the property compares
+  // registers only.
+  for (genvar p = 0; p < NUM_PHASES; p++) begin : g_stop
+    logic [1:0] stop_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) stop_q <= '0;
+      else stop_q <= {stop_q[0], rail_stop[phase_cfg[p].rail]};
+    end
+
+    a_stopped_zero :
+    assert property (@(posedge clk) disable iff (!rst_n) stop_q == 2'b11 |-> phase_cur[p] == '0)
+    else $error("phase %0d: current %0d on stopped rail %0d", p, phase_cur[p], phase_cfg[p].rail);
+  end
+
 endmodule
 
 bind vgv_afe vgv_afe_checker u_afe_checker (
@@ -147,5 +167,8 @@ bind vgv_afe vgv_afe_checker u_afe_checker (
     .vt_rsp_valid  (vt_rsp_valid),
     .sample_valid  (sample.valid),
     .phase_valid   (meas.phase_valid),
-    .zero          (u_iadc.zero)
+    .zero          (u_iadc.zero),
+    .phase_cur     (meas.phase_cur),
+    .rail_stop     (rail_stop),
+    .phase_cfg     (cfg.phase)
 );

@@ -619,8 +619,23 @@ module tb_top
     return cfg;
   endfunction
 
+  // A rail enabled before the first Vin result waits for it in fault, which
+  // the start window of the edge checker does not allow for.
+  bit vin_known = 1'b0;
+
+  always @(posedge clk)
+    if (!rst_n) vin_known = 1'b0;
+    else if (vt_rsp_valid && vt_rsp_chan == 1'b0) vin_known = 1'b1;
+
+  task automatic wait_vin_known();
+    if (vin_known) return;
+    wait (vin_known);
+    cycles(8);
+  endtask
+
   // Enables a rail with the edge checker following it from its first sample
   task automatic enable_rail(int rail);
+    wait_vin_known();
     protection.stopping[rail] = 1'b0;
     edges.phases[rail] = setup[rail].phases;
     edges.start(rail, edge_config(rail));
@@ -844,6 +859,7 @@ module tb_top
   `include "tb_top_phm_add_tests.svh"
   `include "tb_top_audit_tests.svh"
   `include "tb_top_cbc_tests.svh"
+  `include "tb_top_prot_start_tests.svh"
 
   initial begin
     for (int r = 0; r < NUM_RAILS; r++) begin
