@@ -46,7 +46,6 @@ module vgv_afe_iadc_formal
   logic                         tracked_rsp;
   logic                         tracked_rsp_q;
 
-  // Inputs that the sequencer may not have (rail_stop) connect implicitly.
   vgv_afe_iadc u_dut (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -57,6 +56,7 @@ module vgv_afe_iadc_formal
       .rail_scale (rail_scale),
       .enter      (enter),
       .leave      (leave),
+      .rail_stop  (rail_stop),
       .req_valid  (req_valid),
       .req_ready  (req_ready),
       .req_chan   (req_chan),
@@ -70,8 +70,7 @@ module vgv_afe_iadc_formal
       .rail_cur   (rail_cur),
       .drop       (drop),
       .mismatch   (mismatch),
-      .late       (late),
-      .*
+      .late       (late)
   );
 
   // ENVIRONMENT
