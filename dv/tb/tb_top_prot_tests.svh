@@ -800,9 +800,18 @@ task automatic test_prot_during();
   run_us(30.0);
 
   // a phase add: automatic phase count with the load rising through the level
+  // Automatic mode takes the set for one to eight phases, the balance gains
+  // and the N_MIN of the phase balance note, as a user would program them,
+  // because the eight-phase set has negative phase margin at two phases. The
+  // set is swapped in here, since at eight phases without the engine it lets
+  // the 250 A insertion above trip averaged OCP.
+  load_bank(0, bank_active[0] ? 0 : 1, range_coefficients(0, 8));
+  bank_active[0] = !bank_active[0];
+  ramp_user_start();
   wr(rail_reg(0, R_PHM_LEVEL), 32'd160 | (32'd80 << 16));
-  wr(rail_reg(0, R_PHM_CTRL), 32'b1 | (32'd8 << 8) | (32'd2 << 16) | (32'd4 << 24));
-  commit(0);
+  wr(rail_reg(0, R_PHM_CTRL), 32'b1 | (32'd8 << 8) | (32'(ramp_n_min(150.0 / 20.0)) << 16) |
+     (32'd4 << 24));
+  commit(0, 1'b1);
   plant.set_load(0, 10.0, 1.0);
   run_us(60.0);
   rd(rail_reg(0, R_PHM_STAT), data);
