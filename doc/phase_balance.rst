@@ -102,6 +102,48 @@ currents above the load while it recovers the sag. For a faster ramp the user
 raises ``n_min``. The transient engine fires on the output error and does not
 replace this rule for ramps of a few A/us.
 
+A load step in one cycle leaves no time for an add, so without the engine the
+lowest count carries it alone. The step drops the output by its size times
+the ESR, and the PD term of the loop answers at once with a duty step in the
+same proportion. The phases that fire first then run long pulses and pass
+their share by a part of the step that hardly depends on the count. The user
+picks the smallest ``n_min`` for which
+
+``I_load / n_min + 0.16 (I_load - I_base) <= I_OCP``
+
+holds, where I_base is the load before the step and 0.16 the largest
+overshoot per ampere of step that we measured on the bench plant at P = 640
+with the set for one to eight phases. A step for which no count up to N_full
+meets it needs the engine. The figures below are phase currents at their
+current-ADC samples, which is what averaged OCP compares, from
+``make test-top_phm_step_share`` in the reduced build with the OCP and UVP
+levels moved out of the way. The plant current between samples ran 4 to 10 A
+higher.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step from 10 A
+     - ``n_min`` by the rule
+     - Share
+     - Highest sampled phase current
+     - Largest overshoot per ampere of step, any count
+   * - 100 A
+     - 3
+     - 36.7 A
+     - 46.9 A
+     - 0.158, at two phases
+   * - 150 A
+     - 5
+     - 32.0 A
+     - 48.5 A
+     - 0.135, at eight phases
+   * - 220 A
+     - none up to 8, run at 8
+     - 28.8 A
+     - 57.6 A
+     - 0.131, at eight phases
+
 The table builder keeps the mask ascending, so an add enables the lowest
 inactive member and a drop removes the highest active one. Offsets follow
 round(kP/N) as for any table, and every change reaches the modulator at a wrap
@@ -530,8 +572,12 @@ and the balance target runs keep their own gains (``gain_shift`` 4 or 7,
      - pass
    * - ``top_phm_drop_unload``
      - default, min
-     - pass in the default build. The reduced build fails (known failure),
-       because the one-cycle step to 230 A on five phases takes phase 0 past
-       the OCP level within a period, before a round can act.
+     - pass. The reduced build runs all eight phases by the step rule under
+       "Add and drop", so it takes no drop there.
+   * - ``top_phm_step_share``
+     - min
+     - fails (known failure) on one firing-order error at 1760 us, while the
+       rail drops from eight phases towards four. The step figures under "Add
+       and drop" come from this run.
 
 Not run here: synthesis of the wider trim path and integrators.

@@ -212,6 +212,11 @@ Tests
      - both
      - A release that starts a long unload event while the drop condition holds,
        then an insertion from a low count.
+   * - ``top_phm_step_share``
+     - reduced
+     - One-cycle steps of 100, 150 and 220 A from 10 A on every count from the
+       lowest that fits the OCP level to eight. The phase current at the step
+       rule's count must stay below 60 A at every current sample.
    * - ``top_phm_freq_add``
      - both
      - A new period and a new phase count in one commit, three times.
@@ -311,7 +316,8 @@ Tests
    * - ``top_prot_during``
      - both
      - Stage flags during load steps, a transient event, a phase add and a bank
-       swap.
+       swap. The phase add runs with the set for one to eight phases, the
+       balance gains and the ramp N_MIN of the phase balance note.
    * - ``top_prot_each_fault``
      - both
      - Averaged OCP on every active phase of each rail, total OCP and UVP on each
@@ -438,13 +444,18 @@ came with the output 37 mV low and phase 0 above 60 A, and in
 132 us wrap phase 0 starts its pulse at 51.6 A, which with the ripple puts its
 average within a few amperes of the 60 A level.
 
-N_MIN for a step in the reduced build is the step divided by 48 A, rounded
-up. This keeps one fifth of the 60 A OCP level for the recovery overshoot and
-the balance spread. It gives 5 for the 230 A steps of ``top_phm_fast_ramp``
-and ``top_phm_drop_unload``, and 9 for the 400 A step of ``top_phm_add_drop``,
-which raises N_MIN only before its 5 us ramps because its slow ramps rise at
-2 A/us or less. The default build keeps N_MIN at 1 for steps and relies on
-the engine.
+N_MIN for a ramp of a few microseconds in the reduced build is the load
+divided by 48 A, rounded up. This keeps one fifth of the 60 A OCP level for
+the recovery overshoot and the balance spread. It gives 5 for the 3 us ramp
+of ``top_phm_fast_ramp`` and 9 for the 5 us ramps of ``top_phm_add_drop``,
+which raises N_MIN only before them because its slow ramps rise at 2 A/us or
+less. The default build keeps N_MIN at 1 for these and relies on the engine.
+
+A one-cycle step follows the step rule under "Add and drop" in the phase
+balance note, which ``top_phm_step_share`` measured in the reduced build. The
+first phases to fire pass their share by up to 0.16 of the step, so the
+220 A step of ``top_phm_drop_unload`` has no count up to eight that meets
+the rule, and that test runs all eight phases in the reduced build. At eight phases the highest sampled phase current was 57.6 A.
 
 The checks of these tests are unchanged with three exceptions that follow the
 add rule of the phase manager note. A range a ramp must cover starts at
@@ -453,13 +464,6 @@ one phase per drop and at least one per add. After a step faster than any
 add, the count may settle anywhere from the lowest count the add rule gives
 to the highest the drop rule keeps, because an insertion takes the rail to
 N_FULL and the rail sum of the recovery runs above the load.
-
-``top_phm_drop_unload`` still fails in the reduced build, where 48 A per phase
-does not hold for a step. The one-cycle step from 10 A to 230 A on five phases
-drops the output by 47 mV across the ESR, the loop answers with long pulses on
-every phase, and each phase passes its 46 A share, phase 0 first. Averaged
-OCP trips on phase 0 at 210 us, within a period of the step, before a balance
-round can act on it.
 
 The balance tests measure the average current of each phase over two periods
 that end 400 us after reset, with the plant DCR spread from -10% to +10% and

@@ -837,6 +837,7 @@ module tb_top
   `include "tb_top_prot_more.svh"
   `include "tb_top_atr_tests.svh"
   `include "tb_top_phm_tests.svh"
+  `include "tb_top_step_tests.svh"
   `include "tb_top_atr_directed.svh"
   `include "tb_top_phm_directed.svh"
   `include "tb_top_phm_add_tests.svh"

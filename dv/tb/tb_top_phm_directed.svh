@@ -297,7 +297,7 @@ task automatic test_phm_add_drop();
   bit light;
   int adds;
   int drops;
-  int fast_n_min = step_n_min(400.0);
+  int fast_n_min = fast_ramp_n_min(400.0);
   setup[1].phases = '0;
   ramp_user_setup(0);
   auto_bring_up(2'b01, phases);

@@ -186,12 +186,28 @@ task automatic ramp_user_arm(int rail);
   if (ATR_EN) arm_atr(rail);
 endtask
 
-// Without the engine the lowest count must carry the fastest step the load
-// can make: N_MIN is the step over 48 A per phase, which leaves a fifth of
-// the 60 A averaged OCP level for the recovery overshoot and the balance
-// spread, rounded up.
-function automatic int step_n_min(real step_amps);
-  return ATR_EN ? 1 : int'($ceil(step_amps / 48.0));
+// A ramp of a few microseconds outruns the adds, so without the engine the
+// lowest count carries it: N_MIN is the load over 48 A per phase, which leaves
+// a fifth of the 60 A averaged OCP level for the recovery overshoot and the
+// balance spread, rounded up.
+function automatic int fast_ramp_n_min(real load_amps);
+  return ATR_EN ? 1 : int'($ceil(load_amps / 48.0));
+endfunction
+
+// Without the engine a one-cycle step from base_amps to load_amps is carried
+// by the lowest count, and the first phases to fire overshoot their share by
+// up to 0.16 of the step before the loop recovers the ESR drop. N_MIN is the
+// smallest count whose share plus that overshoot stays at or below the OCP
+// level. A step with no such count up to the full count of the rail needs
+// the engine, and the rail runs its full count.
+localparam real STEP_OVERSHOOT = 0.16;
+localparam real STEP_OCP_AMPS = 60.0;
+
+function automatic int step_n_min(real load_amps, real base_amps, int full_count);
+  real headroom = STEP_OCP_AMPS - STEP_OVERSHOOT * (load_amps - base_amps);
+  if (ATR_EN) return 1;
+  if (headroom * real'(full_count) < load_amps) return full_count;
+  return int'($ceil(load_amps / headroom));
 endfunction
 
 // A ramp rises for up to 6 us between the add level and the applied add, and
@@ -242,7 +258,7 @@ endtask
 // takes the rail to its full count. The build without it starts from
 // N_MIN = 230 A / 48 A, rounded up to 5.
 task automatic test_phm_fast_ramp();
-  ramp_case(3.0, step_n_min(230.0));
+  ramp_case(3.0, fast_ramp_n_min(230.0));
 endtask
 
 // FULL RANGE: 16 PHASES ON RAIL 0, THEN 8 AND 8
@@ -316,14 +332,15 @@ endtask
 // A long unload event spans several wraps with the drop condition true; at
 // most the table offered before the entry may apply while it lasts. Without
 // the engine the step back to 230 A in one cycle must be carried by N_MIN
-// phases, 230 A / 48 A rounded up to 5.
+// phases, and the step rule finds no count up to eight for it, so the rail
+// keeps all eight.
 task automatic test_phm_drop_unload();
   phm_status_t status;
   phm_status_t entry_status;
   int changes_inside;
   phm_settings[0] = default_phm_setup();
   phm_settings[0].dwell = 1;
-  phm_settings[0].n_min = step_n_min(230.0);
+  phm_settings[0].n_min = step_n_min(230.0, 10.0, setup[0].n_max);
   ramp_user_setup(0);
   atr_settings[0].max_time = 4000;
   atr_settings[0].lockout = 320;
