@@ -144,6 +144,9 @@ higher.
      - 57.6 A
      - 0.131, at eight phases
 
+The 220 A step at eight phases kept 2.4 A below the level, less than the rule
+asks, so the reduced build carries it with little margin.
+
 The table builder keeps the mask ascending, so an add enables the lowest
 inactive member and a drop removes the highest active one. Offsets follow
 round(kP/N) as for any table, and every change reaches the modulator at a wrap
@@ -576,8 +579,8 @@ and the balance target runs keep their own gains (``gain_shift`` 4 or 7,
        "Add and drop", so it takes no drop there.
    * - ``top_phm_step_share``
      - min
-     - fails (known failure) on one firing-order error at 1760 us, while the
-       rail drops from eight phases towards four. The step figures under "Add
-       and drop" come from this run.
+     - fails (known failure) on one firing-order error at 1760 us, 8 us
+       after the 220 A step on four phases while adds take the rail to eight.
+       The step figures under "Add and drop" come from this run.
 
 Not run here: synthesis of the wider trim path and integrators.
