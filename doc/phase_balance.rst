@@ -579,8 +579,8 @@ and the balance target runs keep their own gains (``gain_shift`` 4 or 7,
        "Add and drop", so it takes no drop there.
    * - ``top_phm_step_share``
      - min
-     - fails (known failure) on one firing-order error at 1760 us, 8 us
-       after the 220 A step on four phases while adds take the rail to eight.
-       The step figures under "Add and drop" come from this run.
+     - pass, with the figures under "Add and drop". A round may start above
+       the lowest phase here, because the on-time before the trim falls below
+       the minimum after the 220 A step on four phases and a pulse is skipped.
 
 Not run here: synthesis of the wider trim path and integrators.

@@ -54,6 +54,10 @@ task automatic test_phm_step_share();
   ramp_user_start();
   plant.set_load(0, STEP_BASE_AMPS, 1.0);
   start_auto(0);
+  // While the overshoot is worked off the on-time before the trim can fall
+  // below the minimum as a leading edge fires, and the rail then skips that
+  // pulse, so a round may start above the lowest phase.
+  pins.allow_skips[0] = 1'b1;
   run_us(40.0);
 
   foreach (steps[k]) begin

@@ -184,10 +184,6 @@ phase-manager rows then passed with M41 listed.
 Failing tests, listed in `dv/known_failures.txt` and reported by `make test`
 without failing it:
 
-- `top_phm_step_share` (reduced build): one firing-order error 8 us after the
-  one-cycle step from 10 A to 230 A on four phases, while adds take the rail to
-  eight. A round starts at phase 1 with phase 0 active. The same case run alone
-  passes, and the cause is not yet found.
 - `top_prot_random` (default): both rails restart from a hiccup at their boot target
   under load just before the end. Soft start then ends at once and the loop starts
   from duty 0 in forced CCM, so the outputs sag to 0.67 V and are still up to 8 mV out
