@@ -67,7 +67,8 @@ unless the known issues say otherwise:
 - Modulator with trailing-edge modulation, in-cycle update, min on, min off, max
   duty and skip of short pulses, and an output stage with programmable dead time,
   three-state commands, fine codes and a fast path for a forced phase
-  (`dpwm_unit`, `dpwm_smoke`, `dpwm_corners`).
+  (`dpwm_unit`, `dpwm_smoke`, `dpwm_corners`, and `dpwm_dead`, which sweeps dead
+  time, min on and min off at the pins in single fine steps).
 - Transient engine with level and slope detection, all-phase force and blanking,
   exit band, maximum time, lockout, re-arm of the levels by hysteresis, and a
   handback that keeps the PD filter running through the event and holds the
@@ -81,13 +82,23 @@ unless the known issues say otherwise:
   round(kP/N) for every period and count (`phm_offsets`, `top_phm_add_jump`,
   `top_phm_slow_ramp`, `top_phm_fast_ramp`, `top_phm_add_drop`,
   `top_phm_light`, `top_phm_light_load`, `top_phm_add_period`,
-  `top_phm_freq_add`; the ramps that still fail are in the known issues).
-- Current balance with per-phase integrators on I_k Sum(w) - w_k Sum(I), gain
-  correction and thermal derating (`bal_unit`, `top_bal_target`, `top_bal_derate`,
-  `top_bal_weight`, `top_phm_balance`, `top_bal_hold_drop`).
+  `top_phm_freq_add`, `top_phm_range16`, `top_phm_range8x2`,
+  `top_phm_two_rails`, `top_phm_drop_unload`, `top_phm_step_share`). The phase
+  balance note gives the rules a user follows for automatic mode: the balance
+  gains from the plant, and N_MIN from the ramp rate and, without the engine,
+  from the largest load step.
+- Current balance with per-phase integrators on I_k Sum(w) - w_k Sum(I), a
+  proportional term, gain correction and thermal derating, trims of up to 2047
+  fine steps, and no part for a rail that is not in regulation (`bal_unit`,
+  `top_bal_target`, `top_bal_derate`, `top_bal_weight`, `top_phm_balance`,
+  `top_bal_hold_drop`).
 - Protection: cycle-by-cycle and averaged OCP, total OCP, OVP, UVP, OTP, UVLO and
-  sense fault, latch-off and hiccup, a 16-entry fault log, power good and alert
-  (`prot_unit`, `prot_unit_b`, `top_prot_stage_each`, `top_prot_ovp`,
+  sense fault, latch-off and hiccup, a 16-entry fault log, power good and alert.
+  A phase cut by its own stage flag is not forced on again before its next
+  scheduled leading edge, an enabled rail waits for the first Vin reading, and
+  the currents of a stopped rail read 0 (`prot_unit`, `prot_unit_b`,
+  `prot_unit_vin`, `top_cbc_force_cut`, `top_cbc_shed_cut`, `top_prot_start_vin`,
+  `top_prot_start_tocp`, `top_prot_stage_each`, `top_prot_ovp`,
   `top_prot_short`, `top_prot_global_order`, `top_prot_sequence`,
   `top_prot_stage_cut`, `top_prot_cbc_latch`, `top_prot_hiccup`, `top_prot_global`,
   `top_prot_each_fault`, `top_prot_fault_each`, `top_prot_log_overflow`,
@@ -110,21 +121,28 @@ the I2C target.
 ## Running
 
 ```
-make lint test elab mutants
+make lint test coverage elab formal mutants
 ```
 
 CI runs the same command through `.ci/run`, after installing NumPy, SciPy and
 ccache. Lint runs Verilator `-Wall` and slang on the default build and on the
-build with all four parameters at 0. Test builds each testbench once per build and
-runs every registered test from that binary in both builds unless the test names
-one. Elab reads the design into Yosys and fails on a latch, a combinational loop,
-or an undriven or multiply driven net. Mutants applies each one-line fault of
+build with all four parameters at 0. Test builds each testbench once per build,
+with Verilator's line, branch and cover-point counters on the RTL, and runs every
+registered test from that binary in both builds unless the test names one.
+Coverage merges the counts of the passing tests over both builds and fails below
+90% of lines or branches or on a cover point of the test plan that no test hits,
+unless `dv/known_failures.txt` lists the miss. Elab reads the design into Yosys
+and fails on a latch, a combinational loop, or an undriven or multiply driven
+net. Formal runs the SymbiYosys proofs of `dv/formal/`, each of which must
+prove (`make formal-faults` applies a deliberate fault for each property to a
+copy and checks that its proof fails). Mutants applies each one-line fault of
 `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy of the tree and runs the
 test named in its row, which must fail, or the equivalence proof of the row. One
 test runs with `make test-NAME`, and `make synth` runs synthesis and timing.
 
-We use Verilator 5.052, slang, Yosys with its built-in `read_slang` front end, eqy,
-and the OpenROAD flow for synthesis. The floating-point compensator model needs
+We use Verilator 5.052 with verilator_coverage, slang, Yosys with its built-in
+`read_slang` front end, SymbiYosys with Yices and ABC, eqy, and the OpenROAD flow
+for synthesis. The floating-point compensator model needs
 NumPy and SciPy, which the CI script installs from PyPI with pip.
 
 ## Layout
