@@ -843,6 +843,7 @@ module tb_top
   `include "tb_top_phm_add_tests.svh"
   `include "tb_top_audit_tests.svh"
   `include "tb_top_cbc_tests.svh"
+  `include "tb_top_cover_tests.svh"
 
   initial begin
     for (int r = 0; r < NUM_RAILS; r++) begin
