@@ -350,6 +350,32 @@ Tests
      - both
      - Reset in mid-transfer on APB, I2C and fast-VID, and a transfer on each port
        that starts in the first cycle after reset.
+   * - ``top_cover_drop_in_unload``
+     - both
+     - Rail 0 holds 150 A on eight phases with a drop level of 27.5 A and a dwell
+       of two wraps, and the load is released to 5 A as soon as the first drop
+       applies. The dwell then completes inside the unload event, and the next
+       drop must apply at the wrap after the first wrap outside the event
+       (without the engine, at the wrap after the dwell). No table may apply
+       inside the event, and the rail must settle at its lowest count.
+   * - ``top_cover_softstart_stop``
+     - both
+     - Each rail is disabled at half its boot target in soft start. It must enter
+       stop, its reference must fall by the model's ``ss_slew`` step every eighth
+       cycle until it reaches 0 or a falling update pauses, and the rail must be
+       off with its phases tri-stated. A later enable must reach regulation.
+   * - ``top_cover_stop_fault``
+     - both
+     - A full-scale sample early in an ordered stop of each rail, with OVP_LEVEL
+       at 0.9 V, so that the lower bound of the output trips OVP. The rail must go
+       to fault with cause OVP, pgood low, the alert set, its phases tri-stated
+       and one log entry, and it must stay off after the hiccup until it is
+       enabled again.
+   * - ``top_cover_commit_setup``
+     - both
+     - Commit writes of rail 0 that complete 5 to 12 cycles before a wrap. Each
+       must apply at that wrap when the distance is at least COMMIT_SETUP, and at
+       the next wrap otherwise.
 
 Every top-level test runs the pin checker (dead time, command encoding, off states,
 min on and min off at the stage, one current request per pulse, phase order and

@@ -201,6 +201,10 @@ without failing it:
 - `top_prot_atr_event` (default build): after the over-voltage hiccup and the
   restart the output rings from 0.76 to 0.815 V while the engine fires on it, as
   in `top_atr_steps`. Its protection and transient latencies are within bounds.
+- `top_cover_commit_setup` (both builds): a commit write that completes 7 cycles
+  before a wrap is applied at that wrap, one cycle earlier than the commit setup
+  of the register note allows. Writes that complete 5, 6 or 8 to 12 cycles before
+  the wrap are applied as specified.
 
 Missed targets:
 
