@@ -1133,11 +1133,10 @@ The rules of the count:
   reason, and a cover point with no hit fails it unless the list names
   ``coverage/<module>.<label>``.
 
-The figures below are from the runs of ``make test`` on this landing and from
-``make coverage`` over their data. The runs were made in several invocations
-over one build folder, because a full disk stopped the first. They gave 160
-passes and the 8 known failures, so 157 simulated runs were counted. The merged
-figures are compared with the 90% bound.
+The figures below are from ``.ci/run`` on a clean clone of this landing, whose
+``make test`` gave 184 passes and the 4 known failures, and from ``make
+coverage`` over the data of the passing runs. The merged figures are compared
+with the 90% bound.
 
 .. list-table::
    :header-rows: 1
@@ -1152,11 +1151,11 @@ figures are compared with the 90% bound.
      - Merged branches
    * - afe
      - 99.3
-     - 96.5
+     - 96.6
      - 98.5
-     - 91.3
+     - 91.5
      - 99.3
-     - 96.5
+     - 96.6
    * - atr
      - 100.0
      - 100.0
@@ -1194,11 +1193,11 @@ figures are compared with the 90% bound.
      - 100.0
    * - gate
      - 100.0
-     - 91.7
-     - 91.8
-     - 87.5
+     - 95.8
      - 100.0
-     - 91.7
+     - 95.8
+     - 100.0
+     - 95.8
    * - host
      - 99.3
      - 97.9
@@ -1238,28 +1237,29 @@ figures are compared with the 90% bound.
      - 100.0
      - 100.0
      - 98.1
-     - 92.5
+     - 95.0
      - 100.0
      - 100.0
    * - Total
-     - 99.6 (2238/2246)
-     - 97.8 (747/764)
-     - 98.7 (2001/2027)
-     - 95.4 (664/696)
-     - 99.7 (2252/2259)
-     - 98.0 (749/764)
+     - 99.6
+     - 97.9
+     - 99.0
+     - 95.8
+     - 99.7
+     - 98.2
 
 Note that Verilator places line points on procedural statements only, so
-continuous assignments are not counted. The lines still missed in the merged figure are the Vin clamp at zero
+continuous assignments are not counted. The lines still missed in the merged
+figure are the Vin clamp at zero
 and the temperature clamp of ``vgv_afe_vt``, the Iout and reference readings of
 the fast-VID telemetry command, the default arm of the I2C byte counter (a byte
 after the PEC), the gain saturation of ``vgv_bal`` and the DAC clamp at full
 scale of ``vgv_ref``. Most missed branches are the unused arm of a saturation
-or of an enable that the tests never drop. Eight cover points were not hit, and
-``dv/known_failures.txt`` lists each with its reason: a sample accepted at age
-8, 16 current-ADC requests outstanding with another waiting, a wrap 9 cycles
-after a commit write, a due drop inside an unload event, and a stop during
-soft start and a fault during a stop, on each rail.
+or of an enable that the tests never drop. Three cover points were not hit,
+and ``dv/known_failures.txt`` lists each with its reason: a sample accepted at
+age 8, 16 current-ADC requests outstanding with another waiting, and a wrap 9
+cycles after a commit write, which only the failing ``top_cover_commit_setup``
+places.
 
 The cost was measured on the default top bench, built twice side by side from
 an empty compiler cache with two jobs each:
