@@ -172,64 +172,100 @@ in both builds.
 | --- | --- | --- | --- |
 | Linear loop, sample to edge register, both rails active | at most 6 cycles | 5 cycles (4 without a coincident sample) | `make test` (`top_*`) |
 | Transient engine, sample to all phases high or blanked | at most 4 cycles plus min off and dead time | 4 cycles | `make test-top_atr_bank_swap`, `top_atr_lost_sample`, `top_atr_unload_low` |
-| Protection, fault pin or over-voltage sample to safe state | at most 3 cycles | 3 cycles | `make test-top_prot_stage_each`, `top_prot_ovp`, `top_prot_short` |
+| Protection, fault pin or over-voltage sample to safe state | at most 3 cycles | 3 cycles | `make test-top_prot_stage_each`, `top_prot_ovp`, `top_prot_short`, `top_cbc_force_cut` |
 | Current balance, 12 phases at 600 A, DCR spread 10% | within 4% of the mean after 400 us | 1.05% | `make test-top_bal_target` |
 | Compensator against the floating-point model | at most 2 LSB | 0.5 LSB over 71,116 on-times | `make test-comp_float` |
-| Timing after synthesis, slow corner, default build | 320 MHz, no negative setup slack | +662 ps worst slack | `make synth` |
-| Cells after synthesis, default build | 50,000 to 70,000 expected by the architecture | 180,631 | `make synth` |
+| Line coverage of the RTL, both builds merged | at least 90% | 99.7% | `make coverage` |
+| Branch coverage of the RTL, both builds merged | at least 90% | 98.2% | `make coverage` |
+| Formal proofs | every proof closes | 7 of 7 full proofs, 28 of 28 deliberate faults caught | `make formal`, `make formal-faults` |
+| Timing after synthesis, slow corner, default build | 320 MHz, no negative setup slack | +620 ps worst slack | `make synth` |
+| Cells after synthesis, default build | 50,000 to 70,000 expected by the architecture | 186,321 | `make synth` |
 
-Cells per unit from `make synth` (before, then after narrowing the datapaths):
-bal 32,541 to 21,271, comp 37,513 to 35,384, dpwm 34,415 to 34,180, host 20,332,
-afe 16,667, tlm 11,903, prot 11,817, phm 10,834, ref 7,942, gate 7,039 and 3,262 in
-the top. The register file went from 40,923 to about 20,700 cells earlier, when it
-kept only the fields that the map defines.
+Cells per unit from `make synth` on this landing: comp 35,193, dpwm 34,792,
+bal 22,489, host 20,246, afe 16,574, phm 14,529, tlm 11,991, prot 11,854,
+ref 7,942, gate 7,213 and 3,498 in the top. That is 5,690 cells above the
+180,631 of the previous synthesis run, which was made before the last landing's
+phase-manager changes, and most of the rise is in phm (3,695) and bal (1,218,
+the 12-bit trim and 36-bit integrators). The worst path runs from the reset
+input to PREADY, which is gated by the reset.
 
 The synthesis figures are from the flow's synthesis and OpenSTA at the WC corner
-with an ideal clock and no wire load. They were run on the RTL with the narrowed
-datapaths, before the changes of this landing to the transient engine and the
-phase manager were merged, so the figures for this landing's RTL were not
-measured. Placement,
-routing, hold, the BC corner and the reduced build were not run.
+with an ideal clock and no wire load, run on the RTL of this landing.
+Placement, routing, hold, the BC corner and the reduced build were not run.
 
-`.ci/run` from a clean clone with an empty HOME took 12.5 minutes on an 8-core
-machine, otherwise idle: lint 6 s, test 570 s, elaboration 14 s and mutants 155 s.
-That run failed only in the mutant step, on M35 (its text had become ambiguous) and
-M40 (equivalent). M35 was replaced by M41 and M40 proved, and a run of the gate and
-phase-manager rows then passed with M41 listed.
+Coverage counts Verilator's line and branch points in `rtl/` over the passing
+tests of both builds. Verilator counts procedural statements only, so continuous
+assignments are not in the line figure, and a failing test adds no counts. The
+cover points of the test plan are listed with their counts by `make coverage`.
+
+`.ci/run` from a clean clone with an empty HOME took 14.8 minutes on an 8-core
+machine, with a synthesis run beside it: lint 8 s, test 725 s (the two top
+benches take about 440 s each to build), coverage 3 s, elaboration 12 s, formal
+13 s and mutants 126 s. It passed, with the four known failing tests and the
+three known cover-point misses reported.
 
 ## Known issues
 
 Failing tests, listed in `dv/known_failures.txt` and reported by `make test`
 without failing it:
 
-- `top_prot_random` (default): both rails restart from a hiccup at their boot target
-  under load just before the end. Soft start then ends at once and the loop starts
-  from duty 0 in forced CCM, so the outputs sag to 0.67 V and are still up to 8 mV out
-  of band 40 us later. A restart into a charged output has the same sag in
-  `top_restart_charged` and `top_prot_each_fault`, where no check bounds it.
+- `top_prot_random` (default build): both rails restart from a hiccup at their
+  boot target under load just before the end. Soft start then ends at once and
+  the loop starts from duty 0 in forced CCM, so the outputs sag to 0.67 V and are
+  still up to 8 mV out of band 40 us later.
 - `top_prot_atr_event` (default build): after the over-voltage hiccup and the
-  restart the output rings from 0.76 to 0.815 V while the engine fires on it, as
-  in `top_atr_steps`. Its protection and transient latencies are within bounds.
-- `top_cover_commit_setup` (both builds): a commit write that completes 7 cycles
-  before a wrap is applied at that wrap, one cycle earlier than the commit setup
-  of the register note allows. Writes that complete 5, 6 or 8 to 12 cycles before
-  the wrap are applied as specified.
+  restart from duty 0 the output rings from 0.76 to 0.815 V while the engine fires
+  on it. Its protection and transient latencies are within bounds.
+- `top_cover_commit_setup` (both builds): the test sees a commit write that
+  completes 7 cycles before a wrap applied at that wrap, one cycle earlier than
+  the commit setup of the register note allows, while 5, 6 and 8 to 12 cycles
+  behave as specified. `host_directed` drives the same case at the register file
+  and finds the wrap at c + 7 ignored and the one at c + 8 taken, so the top
+  bench may count the completion or the wrap cycle one off. This is not settled.
+
+Cover points that no passing test hits, listed in `dv/known_failures.txt`: an
+error sample accepted at age 8, 16 current-ADC requests outstanding with another
+waiting, and a wrap 9 cycles after a commit write (only the failing test above
+places it).
 
 Missed targets:
 
-- Area: 180,631 cells against the 50,000 to 70,000 the architecture expects, after
-  two attempts (the register file, then the compensator sums, the balance mean and
-  error width and the modulator's reload operands). What remains is in the function
-  as specified: the compensator's 18 by 36 lanes, a diode-emulation multiply per
-  modulator phase (about 6,000 cells, which a shared multiplier can only replace
-  with a change of the specification, because two phases can end in one cycle),
-  the balance's normalizing multiply, the shadow and active register copies, and
-  the front end's rail sums, which are formed again from all 16 phase currents
-  every cycle. Layout past 40,000 cells must run at reduced sizes or unit by unit,
-  and it is not set up.
+- Area: 186,321 cells against the 50,000 to 70,000 the architecture expects,
+  after two attempts (the register file, then the compensator sums, the balance
+  mean and error width and the modulator's reload operands). What remains is in
+  the function as specified: the compensator's 18 by 36 lanes, a diode-emulation
+  multiply per modulator phase (about 6,000 cells, which a shared multiplier can
+  only replace with a change of the specification, because two phases can end in
+  one cycle), the balance's normalizing multiply, the shadow and active register
+  copies, and the front end's rail sums, which are formed again from all 16 phase
+  currents every cycle. Layout past 40,000 cells must run at reduced sizes or
+  unit by unit, and it is not set up, nor is a gate-level run.
 
 Weaknesses:
 
+- A restart into a charged output begins from duty 0, so under load the output
+  sags (to about 0.67 V at 20 to 30 A in `top_prot_random`, and a total-OCP level
+  below the recovery current can trip again after a restart). Two start preloads
+  of Vout/Vin were built: one from a reciprocal table, and one from an exact
+  quotient of the reference and Vin taken when the rail starts. Both cured the
+  sag, but the second then tracked the 20 mV/us soft-start ramp into 5 mF so
+  closely that the 110 A of charge current left the output 16 mV high at the end
+  of the ramp, ringing 18 mV below the target about 17 us later, which
+  `top_prot_ovp` sees in its 6 mV window. Neither was merged.
+- A phase added by the phase manager starts from zero current and takes its share
+  through the proportional term of the balance, which must be programmed for
+  automatic mode as the phase balance note gives. An add applies up to three
+  periods after the current crosses its level and the transient engine does not
+  fire on a slow sag, so N_MIN must follow the ramp rate, and without the engine
+  the largest load step (the note's rules). `top_phm_range16` and
+  `top_phm_range8x2` run from the N_MIN of the ramp rule, and `top_phm_two_rails`
+  from one phase with a margin of a few amperes to the OCP level.
+- In the reduced build the rule gives no count up to eight for the 220 A step of
+  `top_phm_drop_unload`, so that test runs at eight phases there without adds or
+  drops, 2.4 A below the OCP level.
+- A rail that runs a range of phase counts needs the coefficient set of the
+  compensator note, and light load needs `DE_RATIO` programmed from Vin and Vout.
+  The reset values suit eight phases and read the diode-emulation current low.
 - The current sample of a phase reads about 0.6 A high, because the ADC samples up
   to two cycles after mid on-time while the current still rises. Telemetry Iout
   carries this bias. The telemetry tolerances were set after the first run, with a
@@ -248,45 +284,30 @@ Weaknesses:
 - PREADY is the only output that is not straight from a flop: it is gated with the
   reset so that no transfer completes in the first reset cycle.
 - `top_host_i2c` reads two internal request strobes of the host by hierarchical
-  name to confirm that APB and I2C met on the access port.
+  name, and the cover-point tests read the cover modules' ports and the state of
+  the reference unit.
+- The transient monitor of the top bench leaves a phase with a stage flag out of
+  the forced set until it turns on again, so only `top_cbc_shed_cut` and
+  `dpwm_unit` check that a shed phase cut in one event is forced by the next.
+- A stop from soft start in `top_cover_softstart_stop` ends on the falling-ramp
+  pause, so a stop whose reference reaches 0 is not exercised.
 - At the extreme pole placement the compensator's truncation bias reaches about one
   fine step at the longest period.
 - The random-traffic coefficient sets were chosen stable from an averaged-plant
   estimate outside the repository. The bench does not check it.
-- A phase added by the phase manager starts from zero current and takes its share
-  through the balance, which must be programmed for automatic mode as the phase
-  balance note gives. An add applies up to three periods after the current
-  crosses its level and the transient engine does not fire on a slow sag, so
-  N_MIN must be raised for ramps faster than about 5 A/us per phase at P = 640.
-- A rail that runs a range of phase counts needs the coefficient set of the
-  compensator note, and light load needs `DE_RATIO` programmed from Vin and Vout.
-  The reset values suit eight phases and read the diode-emulation current low.
-- A restart into a charged output begins from duty 0, so under load the output
-  sags (to about 0.67 V at 20 to 30 A in `top_prot_random`). A start preload of
-  Vout/Vin from a reciprocal table cured the sag but read Vin in 0.32 V steps,
-  which left `top_prot_ovp` outside its 6 mV band after the restarts, so it was
-  not merged.
-- The edge checker counts, without failing the test, an edge change on a rail that
-  the model holds stopped. `top_prot_hiccup` and `top_prot_cbc_latch` show one
-  each, at a hiccup restart that the tests do not announce to the checker.
 - `+seed` does not change the fault sequence of `top_prot_random`.
-- Formal, which the requirements add to CI now that every unit runs at the top
-  level, is not set up, and neither are layout and gate-level runs.
-- `make coverage` finds eight cover points of the test plan that no test hits,
-  listed in `dv/known_failures.txt` with their reasons: a sample accepted at
-  age 8, 16 current-ADC requests outstanding with another waiting, a wrap 9
-  cycles after a commit write, a due drop inside an unload event, and a stop
-  during soft start and a fault during a stop on each rail.
+- The formal harnesses leave the phase table's ordering, the averaged fault paths
+  and the front end's sample register to simulation.
 
 Mutants (deliberate test bugs, `make mutants`): 30 rows across the eleven units.
-The last run from a clean clone killed 24 rows and proved M04, M21, M31 and M40
+The last run from a clean clone killed 25 rows and proved M04, M21, M31 and M40
 equivalent with eqy. M02 survives as equivalent and is waived in the table with its
 reason. It cannot be proved at `vgv_host_rail` alone, because that module returns
 whatever word its hit input selects and only the address decode in `vgv_host`
-refuses the unmapped ones. M41 (the dead-time compare of the gate) survives and is
-listed: its fault shows only when the time since turn-off is exactly the dead time
-less 64 fine steps, which no test places. M30 is killed by `tlm_energy_unit`, which
-loads the energy count near the top by force, because the count needs about an
-hour at full scale to saturate. M03, M05, M09, M10, M16, M20, M22, M23, M25, M33
-and M35 left the table because their lines became ambiguous or gone, and M31 to
-M34 and M36 to M41 were drawn in their place.
+refuses the unmapped ones. M41 (the dead-time compare of the gate) is killed by
+`dpwm_dead`, which places a forced turn-on at every fine distance from the last
+turn-off. M30 is killed by `tlm_energy_unit`, which loads the energy count near
+the top by force, because the count needs about an hour at full scale to
+saturate. M03, M05, M09, M10, M16, M20, M22, M23, M25, M33 and M35 left the table
+because their lines became ambiguous or gone, and M31 to M34 and M36 to M41 were
+drawn in their place.
