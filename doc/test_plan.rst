@@ -403,7 +403,10 @@ Tests
      - both
      - Commit writes of rail 0 that complete 5 to 12 cycles before a wrap. Each
        must apply at that wrap when the distance is at least COMMIT_SETUP, and at
-       the next wrap otherwise.
+       the next wrap otherwise. The completion cycle is the cycle with PREADY
+       high, sampled as the wrap is. Passes in both builds (it failed on the 7
+       cycle case while it took the return of the bus model, one cycle later, as
+       the completion).
 
 Every top-level test runs the pin checker (dead time, command encoding, off states,
 min on and min off at the stage, one current request per pulse, phase order and
@@ -1255,11 +1258,12 @@ and the temperature clamp of ``vgv_afe_vt``, the Iout and reference readings of
 the fast-VID telemetry command, the default arm of the I2C byte counter (a byte
 after the PEC), the gain saturation of ``vgv_bal`` and the DAC clamp at full
 scale of ``vgv_ref``. Most missed branches are the unused arm of a saturation
-or of an enable that the tests never drop. Three cover points were not hit,
-and ``dv/known_failures.txt`` lists each with its reason: a sample accepted at
-age 8, 16 current-ADC requests outstanding with another waiting, and a wrap 9
-cycles after a commit write, which only the failing ``top_cover_commit_setup``
-places.
+or of an enable that the tests never drop. Three cover points were not hit in
+that run, and ``dv/known_failures.txt`` lists two of them with their reasons: a
+sample accepted at age 8, and 16 current-ADC requests outstanding with another
+waiting. The third, a wrap 9 cycles after a commit write, is placed by
+``top_cover_commit_setup``, which failed in that run and passes in both builds
+since its completion cycle was corrected.
 
 The cost was measured on the default top bench, built twice side by side from
 an empty compiler cache with two jobs each:

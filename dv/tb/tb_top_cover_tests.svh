@@ -350,10 +350,15 @@ assign host_apply_commit = dut.u_host.g_rail[0].u_rail.u_rail_cover.apply_commit
 
 longint host_wraps  [$];
 longint host_applies[$];
+longint pready_cycle = -1;  // last cycle with PREADY high
 
+// The completion cycle is taken from PREADY as sampled here, in the same way
+// as the wrap. The bus model returns one cycle after that, so its return
+// cycle would place every commit one cycle late.
 always @(posedge clk) begin
   if (host_wrap) host_wraps.push_back(ended_cycle());
   if (host_apply_commit) host_applies.push_back(ended_cycle());
+  if (pready) pready_cycle = ended_cycle();
 end
 
 task automatic test_cover_commit_setup();
@@ -386,7 +391,7 @@ task automatic test_cover_commit_setup();
     target = host_wraps[$] + period - distance - latency;
     while (ended_cycle() < target) @(posedge clk);
     wr(rail_reg(0, R_CMD), 32'b1 << CMD_COMMIT);
-    written = ended_cycle();
+    written = pready_cycle;
     host_applies.delete();
     cycles(3 * period);
     next_wrap = -1;

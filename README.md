@@ -201,8 +201,11 @@ cover points of the test plan are listed with their counts by `make coverage`.
 `.ci/run` from a clean clone with an empty HOME took 14.8 minutes on an 8-core
 machine, with a synthesis run beside it: lint 8 s, test 725 s (the two top
 benches take about 440 s each to build), coverage 3 s, elaboration 12 s, formal
-13 s and mutants 126 s. It passed, with the four known failing tests and the
-three known cover-point misses reported.
+13 s and mutants 126 s. It passed, with four known failing tests and three
+known cover-point misses reported. Two of those failures and one miss came from
+`top_cover_commit_setup`, whose bench took the completion of a write one cycle
+late. It was corrected after that run and passes in both builds
+(`make test-top_cover_commit_setup`), and the full run was not repeated.
 
 ## Known issues
 
@@ -216,17 +219,10 @@ without failing it:
 - `top_prot_atr_event` (default build): after the over-voltage hiccup and the
   restart from duty 0 the output rings from 0.76 to 0.815 V while the engine fires
   on it. Its protection and transient latencies are within bounds.
-- `top_cover_commit_setup` (both builds): the test sees a commit write that
-  completes 7 cycles before a wrap applied at that wrap, one cycle earlier than
-  the commit setup of the register note allows, while 5, 6 and 8 to 12 cycles
-  behave as specified. `host_directed` drives the same case at the register file
-  and finds the wrap at c + 7 ignored and the one at c + 8 taken, so the top
-  bench may count the completion or the wrap cycle one off. This is not settled.
 
 Cover points that no passing test hits, listed in `dv/known_failures.txt`: an
-error sample accepted at age 8, 16 current-ADC requests outstanding with another
-waiting, and a wrap 9 cycles after a commit write (only the failing test above
-places it).
+error sample accepted at age 8, and 16 current-ADC requests outstanding with
+another waiting.
 
 Missed targets:
 
