@@ -1136,9 +1136,10 @@ The rules of the count:
   reason, and a cover point with no hit fails it unless the list names
   ``coverage/<module>.<label>``.
 
-The figures below are from ``.ci/run`` on a clean clone of this landing, whose
-``make test`` gave 184 passes and the 4 known failures, and from ``make
-coverage`` over the data of the passing runs. The merged figures are compared
+The figures below are from ``.ci/run`` on a clean clone of this landing made
+before the commit-setup test was corrected, whose ``make test`` gave 184 passes
+and 4 known failures, and from ``make coverage`` over the data of the passing
+runs. The final run gave the same totals (99.7% and 98.2% merged). The merged figures are compared
 with the 90% bound.
 
 .. list-table::

@@ -198,14 +198,11 @@ tests of both builds. Verilator counts procedural statements only, so continuous
 assignments are not in the line figure, and a failing test adds no counts. The
 cover points of the test plan are listed with their counts by `make coverage`.
 
-`.ci/run` from a clean clone with an empty HOME took 14.8 minutes on an 8-core
-machine, with a synthesis run beside it: lint 8 s, test 725 s (the two top
-benches take about 440 s each to build), coverage 3 s, elaboration 12 s, formal
-13 s and mutants 126 s. It passed, with four known failing tests and three
-known cover-point misses reported. Two of those failures and one miss came from
-`top_cover_commit_setup`, whose bench took the completion of a write one cycle
-late. It was corrected after that run and passes in both builds
-(`make test-top_cover_commit_setup`), and the full run was not repeated.
+`.ci/run` from a clean clone with an empty HOME took 13.5 minutes on an 8-core
+machine, otherwise idle: lint 7 s, test 645 s (each of the two top benches takes
+about 7 minutes to build), coverage 3 s, elaboration 10 s, formal 11 s and
+mutants 132 s. It passed, with 186 passing tests and the two known failing tests
+and two known cover-point misses reported.
 
 ## Known issues
 
