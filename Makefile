@@ -111,6 +111,19 @@ synth:
 	NETLIST=$(SYN_DIR)/results/$(SYN_BASE)/1_2_yosys.v SDC_FILE=syn/constraints.sdc \
 	  REPORT_DIR=$(SYN_DIR)/reports/$(SYN_BASE) sta -no_splash -exit syn/timing.tcl
 
+# LAYOUT (outside CI): the stock OpenROAD flow on ASAP7 for each unit alone,
+# from the one config and SDC of syn/, then the figures of every unit
+PNR_UNITS  ?= dpwm bal phm gate atr tlm prot afe comp ref host
+PNR_DIR    := $(abspath $(BUILD)/pnr)
+.PHONY: pnr
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	python3 syn/pnr_report.py $(PNR_DIR) $(PNR_UNITS)
+
+pnr-%: FORCE
+	@mkdir -p $(PNR_DIR)/$*
+	$(MAKE) -C $(PNR_DIR)/$* -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  VGV_ROOT=$(CURDIR) VGV_UNIT=vgv_$* WORK_HOME=$(PNR_DIR)/$* NUM_CORES=$(JOBS)
+
 # MUTANTS: deliberate one-line faults of the units whose own tests pass,
 # each applied to a copy of the tree (dv/mutants/mutants.tsv)
 MUTANT_UNITS := host afe ref comp phm dpwm gate atr bal prot tlm

@@ -1,8 +1,12 @@
+# VGV_UNIT selects the design: vgv_top for make synth, or one unit for make pnr.
+VGV_UNIT                  ?= vgv_top
+
 export PLATFORM            = asap7
-export DESIGN_NAME         = vgv_top
-export DESIGN_NICKNAME     = vgv_top
+export DESIGN_NAME         = $(VGV_UNIT)
+export DESIGN_NICKNAME     = $(VGV_UNIT)
 
 export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_SLANG_ARGS    = --allow-toplevel-iface-ports
 export VERILOG_FILES       = $(addprefix $(VGV_ROOT)/,$(shell grep -v '^\#' $(VGV_ROOT)/rtl/vgv.f))
 export SDC_FILE            = $(VGV_ROOT)/syn/constraints.sdc
 export SYNTH_ARGS          = -noabc
