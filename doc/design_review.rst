@@ -44,8 +44,7 @@ fails today, the README lists it with its reason.
        ``top_freq_change`` (160, 1067 and 640 cycles under load, with the duty
        of every pulse after the wrap checked). ``top_phm_freq_add`` changes the period
        and the phase count in one commit, with the edges checked bit for bit across the
-       table and no round at the pins running one change without the other (failing
-       today on a front-end assertion, see the known failures).
+       table and no round at the pins running one change without the other.
    * - DR-3
      - high
      - In soft start from 0 V an on-time near 0 was raised to min on, so every phase
@@ -56,7 +55,7 @@ fails today, the README lists it with its reason.
      - ``comp_unit`` and ``dpwm_unit`` (skip cases), ``top_closed_loop``
        (soft start of both rails in both builds) and ``top_phm_light`` (a rail at
        no load in light load, where on-times fall below the minimum pulse and are
-       skipped, failing today, see the known failures).
+       skipped).
    * - DR-4
      - high
      - The protection override acted at the output mux only. On hiccup release the
