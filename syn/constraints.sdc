@@ -2,22 +2,56 @@
 # 320 MHz in picoseconds, the ASAP7 time unit
 set clk_period 3125
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 100 [get_clocks clk]
+set_clock_uncertainty -setup 100 [get_clocks clk]
+# Jitter does not apply between launch and capture on one edge, so hold keeps only a skew margin.
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # PORT GROUPS
-# A unit laid out alone has two kinds of port. Flat ports are pins of vgv_top,
-# and interface ports (named interface.signal) run to a neighbour unit.
-set inputs   [delete_from_list [all_inputs] [get_ports clk]]
-set outputs  [all_outputs]
-set pin_in   {}
-set unit_in  {}
-set pin_out  {}
-set unit_out {}
-foreach port [lmap p $inputs {get_full_name $p}] {
-  if {[string first . $port] < 0} { lappend pin_in $port } else { lappend unit_in $port }
+# A unit laid out alone has three kinds of port. Flat ports are pins of vgv_top.
+# Interface ports (named interface.signal) run to a neighbour unit, straight from
+# a flop on the sending side except for the signals listed here, which the sender
+# forms in logic from its flops.
+set logic_signals {
+  rail.* rail_if.*
+  pwm.mid_on pwm_if.mid_on pwm.active pwm_if.active
+  safe.safe safe_if.safe safe.safe_low safe_if.safe_low safe.shutdown safe_if.shutdown
+  tbl.ack table_if.ack ontime.apply ontime_if.apply
+  stat.log_head stat.log_count
 }
-foreach port [lmap p $outputs {get_full_name $p}] {
-  if {[string first . $port] < 0} { lappend pin_out $port } else { lappend unit_out $port }
+proc vgv_from_logic {port patterns} {
+  set name [regsub {\[.*$} $port {}]
+  foreach pattern $patterns {
+    if {[string match $pattern $name]} { return 1 }
+  }
+  return 0
+}
+
+set pin_in   {}
+set flop_in  {}
+set logic_in {}
+foreach port [get_ports -quiet [lmap p [all_inputs] {get_full_name $p}]] {
+  set name [get_full_name $port]
+  if {$name eq "clk"} { continue }
+  if {[string first . $name] < 0} {
+    lappend pin_in $name
+  } elseif {[vgv_from_logic $name $logic_signals]} {
+    lappend logic_in $name
+  } else {
+    lappend flop_in $name
+  }
+}
+set pin_out   {}
+set flop_out  {}
+set logic_out {}
+foreach port [all_outputs] {
+  set name [get_full_name $port]
+  if {[string first . $name] < 0} {
+    lappend pin_out $name
+  } elseif {[vgv_from_logic $name $logic_signals]} {
+    lappend logic_out $name
+  } else {
+    lappend flop_out $name
+  }
 }
 
 # Top pins may feed one small adder before their first flop, and outputs leave from flops.
@@ -32,16 +66,29 @@ if {[llength $pin_out]} {
   set_load 4 [get_ports $pin_out]
 }
 
-# Between units each side of the boundary gets half the cycle, whichever holds the logic.
-if {[llength $unit_in]} {
-  set_input_delay -max [expr {$clk_period * 0.50}] -clock clk [get_ports $unit_in]
-  set_input_delay -min 0 -clock clk [get_ports $unit_in]
-  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [get_ports $unit_in]
+# A signal sent from a flop arrives after clock-to-output and the wire between units,
+# so the receiver keeps 85% of the cycle.
+if {[llength $flop_in]} {
+  set_input_delay -max [expr {$clk_period * 0.15}] -clock clk [get_ports $flop_in]
+  set_input_delay -min 0 -clock clk [get_ports $flop_in]
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [get_ports $flop_in]
 }
-if {[llength $unit_out]} {
-  set_output_delay -max [expr {$clk_period * 0.50}] -clock clk [get_ports $unit_out]
-  set_output_delay -min 0 -clock clk [get_ports $unit_out]
-  set_load 4 [get_ports $unit_out]
+if {[llength $flop_out]} {
+  set_output_delay -max [expr {$clk_period * 0.85}] -clock clk [get_ports $flop_out]
+  set_output_delay -min 0 -clock clk [get_ports $flop_out]
+  set_load 4 [get_ports $flop_out]
+}
+
+# A signal formed in logic on both sides gives each side half of the cycle.
+if {[llength $logic_in]} {
+  set_input_delay -max [expr {$clk_period * 0.50}] -clock clk [get_ports $logic_in]
+  set_input_delay -min 0 -clock clk [get_ports $logic_in]
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [get_ports $logic_in]
+}
+if {[llength $logic_out]} {
+  set_output_delay -max [expr {$clk_period * 0.50}] -clock clk [get_ports $logic_out]
+  set_output_delay -min 0 -clock clk [get_ports $logic_out]
+  set_load 4 [get_ports $logic_out]
 }
 
 # EXCEPTIONS
