@@ -3,15 +3,14 @@
 set clk_period 3125
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# Ports are timed against the flops of the neighbour, which sit on a clock tree
-# balanced with ours at the top level. A virtual clock stands for that tree, with
-# an estimated insertion delay of 150 ps.
-create_clock -name port_clk -period $clk_period
-set_clock_latency 150 [get_clocks port_clk]
-
-set_clock_uncertainty -setup 100 [get_clocks {clk port_clk}]
+set_clock_uncertainty -setup 100 [get_clocks clk]
 # Jitter does not apply between launch and capture on one edge, so hold keeps only a skew margin.
-set_clock_uncertainty -hold 20 [get_clocks {clk port_clk}]
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
+# Port delays count from the clock arrival at one of our own flops, because the flops
+# of the neighbour sit on a tree balanced with ours at the top level. Before clock-tree
+# synthesis the arrival is ideal.
+set ref_pin [lindex [all_registers -clock_pins] 0]
 
 # PORT GROUPS
 # A unit laid out alone has three kinds of port. Flat ports are pins of vgv_top.
@@ -63,38 +62,38 @@ foreach port [all_outputs] {
 
 # Top pins may feed one small adder before their first flop, and outputs leave from flops.
 if {[llength $pin_in]} {
-  set_input_delay -max [expr {$clk_period * 0.30}] -clock port_clk [get_ports $pin_in]
-  set_input_delay -min 0 -clock port_clk [get_ports $pin_in]
+  set_input_delay -max [expr {$clk_period * 0.30}] -clock clk -reference_pin $ref_pin [get_ports $pin_in]
+  set_input_delay -min 0 -clock clk -reference_pin $ref_pin [get_ports $pin_in]
   set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [get_ports $pin_in]
 }
 if {[llength $pin_out]} {
-  set_output_delay -max [expr {$clk_period * 0.30}] -clock port_clk [get_ports $pin_out]
-  set_output_delay -min 0 -clock port_clk [get_ports $pin_out]
+  set_output_delay -max [expr {$clk_period * 0.30}] -clock clk -reference_pin $ref_pin [get_ports $pin_out]
+  set_output_delay -min 0 -clock clk -reference_pin $ref_pin [get_ports $pin_out]
   set_load 4 [get_ports $pin_out]
 }
 
 # A signal sent from a flop arrives after clock-to-output, buffering and the wire
 # between units, so the receiver keeps 75% of the cycle.
 if {[llength $flop_in]} {
-  set_input_delay -max [expr {$clk_period * 0.25}] -clock port_clk [get_ports $flop_in]
-  set_input_delay -min 0 -clock port_clk [get_ports $flop_in]
+  set_input_delay -max [expr {$clk_period * 0.25}] -clock clk -reference_pin $ref_pin [get_ports $flop_in]
+  set_input_delay -min 0 -clock clk -reference_pin $ref_pin [get_ports $flop_in]
   set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [get_ports $flop_in]
 }
 if {[llength $flop_out]} {
-  set_output_delay -max [expr {$clk_period * 0.75}] -clock port_clk [get_ports $flop_out]
-  set_output_delay -min 0 -clock port_clk [get_ports $flop_out]
+  set_output_delay -max [expr {$clk_period * 0.75}] -clock clk -reference_pin $ref_pin [get_ports $flop_out]
+  set_output_delay -min 0 -clock clk -reference_pin $ref_pin [get_ports $flop_out]
   set_load 4 [get_ports $flop_out]
 }
 
 # A signal formed in logic on both sides gives each side half of the cycle.
 if {[llength $logic_in]} {
-  set_input_delay -max [expr {$clk_period * 0.50}] -clock port_clk [get_ports $logic_in]
-  set_input_delay -min 0 -clock port_clk [get_ports $logic_in]
+  set_input_delay -max [expr {$clk_period * 0.50}] -clock clk -reference_pin $ref_pin [get_ports $logic_in]
+  set_input_delay -min 0 -clock clk -reference_pin $ref_pin [get_ports $logic_in]
   set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [get_ports $logic_in]
 }
 if {[llength $logic_out]} {
-  set_output_delay -max [expr {$clk_period * 0.50}] -clock port_clk [get_ports $logic_out]
-  set_output_delay -min 0 -clock port_clk [get_ports $logic_out]
+  set_output_delay -max [expr {$clk_period * 0.50}] -clock clk -reference_pin $ref_pin [get_ports $logic_out]
+  set_output_delay -min 0 -clock clk -reference_pin $ref_pin [get_ports $logic_out]
   set_load 4 [get_ports $logic_out]
 }
 
