@@ -111,18 +111,48 @@ synth:
 	NETLIST=$(SYN_DIR)/results/$(SYN_BASE)/1_2_yosys.v SDC_FILE=syn/constraints.sdc \
 	  REPORT_DIR=$(SYN_DIR)/reports/$(SYN_BASE) sta -no_splash -exit syn/timing.tcl
 
+# GATE-LEVEL SIMULATION (outside CI): the netlist of make synth in Icarus with
+# the platform's cell models, from X and in closed loop with one rail. Icarus
+# cannot read the RTL, so the same bench runs on it in Verilator, from a random
+# initial state, and both runs must leave the same pin signature.
+GLS_DIR     := $(BUILD)/gls
+GLS_NETLIST := $(SYN_DIR)/results/$(SYN_BASE)/1_2_yosys.v
+GLS_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+gls_signature = $$(grep -o 'pin signature [0-9a-f]*' $(GLS_DIR)/$(1).log)
+.PHONY: gls gls-rtl
+gls: gls-rtl
+	@test -f $(GLS_NETLIST) || { echo "gls: no netlist at $(GLS_NETLIST), run make synth"; exit 1; }
+	iverilog -g2012 -o $(GLS_DIR)/sim.vvp -s tb_gls dv/tb/vgv_regs_tb_pkg.sv dv/gls/tb_gls.sv \
+	  $(GLS_NETLIST) $(GLS_CELLS)
+	vvp -n $(GLS_DIR)/sim.vvp $(GLS_ARGS) | tee $(GLS_DIR)/sim.log
+	@grep -q "^TEST PASSED" $(GLS_DIR)/sim.log
+	@test -n "$(call gls_signature,sim)" && test "$(call gls_signature,sim)" = "$(call gls_signature,rtl)" \
+	  || { echo "gls: the netlist and the RTL leave different pin signatures"; exit 1; }
+
+gls-rtl:
+	@mkdir -p $(GLS_DIR)
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -O1 \
+	  --x-initial unique --x-assign unique -Irtl -Idv -f $(RTL_F) -f $(CHECK_F) \
+	  dv/tb/vgv_regs_tb_pkg.sv dv/gls/tb_gls.sv --top-module tb_gls -Mdir $(GLS_DIR)/rtl -o sim -j $(JOBS)
+	$(GLS_DIR)/rtl/sim +verilator+rand+reset+2 $(GLS_ARGS) | tee $(GLS_DIR)/rtl.log
+	@grep -q "^TEST PASSED" $(GLS_DIR)/rtl.log
+
 # LAYOUT (outside CI): the stock OpenROAD flow on ASAP7 for each unit alone,
-# from the one config and SDC of syn/, then the figures of every unit
+# from the one config and SDC of syn/, then slack per corner on the routed
+# unit and the figures of every unit
 PNR_UNITS  ?= dpwm bal phm gate atr tlm prot afe comp ref host
 PNR_DIR    := $(abspath $(BUILD)/pnr)
+pnr_flow    = $(MAKE) -C $(PNR_DIR)/$(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  VGV_ROOT=$(CURDIR) VGV_UNIT=vgv_$(1) WORK_HOME=$(PNR_DIR)/$(1) NUM_CORES=$(JOBS)
 .PHONY: pnr
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	python3 syn/pnr_report.py $(PNR_DIR) $(PNR_UNITS)
 
 pnr-%: FORCE
 	@mkdir -p $(PNR_DIR)/$*
-	$(MAKE) -C $(PNR_DIR)/$* -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  VGV_ROOT=$(CURDIR) VGV_UNIT=vgv_$* WORK_HOME=$(PNR_DIR)/$* NUM_CORES=$(JOBS)
+	$(call pnr_flow,$*)
+	$(call pnr_flow,$*) RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners run
 
 # MUTANTS: deliberate one-line faults of the units whose own tests pass,
 # each applied to a copy of the tree (dv/mutants/mutants.tsv)

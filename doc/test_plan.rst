@@ -1309,12 +1309,49 @@ in every bench of ``make test`` instead, at a few percent of the build and up to
 60% of the run time of a test. ``make coverage`` itself takes about 5 s, and
 ``.ci/run`` with the coverage step was not run.
 
+Gate-level run
+--------------
+
+``make gls`` simulates the netlist of ``make synth`` in Icarus Verilog with the
+platform's standard-cell models, starting from X, and ``make gls-rtl`` runs the
+same bench (``dv/gls/tb_gls.sv``) on the RTL in Verilator from a random initial
+state. The bench has a small plant and port models of its own, because the top
+bench and its models use constructs that Icarus does not read. It programs rail 0
+with phases 0 to 7 and the eight-phase coefficient set over APB, soft-starts it
+at 20 mV/us to 0.8 V against an eight-phase buck with the plant figures of the
+compensator note, and checks:
+
+- every control output (PWM commands and fine codes, DAC codes, ADC requests,
+  power good, alert, PREADY, PSLVERR, PRDATA, SDA and the fast-VID drivers) is 0
+  or 1 at every falling edge from the first cycle after reset to the end;
+- every APB transfer takes exactly one wait state without an error, and ID,
+  BUILD and a rail register read back as expected;
+- the rail reaches regulation with soft start done, and 25 us later the output
+  stays within 6 mV of the DAC code for 5 us with power good high;
+- at the pins, high and low never follow each other without tri-state, each
+  dead time holds in fine steps, and phases 8 to 15 stay tri-state;
+- a stage flag raised early in a pulse of phase 3 takes it to tri-state in
+  cycle n+3, the pulse does not start again in that period, and the output then
+  stays within 10 mV;
+- every phase of the rail fires.
+
+The bench drives filler data from fixed generators rather than ``$urandom``, so
+both simulators see the same stimulus. It prints a signature of every command
+and DAC code change, and ``make gls`` fails unless the netlist and the RTL print
+the same one. Verilator has no X, so the check of unknown outputs means
+something only in the gate-level run. ``GLS_ARGS`` passes options to both runs: ``+load_step`` adds a 60 A
+step with a second settling window, and ``+trace=N`` prints the output every N
+cycles.
+
 Not yet tested
 --------------
 
 - The light-load current scaling and the late-result counter of ``vgv_afe`` are
   reached by ``top_phm_light`` but not compared with a model.
-- Layout and a gate-level run. These are not set up yet.
+- Layout of the units. ``make pnr`` is set up, and no unit has been reported
+  from it yet.
+- On the netlist: rail 1, the transient engine, the phase manager, I2C and
+  fast-VID traffic, and the linear-loop latency.
 
 Formal proofs
 -------------

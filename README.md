@@ -145,6 +145,34 @@ We use Verilator 5.052 with verilator_coverage, slang, Yosys with its built-in
 for synthesis. The floating-point compensator model needs
 NumPy and SciPy, which the CI script installs from PyPI with pip.
 
+## Sign-off
+
+Synthesis, the gate-level run and layout run outside CI, because each takes
+half an hour or more.
+
+- `make synth` synthesizes the whole block with the stock OpenROAD flow from
+  `syn/config.mk` (`VGV_UNIT` at its default, `vgv_top`), prints the cells per
+  unit with `syn/unit_cells.py` and times the netlist at the slow corner with
+  OpenSTA (`syn/timing.tcl`).
+- `make gls` simulates that netlist in Icarus Verilog with the platform's RVT
+  standard-cell models, starting from X, in the bench `dv/gls/tb_gls.sv`. It
+  needs a netlist from `make synth` and fails without one. It first runs
+  `make gls-rtl`, the same bench on the RTL in Verilator from a random initial
+  state, because Icarus cannot read the RTL (it stops at the unpacked array
+  parameter and the named assignment patterns of `vgv_pkg`).
+- `make pnr` lays out every unit alone with the stock flow, from the same config
+  and `syn/constraints.sdc`, in `build/pnr/UNIT` (`make pnr-UNIT` for one unit).
+  After the flow, `syn/pnr_corners.tcl` times the routed unit at each corner on
+  its extracted parasitics and counts its unrouted nets, because the finish
+  report of the flow gives only the worst slack over both corners together.
+  `syn/pnr_report.py` then prints one row per unit (slack in ps, cells and area
+  from the finish metrics). It fails on a missing report or section, a line it
+  cannot read, a corner slack that disagrees with the finish report, negative
+  setup or hold slack at either corner, an unrouted net or a router violation.
+
+The checks of the gate-level bench are listed in the test plan, section
+Gate-level run.
+
 ## Layout
 
 | Path | Content |
@@ -161,6 +189,8 @@ NumPy and SciPy, which the CI script installs from PyPI with pip.
 | `dv/tests/fixtures/` | test inputs taken from elsewhere |
 | `doc/` | specification in reStructuredText |
 | `sw/` | C register header, generated from the register map package |
+| `dv/gls/` | gate-level bench |
+| `syn/` | synthesis and layout config, SDC, and the scripts that read their reports |
 | `scripts/` | short scripts that call the tools |
 
 ## Measured results
@@ -180,6 +210,8 @@ in both builds.
 | Formal proofs | every proof closes | 7 of 7 full proofs, 28 of 28 deliberate faults caught | `make formal`, `make formal-faults` |
 | Timing after synthesis, slow corner, default build | 320 MHz, no negative setup slack | +620 ps worst slack | `make synth` |
 | Cells after synthesis, default build | 50,000 to 70,000 expected by the architecture | 186,321 | `make synth` |
+| Synthesized netlist started from X in Icarus, control outputs from the first cycle after reset | every one known | every one known in each of 25,838 cycles | `make gls` |
+| Synthesized netlist in closed loop, one rail soft-started to 0.8 V | in band, safe state at n+3 | 0.7963 to 0.8028 V at no load, stage flag to tri-state at n+3, pin signature equal to the RTL run | `make gls` |
 
 Cells per unit from `make synth` on this landing: comp 35,193, dpwm 34,792,
 bal 22,489, host 20,246, afe 16,574, phm 14,529, tlm 11,991, prot 11,854,
@@ -190,8 +222,15 @@ the 12-bit trim and 36-bit integrators). The worst path runs from the reset
 input to PREADY, which is gated by the reset.
 
 The synthesis figures are from the flow's synthesis and OpenSTA at the WC corner
-with an ideal clock and no wire load, run on the RTL of this landing.
-Placement, routing, hold, the BC corner and the reduced build were not run.
+with an ideal clock and no wire load, run on the RTL of this landing. A second
+`make synth` for the gate-level run, with `VGV_UNIT` at its default, gave the
+same cells per unit and worst slack (+619.64 ps) in 34 minutes at `JOBS=3` on a
+machine shared with other jobs. The reduced build was not synthesized.
+
+The gate-level run simulates 25,838 cycles after reset. On that machine it
+took 31 to 32 minutes (about 14 cycles per second) after 35 s of compile, and
+`make gls JOBS=3` took 34.5 minutes in all, of which the RTL reference took
+110 s to build and 3 s to run. Both runs passed with the same pin signature.
 
 Coverage counts Verilator's line and branch points in `rtl/` over the passing
 tests of both builds. Verilator counts procedural statements only, so continuous
@@ -232,7 +271,8 @@ Missed targets:
   one cycle), the balance's normalizing multiply, the shadow and active register
   copies, and the front end's rail sums, which are formed again from all 16 phase
   currents every cycle. Layout past 40,000 cells must run at reduced sizes or
-  unit by unit, and it is not set up, nor is a gate-level run.
+  unit by unit. `make pnr` runs the units, and the figures of a finished unit
+  are not in this README yet.
 
 Weaknesses:
 
@@ -272,6 +312,16 @@ Weaknesses:
   step peaks of about 72 mV.
 - Tracking is limited to 50 mV/us, so a restart after a fast fall begins above the
   output.
+- The gate-level run covers one rail, phases 0 to 7, APB and the stage-flag cut
+  of one phase. The I2C and fast-VID ports stay idle in it, and rail 1, the
+  transient engine, the phase manager and the load step (unless `+load_step` is
+  given) are not exercised on the netlist. It also leaves out the linear-loop
+  latency, which needs the edge registers inside the modulator.
+- The platform's BC libraries for the XOR, XNOR and half-adder cells describe
+  their timing arcs differently from the WC ones, and OpenSTA warns that it finds
+  no matching arc (STA-1111) whenever it reads both corners. We have not checked
+  how it times those cells at the BC corner, so a hold slack at BC through them
+  rests on the flow as it is.
 - The I2C target has no bus timeout, and fast-VID has no glitch filter beyond the
   synchronizer.
 - PREADY is the only output that is not straight from a flop: it is gated with the
