@@ -7,7 +7,7 @@ comes straight from a register, so an output changes only at a rising edge of
 ``clk``. A synchronous input is sampled at the rising edge that ends the cycle in
 which it is present. Five inputs are asynchronous (``stage_fault``, ``scl``,
 ``sda_in``, ``fvid_clk`` and ``fvid_data_in``) and enter through a two-flop
-synchronizer. The open-drain outputs are enables, where 1 pulls the wire low.
+synchronizer. The four serial wires then pass a glitch filter. The open-drain outputs are enables, where 1 pulls the wire low.
 
 We count cycles from the event. Cycle n is the cycle in which an input is present
 at its port, and a result "at n+k" is visible at the output of a register during
@@ -414,12 +414,65 @@ cycle. An I2C access that is ready in that cycle waits for the next one, so when
 APB write and an I2C write to one register are both ready in the same cycle, the
 I2C value remains.
 
+Bus timeout
+-----------
+
+A master that stops with ``scl`` low in the middle of a transaction would leave
+the target waiting for the next bit, and still pulling ``sda`` low if it was
+sending a 0 or an acknowledge. We therefore use the SMBus clock-low timeout. The
+target counts the consecutive cycles in which its filtered ``scl`` is low, and
+the count restarts whenever the filtered ``scl`` is high. A high pulse that the
+filter removes does not end a low period.
+
+Let L = 256 ``I2C_CFG.TIMEOUT`` cycles, and let n be the cycle in which the
+falling edge of ``scl`` that starts the low period is at the pin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Event
+     - Cycle
+   * - The target sees ``scl`` low
+     - n+18
+   * - The timeout is taken and the target returns to idle
+     - n+18+L
+   * - ``sda_oe`` is 0
+     - from n+19+L
+   * - ``EVENT.I2C_TIMEOUT`` reads 1 and ``I2C_STAT.TIMEOUTS`` has counted it
+     - from n+20+L
+
+The rules around it:
+
+- The reset value of ``TIMEOUT`` is 31250, which gives 25 ms, the SMBus minimum
+  of the timeout. ``TIMEOUT`` at 0 turns the timeout off. Every value is legal.
+- Idle is the state after a stop. The target is not addressed, holds no register
+  address for a read, and drives ``sda_oe`` to 0. A write whose PEC byte had not
+  been received is dropped without any status, as at a stop.
+- After a timeout the target ignores the bus until the next start, so a master
+  that carries on with the cut transfer gets no acknowledge. It must begin again
+  with a start.
+- A timeout is taken once per low period, whether or not the target was
+  addressed, because a held ``scl`` stops every device on the bus. Each one sets
+  ``EVENT.I2C_TIMEOUT`` and counts up ``I2C_STAT.TIMEOUTS``, which saturates at
+  65535.
+- ``EVENT.I2C_TIMEOUT`` is cleared by writing 1 to it. It does not pull
+  ``alert_oe`` or ``fvid_alert_oe``.
+- A ``TIMEOUT`` value written in cycle w is compared with the present low period
+  from cycle w+1. If ``scl`` has then been seen low for L cycles or more and no
+  timeout was taken in this low period, the timeout is taken in cycle w+1.
+- The timeout must be longer than any ``scl`` low time of a working master,
+  including clock stretching by other targets on the bus.
+
+A register access is made while ``scl`` is high, so a timeout never meets one.
+
 Reset and build
 ---------------
 
 While ``rst_n`` is low the target is idle and ``sda_oe`` is 0. The synchronizers and
 filters reset to the idle bus level (both wires high), so a start whose ``sda``
-edge is at the pin in the first cycle after reset is recognized. A transaction cut
+edge is at the pin in the first cycle after reset is recognized. The count of the
+bus timeout resets to 0. A transaction cut
 by reset is lost. If the bus is not idle when reset ends, the target may take a
 later falling edge of ``sda`` while ``scl`` is high as a start, but it only
 acknowledges a full address match, and it returns to idle at the next stop.
@@ -538,8 +591,26 @@ NACK, REJECT and timeout.
 Sampling and timing
 -------------------
 
-Both wires pass a two-flop synchronizer, with no glitch filter. Let n be the cycle
-in which a rising edge of ``fvid_clk`` is at the pin.
+Both wires pass a two-flop synchronizer and a glitch filter. The filter takes a
+new level only after the synchronizer output has held it for 3 consecutive
+cycles, so it delays every edge of either wire by 3 cycles. At the pin, a pulse
+of up to 6.25 ns (2 cycles) is always removed and a pulse of 9.4 ns (3 cycles) or
+more always passes. A pulse between the two may pass or not, depending on where
+its edges fall against ``clk``. Both wires are delayed alike, so the setup and
+hold times at the pins are those of the synchronizer alone.
+
+The filter removes a pulse but does not join the levels on either side of it. A
+new level of ``fvid_clk`` is therefore taken only where the pin holds it for
+9.4 ns without a break, and a glitch inside a half period must leave at least
+that much of the level on one side of it. A glitch of 6.25 ns in the middle of a
+20 ns half period leaves 6.9 ns on each side, so that edge can be lost.
+
+The host must keep ``fvid_clk`` at 25 MHz or below with a high time and a low
+time of at least 16 ns each. A 25 MHz clock may therefore run at any duty from
+40 to 60%, and its shorter half is 6.6 ns (2.1 cycles) longer than the narrowest
+pulse that always passes the filter.
+
+Let n be the cycle in which a rising edge of ``fvid_clk`` is at the pin.
 
 .. list-table::
    :header-rows: 1
@@ -547,26 +618,28 @@ in which a rising edge of ``fvid_clk`` is at the pin.
 
    * - Event or requirement
      - Cycles
+   * - ``fvid_clk`` period
+     - at least 40 ns
    * - ``fvid_clk`` high time and low time
-     - at least 3 (9.4 ns)
+     - at least 16 ns (5.1 cycles) each
    * - Data setup before and hold after a rising edge of ``fvid_clk``
      - at least 2 (6.25 ns) each
    * - The bit of edge n is taken
-     - n+2
+     - n+5
    * - ``fvid_data_oe`` changes to the bit of the next edge, or is released
-     - n+3
+     - n+6
    * - Target of an acknowledged SET_TARGET reaches the reference (edge 23 in n)
-     - n+3
+     - n+6
    * - ``CTRL.ENABLE`` written by SET_POWER, alert released (edge 23 in n)
-     - end of n+2, seen from n+3
+     - end of n+5, seen from n+6
 
-The controller drives a response bit from 2 to 3 cycles after the edge before it
-until 2 to 3 cycles after its own edge, which is the hold time the host gets.
+The controller drives a response bit from 5 to 6 cycles after the edge before it
+until 5 to 6 cycles after its own edge, which is the hold time the host gets.
 The read data and the alert bit of READ_STATUS are taken in the cycle in which
-edge 23 is taken (n+2).
+edge 23 is taken (n+5).
 
 A frame in progress is discarded when ``FVID_CFG.TIMEOUT`` cycles pass with no
-edge of ``fvid_clk`` at the synchronizer output. The controller releases the data
+edge of ``fvid_clk`` at the filter output. The controller releases the data
 wire, counts an error and waits for a start bit. A timeout during the response
 leaves any command of the frame in effect, because the command acted at edge 23.
 
@@ -584,7 +657,7 @@ Targets from two sources
 
 A target from fast-VID and one from the ``TARGET`` register meet at the reference
 unit. The later one wins, and in the same cycle the fast-VID target wins. A
-``TARGET`` write whose APB first access cycle is n+2 arrives in the same cycle as a
+``TARGET`` write whose APB first access cycle is n+5 arrives in the same cycle as a
 SET_TARGET frame whose edge 23 is at the pin in n. ``TARGET`` reads the last target
 accepted from either source. A SET_POWER and a ``CTRL`` write in the same cycle
 follow the same rule.
@@ -594,7 +667,7 @@ Reset
 
 While ``rst_n`` is low, ``fvid_data_oe`` and ``fvid_alert_oe`` are 0 and the port
 is idle. A frame cut by reset is discarded without an answer. The synchronizers
-reset to the idle levels (clock low, data high), so a frame whose edge 0 is at the
+and filters reset to the idle levels (clock low, data high), so a frame whose edge 0 is at the
 pin in the first cycle after reset, or later, is received normally. A host whose
 frame was cut by reset must start a new frame instead of finishing the old one,
 because any later rising edge with the data wire low is taken as a start bit.

@@ -181,6 +181,7 @@ EVENT         7:6    PGOOD_LOST      W1C     0           per rail, power-good fe
 EVENT         8      LOG             W1C     0           fault-log entry written
 EVENT         9      ACCESS_ERR      W1C     0           an access was refused
 EVENT         10     PEC_ERR         W1C     0           I2C packet check failed (I2C_EN)
+EVENT         11     I2C_TIMEOUT     W1C     0           I2C bus timeout taken (I2C_EN)
 STAGE_SEEN    15:0   SEEN            W1C     0           per phase, pin seen high
 STAGE_FAULT   15:0   PINS            RO      0
 ERR_INFO      11:0   ADDR            RO      0           byte address of the access
@@ -210,7 +211,9 @@ TLM_CFG       3:0    VOUT_SHIFT      RW      6
 TLM_CFG       7:4    IOUT_SHIFT      RW      6
 TLM_CFG       11:8   POUT_SHIFT      RW      6
 I2C_CFG       6:0    ADDR            RW      0x60        7-bit target address
+I2C_CFG       31:16  TIMEOUT         RW      31250       256 cycles, 0 is off
 I2C_STAT      15:0   PEC_ERRORS      RO      0           saturating
+I2C_STAT      31:16  TIMEOUTS        RO      0           bus timeouts, saturating
 FVID_CFG      15:0   TIMEOUT         RW      320         16 to 65535 cycles
 FVID_STAT     15:0   FRAMES          RO      0           answered frames, saturating
 FVID_STAT     31:16  ERRORS          RO      0           NACK, REJECT, timeout, saturating

@@ -126,7 +126,15 @@ Tests
        APB access cycles at n+18, n+19 and n+20 against an I2C write. Fast-VID
        targets with both slews, NACK, the three REJECT causes, SET_POWER, alert set
        by a settled ramp and released by READ_STATUS, a telemetry read and a
-       timeout. The top-level tests of both ports (``top_host_i2c``,
+       timeout. The I2C bus timeout on a read and a write hung with ``sda`` held
+       by the target, with the release cycle, the event and its clear, the count,
+       a master that carries on after the timeout, low phases of exactly L and
+       L+1 cycles, the timeout off, an idle bus and a lowered ``TIMEOUT``, each
+       followed by a correct transfer. In the build without I2C, the removed
+       fields. The fast-VID filter delay at edges 23 and 24, frames at 25 MHz
+       with 40% and 60% duty, frames with 9.7 ns high or low phases, 2-cycle
+       glitches on both wires in every phase, and 2-cycle clock pulses on an
+       idle port. The top-level tests of both ports (``top_host_i2c``,
        ``top_host_fvid``, ``top_host_reset``) are written from the specification.
    * - ``host_header``
      - default
@@ -366,14 +374,48 @@ Tests
    * - ``top_host_i2c``
      - both
      - I2C reads and writes both ways, a wrong PEC, a wrong target address, refused
-       writes and reads, glitches below the filter, and an APB and an I2C write to
-       one register in the same cycle (the I2C value remains and the APB write
-       keeps its one wait state).
+       writes and reads, and 46 ns pulses on both wires on an idle bus and inside
+       every bit of a read and a write. APB accesses are placed from n+18 to n+21
+       against the register access of an I2C write or read (n the last SCL rising
+       edge of the PEC or address + R byte). Up to an APB write in n+19 the I2C
+       value remains and from n+20 the APB value. An APB read in n+19 returns the
+       old value and one in n+20 the new, and an I2C read returns an APB write made
+       in n+19 but not one made in n+20. Two registers written in n+19 both land,
+       and every APB access keeps its one wait state. Everything is observed at the
+       pins and through the registers.
+   * - ``top_host_i2c_timeout``
+     - both
+     - With ``I2C_CFG.TIMEOUT`` at 2 (L = 512 cycles), the bus hung with SCL low
+       in a read while the target sends a 0 and in a write while it sends an A
+       (n the falling SCL edge at the pin). ``sda_oe`` must stay asserted up to
+       n+18+L and be released in n+19+L, ``I2C_STAT.TIMEOUTS`` and
+       ``EVENT.I2C_TIMEOUT`` must not have moved in n+19+L and must have in
+       n+20+L. The master then carries on without a start and gets no acknowledge
+       and no data, the write is dropped without a PEC error, and a correct
+       transfer follows. Also: SCL pulses that the filter removes inside the hang,
+       two stretched bits in a row 4 cycles short of the timeout (no timeout), SCL
+       low on an idle bus, one timeout in a low period of three lengths even
+       after a shorter ``TIMEOUT`` is written, a hang in the A of the PEC byte
+       (the write stays and the master sees N), ``TIMEOUT`` at 0, a ``TIMEOUT``
+       written in a low period already longer (taken in w+1), the W1C clear,
+       reset in a low period (the count restarts), and no alert. In the reduced build the I2C fields read 0 and ignore writes.
+   * - ``top_host_fvid_filter``
+     - both
+     - Fast-VID frames at 25 MHz with 40% and 60% duty, and with data setup or
+       hold of 6.25 ns. Frames with 6.25 ns pulses, the widest that the filter
+       always removes, against the clock level in the middle of every 30 ns half
+       period, and against the data level across every request edge, ending 1 ns
+       before it or starting 1 ns after it, and clock and data pulses together.
+       Frames clocked with 9.4 ns high or low pulses, the narrowest that always
+       pass, at a 40 ns period. Every frame must be acknowledged, set the target,
+       and read it back as ``DAC.VREF`` after the ramp, with no error counted.
    * - ``top_host_fvid``
      - both
      - Fast-VID targets at both slews, a reversal with the load line active,
        parity errors, rejects, a timeout, the alert set and released, SET_POWER,
-       and a fast-VID and a register target in the same cycle (fast-VID wins).
+       and a ``TARGET`` write in n+4, n+5 and n+6 against a SET_TARGET frame whose
+       edge 23 is at the pin in n. The fast-VID target wins up to n+5 (the same
+       cycle) and the register target in n+6.
    * - ``top_host_reset``
      - both
      - Reset in mid-transfer on APB, I2C and fast-VID, and a transfer on each port

@@ -1,7 +1,11 @@
 // Frame-level invariants of the fast-VID port.
-module vgv_host_fvid_checker (
+module vgv_host_fvid_checker
+  import vgv_pkg::*;
+(
     input logic       clk,
     input logic       rst_n,
+    input logic [1:0] pins_sync,
+    input logic [1:0] filtered,
     input logic       busy,
     input logic [5:0] frame_edge,
     input logic       rise,
@@ -9,6 +13,30 @@ module vgv_host_fvid_checker (
     input logic       data_oe
 );
 
+  localparam int unsigned HISTORY = FVID_FILTER_CYCLES;
+
+  logic [HISTORY-1:0] history[2];  // synchronizer output of the last cycles, newest in bit 0
+
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < 2; w++) history[w] <= {history[w][HISTORY-2:0], pins_sync[w]};
+  end
+
+  // GLITCH FILTERS
+  // A new level needs the synchronizer to show it for the whole history, and
+  // a level held that long is always taken.
+  for (genvar w = 0; w < 2; w++) begin : g_wire
+    a_filter_change_needs_history :
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+        filtered[w]
+    ) |-> history[w] == {HISTORY{filtered[w]}});
+
+    a_filter_takes_held_level :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n, HISTORY
+    ) && (history[w] == '0 || history[w] == '1) |-> filtered[w] == history[w][0]);
+  end
+
+  // FRAME
   a_drive_only_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n) data_oe |-> busy);
 
@@ -32,6 +60,8 @@ endmodule
 bind vgv_host_fvid vgv_host_fvid_checker u_checker (
     .clk       (clk),
     .rst_n     (rst_n),
+    .pins_sync (pins_sync),
+    .filtered  (filtered_q),
     .busy      (busy_q),
     .frame_edge(edge_q),
     .rise      (rise),

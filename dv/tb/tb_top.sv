@@ -850,6 +850,7 @@ module tb_top
   `include "tb_top_tlm_tests.svh"
   `include "tb_top_prot_tests.svh"
   `include "tb_top_host_tests.svh"
+  `include "tb_top_serial_tests.svh"
   `include "tb_top_prot_directed.svh"
   `include "tb_top_prot_more.svh"
   `include "tb_top_atr_tests.svh"

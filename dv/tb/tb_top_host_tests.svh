@@ -73,17 +73,48 @@ task automatic stop_rail_checks(int rail);
   slew_code[rail] = SLEW_MAX;
 endtask
 
-// APB access cycles in which an I2C request also waits for the port
-int port_collisions = 0;
-always @(posedge clk)
-  if (rst_n && dut.u_host.apb_req_valid && dut.u_host.i2c_req_valid) port_collisions++;
+// APB ACCESS BESIDE AN I2C ACCESS
+// The offset counts from n, the cycle of the rising SCL edge of the last bit of
+// the PEC byte of a write or of the address + R byte of a read, to the first
+// APB access cycle.
+task automatic apb_at(int offset, bit write, logic [11:0] address, logic [31:0] data,
+                      output logic [31:0] read_data);
+  int waits_before;
+  bit error;
+  @(i2c.last_bit_edge);
+  @(posedge clk);
+  cycles(offset - 2);
+  @(negedge clk);
+  waits_before = apb.wait_states;
+  apb.transfer(write, address, data, 4'hf, read_data, error);
+  if (error) tb_error($sformatf("APB access to 0x%03x at n+%0d refused", address, offset));
+  if (apb.wait_states - waits_before != 1)
+    tb_error($sformatf("APB access at n+%0d beside an I2C access took %0d wait states", offset,
+                       apb.wait_states - waits_before));
+endtask
+
+task automatic i2c_write_beside_apb(int offset, logic [11:0] i2c_address, logic [31:0] i2c_data,
+                                    bit apb_write, logic [11:0] apb_address,
+                                    logic [31:0] apb_data, output logic [31:0] apb_read_data);
+  fork
+    i2c_write(i2c_address, i2c_data, 1'b1);
+    apb_at(offset, apb_write, apb_address, apb_data, apb_read_data);
+  join
+endtask
+
+task automatic i2c_read_beside_apb(int offset, logic [11:0] address, logic [31:0] apb_data,
+                                   logic [31:0] expected);
+  logic [31:0] unused;
+  fork
+    i2c_read_expect(address, expected);
+    apb_at(offset, 1'b1, address, apb_data, unused);
+  join
+endtask
 
 // REGISTER ACCESS OVER I2C
 task automatic test_host_i2c();
-  logic [31:0] data, info_before, info_after;
+  logic [31:0] data, info_before, info_after, i2c_value, apb_value;
   bit [7:0] acks;
-  longint edge_cycle;
-  int collisions_before, waits_before;
   configure_plant();
   apply_reset(20);
   if (!I2C_EN) begin
@@ -153,30 +184,44 @@ task automatic test_host_i2c();
   i2c_write(REG_AFE_VT, 32'h0000_0abc, 1'b1);
   apb.read_expect(REG_AFE_VT, 32'h0000_0abc);
 
-  // APB and I2C write one register in the same cycle: the I2C value remains,
-  // and the APB write still takes its one wait state.
-  // The I2C write is made at n+19 after the last PEC bit, so the APB setup
-  // phase goes in n+18.
-  collisions_before = port_collisions;
-  waits_before = apb.wait_states;
-  fork
-    i2c_write(REG_AFE_VT, 32'h0000_1111, 1'b1);
-    begin
-      @(i2c.last_bit_edge);
-      @(posedge clk);
-      edge_cycle = ended_cycle();
-      cycles(17);
-      @(negedge clk);
-      apb.write(REG_AFE_VT, 32'h0000_2222);
-    end
-  join
-  if (port_collisions == collisions_before)
-    tb_error("the APB write did not meet the I2C write on the access port");
-  if (apb.wait_states - waits_before != 1)
-    tb_error($sformatf("APB write beside an I2C write took %0d wait states",
-                       apb.wait_states - waits_before));
-  apb.read_expect(REG_AFE_VT, 32'h0000_1111);
-  i2c_read_expect(REG_AFE_VT, 32'h0000_1111);
+  // pulses just under the filter on both wires inside every bit of a transfer
+  i2c.glitch_ns = 46;
+  i2c_write(REG_AFE_VT, 32'h0000_0bcd, 1'b1);
+  i2c_read_expect(REG_AFE_VT, 32'h0000_0bcd);
+  i2c.glitch_ns = 0;
+  apb.read_expect(REG_AFE_VT, 32'h0000_0bcd);
+
+  // APB and I2C writes to one register around the cycle of the I2C write (n+19).
+  // An APB access in n+19 owns the port and the I2C write follows in n+20, so the
+  // I2C value remains up to an APB write in n+19 and the APB value from n+20.
+  for (int offset = 18; offset <= 21; offset++) begin
+    i2c_value = 32'h0000_1100 + 32'(offset);
+    apb_value = 32'h0000_2200 + 32'(offset);
+    i2c_write_beside_apb(offset, REG_AFE_VT, i2c_value, 1'b1, REG_AFE_VT, apb_value, data);
+    rd(REG_AFE_VT, data);
+    if (data != ((offset <= 19) ? i2c_value : apb_value))
+      tb_error($sformatf("APB write at n+%0d beside an I2C write: 0x%08x remains", offset, data));
+  end
+
+  // writes to two registers in the same cycle both land
+  i2c_write_beside_apb(19, REG_AFE_VT, 32'h0000_3333, 1'b1, REG_BAL_TEMP, 32'h0011_0222, data);
+  apb.read_expect(REG_AFE_VT, 32'h0000_3333);
+  apb.read_expect(REG_BAL_TEMP, 32'h0011_0222);
+
+  // an APB read in n+19 comes before the I2C write, one in n+20 after it
+  i2c_write_beside_apb(19, REG_AFE_VT, 32'h0000_4444, 1'b0, REG_AFE_VT, 32'h0, data);
+  if (data != 32'h0000_3333)
+    tb_error($sformatf("APB read at n+19 beside an I2C write: 0x%08x, expected the old value", data));
+  i2c_write_beside_apb(20, REG_AFE_VT, 32'h0000_5555, 1'b0, REG_AFE_VT, 32'h0, data);
+  if (data != 32'h0000_5555)
+    tb_error($sformatf("APB read at n+20 beside an I2C write: 0x%08x, expected the new value", data));
+
+  // An I2C read is made at n+19 after the address + R byte, or at n+20 after an
+  // APB write in n+19, which it then returns.
+  i2c_read_beside_apb(19, REG_AFE_VT, 32'h0000_6666, 32'h0000_6666);
+  i2c_read_beside_apb(20, REG_AFE_VT, 32'h0000_7777, 32'h0000_6666);
+  apb.read_expect(REG_AFE_VT, 32'h0000_7777);
+  i2c_read_expect(REG_I2C_STAT, 32'd1);
 endtask
 
 // FAST-VID TARGETS, ERRORS AND ALERT
@@ -206,6 +251,7 @@ task automatic test_host_fvid();
   logic [31:0] status;
   int frames = 0;
   int errors = 0;
+  int winner;
   ref_t start_value;
   setup[0].r_ll = 64;
   bring_up();
@@ -312,21 +358,28 @@ task automatic test_host_fvid();
     wait_regulate(1, 300.0);
   end
 
-  // a register target and a fast-VID target in the same cycle: fast-VID wins
-  fork
-    fvid_frame(0, 1, 16'd1620, FVID_ACK, data);
-    begin
-      @(fvid.parity_edge);
-      @(posedge clk);
-      @(negedge clk);
-      apb.write(rail_reg(0, R_TARGET), 32'd1580);
-    end
-  join
-  frames++;
-  apb.read_expect(rail_reg(0, R_TARGET), 32'd1620);
-  run_us(20.0);
-  if (vref_probe[0] != ref_t'(1620) << REF_FRAC_W)
-    tb_error($sformatf("reference %0h after the same-cycle targets, expected 1620", vref_probe[0] >> REF_FRAC_W));
+  // A TARGET write whose first access cycle is n+5, edge 23 at the pin in n,
+  // meets the fast-VID target in its cycle and loses. One in n+4 is earlier
+  // and one in n+6 later, so the last one wins.
+  for (int offset = 4; offset <= 6; offset++) begin
+    fork
+      fvid_frame(0, 1, 16'd1620, FVID_ACK, data);
+      begin
+        @(fvid.parity_edge);
+        @(posedge clk);
+        cycles(offset - 2);
+        @(negedge clk);
+        apb.write(rail_reg(0, R_TARGET), 32'd1580);
+      end
+    join
+    frames++;
+    winner = (offset <= 5) ? 1620 : 1580;
+    apb.read_expect(rail_reg(0, R_TARGET), 32'(winner));
+    run_us(20.0);
+    if (vref_probe[0] != ref_t'(winner) << REF_FRAC_W)
+      tb_error($sformatf("reference %0d after targets with the APB write in n+%0d, expected %0d",
+                         vref_probe[0] >> REF_FRAC_W, offset, winner));
+  end
   expect_fvid_stat(frames, errors, "at the end");
 endtask
 

@@ -574,7 +574,7 @@ task automatic test_regs();
       '{REG_PROT_OTP, 32'h0348_03E8},
       '{REG_PROT_UVLO, 32'h0384_03E8},
       '{REG_TLM_CFG, 32'h0000_0666},
-      '{REG_I2C_CFG, I2C_EN ? 32'h60 : 32'h0},
+      '{REG_I2C_CFG, I2C_EN ? 32'h7A12_0060 : 32'h0},
       '{REG_I2C_STAT, 32'h0},
       '{REG_FVID_CFG, 32'd320},
       '{REG_FVID_STAT, 32'h0}

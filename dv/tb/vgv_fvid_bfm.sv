@@ -9,11 +9,18 @@ module vgv_fvid_bfm
 );
 
   // KNOBS
-  int half_period_ps = 20000;  // 25 MHz
+  int high_ps = 20000;  // 25 MHz at even duty
+  int low_ps = 20000;
+  int setup_ps = 0;  // request data set this long before the rising edge, 0 at the falling edge
+  int hold_ps = 0;  // request data held this long after the rising edge, 0 to the falling edge
+  int clock_glitch_ps = 0;  // pulse against the clock level in the middle of each half
+  int data_glitch_ps = 0;  // pulse against the request data level at every request edge
+  int data_glitch_at_ps = 0;  // start of that pulse from the rising edge
   bit abort = 1'b0;  // a reset cut the frame: every step returns at once
 
   // RECORD
   int frames = 0;
+  event parity_edge;  // rising edge of edge 23 at the pin
 
   logic master_low = 1'b0;
   assign data  = !(master_low || data_oe);
@@ -26,28 +33,72 @@ module vgv_fvid_bfm
     fvid_clk = 1'b0;
   endtask
 
-  // The master changes data after the falling edge and the target samples
-  // at the rising edge.
-  task automatic send_bit(bit value);
-    master_low = !value;
-    if (!abort) #(half_period_ps * 1ps);
-    fvid_clk = 1'b1;
-    if (!abort) #(half_period_ps * 1ps);
-    fvid_clk = 1'b0;
+  task automatic pass(int picoseconds);
+    if (!abort && picoseconds > 0) #(picoseconds * 1ps);
+  endtask
+
+  // Half a clock period, with a clock glitch in its middle when one is set
+  task automatic clock_half(int length_ps);
+    if (clock_glitch_ps > 0) begin
+      pass((length_ps - clock_glitch_ps) / 2);
+      fvid_clk = !fvid_clk;
+      pass(clock_glitch_ps);
+      fvid_clk = !fvid_clk;
+      pass(length_ps - (length_ps + clock_glitch_ps) / 2);
+    end else begin
+      pass(length_ps);
+    end
+  endtask
+
+  // One request bit, from the falling edge before it to its own falling edge.
+  // The data wire changes at the falling edge, or setup_ps before the rising
+  // edge, or to the next bit hold_ps after it. The clock and the data wire run
+  // as two timed lanes.
+  task automatic send_bit(bit value, bit last, bit first, bit next);
+    fork
+      begin
+        int elapsed_ps = 0;
+        if (first || (setup_ps == 0 && hold_ps == 0)) master_low = !value;
+        if (setup_ps > 0) begin
+          pass(low_ps - setup_ps);
+          master_low = !value;
+          elapsed_ps = low_ps - setup_ps;
+        end
+        if (data_glitch_ps > 0) begin
+          pass(low_ps + data_glitch_at_ps - elapsed_ps);
+          master_low = !master_low;
+          pass(data_glitch_ps);
+          master_low = !master_low;
+          elapsed_ps = low_ps + data_glitch_at_ps + data_glitch_ps;
+        end
+        if (hold_ps > 0) begin
+          pass(low_ps + hold_ps - elapsed_ps);
+          master_low = !next;
+        end
+      end
+      begin
+        clock_half(low_ps);
+        fvid_clk = 1'b1;
+        if (last)->parity_edge;
+        clock_half(high_ps);
+        fvid_clk = 1'b0;
+      end
+    join
   endtask
 
   // Reads one bit that the target drives, sampled just before the rising edge
   task automatic receive_bit(output bit value);
     master_low = 1'b0;
-    if (!abort) #(half_period_ps * 1ps);
+    clock_half(low_ps);
     value = data;
     fvid_clk = 1'b1;
-    if (!abort) #(half_period_ps * 1ps);
+    clock_half(high_ps);
     fvid_clk = 1'b0;
   endtask
 
   task automatic send_bits(logic [63:0] bits, int count);
-    for (int k = count - 1; k >= 0; k--) send_bit(bits[k]);
+    for (int k = count - 1; k >= 0; k--)
+    send_bit(bits[k], 1'b0, k == count - 1, (k > 0) ? bits[k-1] : 1'b1);
     master_low = 1'b0;
   endtask
 
@@ -63,7 +114,6 @@ module vgv_fvid_bfm
   // One frame: start bit, rail, command, payload and even parity, the
   // turnaround, then the answer. Bit 23 is flipped when bad_parity is set.
   // stop_after cuts the frame after that many edges (0 sends it whole).
-  event parity_edge;  // rising edge of edge 23 at the pin
 
   task automatic frame(input logic [1:0] rail, input logic [3:0] command,
                        input logic [15:0] payload, input bit bad_parity,
@@ -71,6 +121,7 @@ module vgv_fvid_bfm
                        output bit answer_parity_ok, input int stop_after = 0);
     logic [23:0] request;
     logic [63:0] answer;
+    bit turnaround;
     request = {1'b0, rail, command, payload, ^{rail, command, payload} ^ bad_parity};
     for (int k = 23; k >= 0; k--) begin
       if (stop_after > 0 && 23 - k == stop_after) begin
@@ -80,14 +131,10 @@ module vgv_fvid_bfm
         answer_parity_ok = 1'b0;
         return;
       end
-      master_low = !request[k];
-      if (!abort) #(half_period_ps * 1ps);
-      fvid_clk = 1'b1;
-      if (k == 0) ->parity_edge;
-      if (!abort) #(half_period_ps * 1ps);
-      fvid_clk = 1'b0;
+      send_bit(request[k], k == 0, k == 23, (k > 0) ? request[k-1] : 1'b1);
     end
-    send_bit(1'b1);  // turnaround, wire released
+    master_low = 1'b0;
+    receive_bit(turnaround);  // wire released by both sides
     receive_bits(19, answer);
     code = answer[18:17];
     read_data = answer[16:1];

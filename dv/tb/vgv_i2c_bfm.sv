@@ -13,14 +13,21 @@ module vgv_i2c_bfm
   bit address_msb_first = 1'b1;  // register address high byte first
   logic [7:0] pec_xor = 8'h00;  // corrupts the PEC that write_register sends
   bit abort = 1'b0;  // a reset cut the transfer: every step returns at once
+  int glitch_ns = 0;  // pulse on each wire inside every bit, 0 for none
+  int hang_bits[$];  // bits, counted from the start, whose low phase is stretched
+  int hang_ns = 0;  // extra SCL low time of each of those bits
+  int hang_pulse_ns = 0;  // SCL high pulse once per microsecond of a hang, 0 for none
+  bit keep_going = 1'b0;  // a write sends every byte after an N
 
   // RECORD
   int transactions = 0;
   int nacks = 0;
   bit last_pec_acked = 1'b0;
+  int bits_sent = 0;  // since the last start
+  int hangs = 0;  // times the master has stopped with SCL low
 
   logic master_low = 1'b0;
-  event last_bit_edge;  // rising SCL of the last bit of a marked byte
+  event last_bit_edge;  // rising SCL of the last bit of a write's PEC or a read's address + R
   bit mark_byte = 1'b0;
   assign sda = !(master_low || sda_oe);
 
@@ -53,6 +60,7 @@ module vgv_i2c_bfm
   bit start_at_once = 1'b0;  // the bus is known idle, pull SDA without a wait
 
   task automatic start();
+    bits_sent = 0;
     if (!start_at_once) begin
       master_low = 1'b0;
       quarter();
@@ -87,15 +95,62 @@ module vgv_i2c_bfm
     quarter();
   endtask
 
-  // One bit: data set in the low phase, sampled in the middle of the high phase
+  // Quarter with a pulse of glitch_ns on one wire, starting halfway in
+  task automatic glitch_quarter(bit on_clock);
+    int lead_ps = half_period_ns * 250;
+    if (abort) return;
+    #(lead_ps * 1ps);
+    if (on_clock) scl = !scl;
+    else master_low = !master_low;
+    #(glitch_ns * 1ns);
+    if (on_clock) scl = !scl;
+    else master_low = !master_low;
+    #((half_period_ns * 500 - lead_ps - glitch_ns * 1000) * 1ps);
+  endtask
+
+  // Master holds SCL low, the pulses being short enough for the filter to remove
+  task automatic hang();
+    int left_ns = hang_ns;
+    hangs++;
+    while (left_ns > 0 && !abort) begin
+      int step_ns = (left_ns < 1000) ? left_ns : 1000;
+      if (hang_pulse_ns > 0 && step_ns == 1000) begin
+        #((1000 - hang_pulse_ns) * 1ns);
+        scl = 1'b1;
+        #(hang_pulse_ns * 1ns);
+        scl = 1'b0;
+      end else begin
+        #(step_ns * 1ns);
+      end
+      left_ns -= step_ns;
+    end
+  endtask
+
+  // SCL low on an idle bus, with no start
+  task automatic hold_low(int nanoseconds);
+    master_low = 1'b0;
+    scl = 1'b0;
+    hangs++;
+    #(nanoseconds * 1ns);
+    scl = 1'b1;
+  endtask
+
+  // One bit: data set in the low phase, sampled in the middle of the high phase.
+  // With glitch_ns set, SCL pulses high in the low phase after the data change and
+  // SDA flips in the high phase after the sample, which would read as an extra bit
+  // and as a start or stop if the target took them.
   task automatic clock_bit(input bit value, output bit seen, input bit mark = 1'b0);
     master_low = !value;
-    quarter();
+    foreach (hang_bits[k]) if (hang_bits[k] == bits_sent) hang();
+    bits_sent++;
+    if (glitch_ns > 0) glitch_quarter(1'b1);
+    else quarter();
     scl = 1'b1;
     if (mark)->last_bit_edge;
     quarter();
     seen = sda;
-    quarter();
+    if (glitch_ns > 0) glitch_quarter(1'b0);
+    else quarter();
     scl = 1'b0;
     quarter();
   endtask
@@ -169,7 +224,7 @@ module vgv_i2c_bfm
       write_byte(bytes[k], acked);
       mark_byte = 1'b0;
       acks[k]   = acked;
-      if (!acked) break;
+      if (!acked && !keep_going) break;
     end
     stop();
     last_pec_acked = acks[7];
@@ -204,7 +259,9 @@ module vgv_i2c_bfm
     end
     repeated_start();
     bytes.push_back({chosen, 1'b1});
+    mark_byte = 1'b1;
     write_byte(bytes[3], acked);
+    mark_byte = 1'b0;
     acks[3] = acked;
     if (!acked) begin
       stop();

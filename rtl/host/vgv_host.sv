@@ -52,6 +52,8 @@ module vgv_host
   logic                             i2c_grant;
   logic                             pec_error;
   logic       [         15:0]       pec_errors;
+  logic                             i2c_timeout;
+  logic       [         15:0]       i2c_timeouts;
   word_t                            rsp_rdata;
   logic                             rsp_err;
   err_cause_e                       final_cause;
@@ -110,8 +112,11 @@ module vgv_host
         .sda_in     (sda_in),
         .sda_oe     (sda_oe),
         .target_addr(glb_cfg.i2c_addr),
+        .timeout    (glb_cfg.i2c_timeout),
         .pec_error  (pec_error),
         .pec_errors (pec_errors),
+        .timed_out  (i2c_timeout),
+        .timeouts   (i2c_timeouts),
         .req        (i2c_req),
         .req_valid  (i2c_req_valid),
         .grant      (i2c_grant),
@@ -121,10 +126,12 @@ module vgv_host
   end else begin : g_no_i2c
     logic unused_i2c;
 
-    assign unused_i2c = ^{scl, sda_in, glb_cfg.i2c_addr};
+    assign unused_i2c = ^{scl, sda_in, glb_cfg.i2c_addr, glb_cfg.i2c_timeout};
     assign sda_oe = 1'b0;
     assign pec_error = 1'b0;
     assign pec_errors = '0;
+    assign i2c_timeout = 1'b0;
+    assign i2c_timeouts = '0;
     assign i2c_req = '0;
     assign i2c_req_valid = 1'b0;
   end
@@ -143,32 +150,34 @@ module vgv_host
       .LIGHT_LOAD_EN(LIGHT_LOAD_EN),
       .I2C_EN       (I2C_EN)
   ) u_glb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (req),
-      .req_valid  (req_valid),
-      .rdata      (glb_rdata),
-      .cause      (glb_cause),
-      .final_cause(final_cause),
-      .rail_off   (rail_off),
-      .commit_done(commit_done),
-      .swap_done  (swap_done),
-      .settled    (rail.settled),
-      .pgood      (safe.pgood),
-      .stage_fault(stat.stage_fault),
-      .log_valid  (stat.log_valid),
-      .log_head   (stat.log_head),
-      .log_count  (stat.log_count),
-      .log_dropped(stat.log_dropped),
-      .log_pop    (stat.log_pop),
-      .afe_stat   (stat.afe),
-      .pec_error  (pec_error),
-      .pec_errors (pec_errors),
-      .fvid_frames(fvid_frames),
-      .fvid_errors(fvid_errors),
-      .cfg        (glb_cfg),
-      .phase      (cfg.phase),
-      .tlm_clear  (cfg.tlm_clear)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req         (req),
+      .req_valid   (req_valid),
+      .rdata       (glb_rdata),
+      .cause       (glb_cause),
+      .final_cause (final_cause),
+      .rail_off    (rail_off),
+      .commit_done (commit_done),
+      .swap_done   (swap_done),
+      .settled     (rail.settled),
+      .pgood       (safe.pgood),
+      .stage_fault (stat.stage_fault),
+      .log_valid   (stat.log_valid),
+      .log_head    (stat.log_head),
+      .log_count   (stat.log_count),
+      .log_dropped (stat.log_dropped),
+      .log_pop     (stat.log_pop),
+      .afe_stat    (stat.afe),
+      .pec_error   (pec_error),
+      .pec_errors  (pec_errors),
+      .i2c_timeout (i2c_timeout),
+      .i2c_timeouts(i2c_timeouts),
+      .fvid_frames (fvid_frames),
+      .fvid_errors (fvid_errors),
+      .cfg         (glb_cfg),
+      .phase       (cfg.phase),
+      .tlm_clear   (cfg.tlm_clear)
   );
 
   assign cfg.afe = glb_cfg.afe;

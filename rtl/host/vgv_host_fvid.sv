@@ -39,8 +39,12 @@ module vgv_host_fvid
   localparam int unsigned RESPONSE_BITS = 2 + FVID_PAYLOAD_W + 1;
   localparam int unsigned EDGE_W = $clog2(FVID_FRAME_EDGES);
   localparam int unsigned LAST_EDGE = FVID_FRAME_EDGES - 1;
+  localparam int unsigned FILTER_W = $clog2(FVID_FILTER_CYCLES);
+  localparam logic [1:0] IDLE_LEVELS = 2'b01;  // {clock, data}
 
   logic       [               1:0] pins_sync;  // {clock, data}
+  logic       [               1:0] filtered_q;
+  logic       [      FILTER_W-1:0] filter_count_q                              [2];
   logic                            clk_prev_q;
   logic                            busy_q;
   logic       [        EDGE_W-1:0] edge_q;  // number of the next rising edge
@@ -77,10 +81,10 @@ module vgv_host_fvid
   logic                            timed_out;
   logic                            unused;
 
-  // SYNCHRONIZER
+  // SYNCHRONIZER AND GLITCH FILTERS
   vgv_sync #(
       .WIDTH      (2),
-      .RESET_VALUE(2'b01)
+      .RESET_VALUE(IDLE_LEVELS)
   ) u_sync (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -88,8 +92,24 @@ module vgv_host_fvid
       .sync_out(pins_sync)
   );
 
-  assign clk_now = pins_sync[1];
-  assign data_now = pins_sync[0];
+  for (genvar w = 0; w < 2; w++) begin : g_filter
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        filtered_q[w]     <= IDLE_LEVELS[w];
+        filter_count_q[w] <= '0;
+      end else if (pins_sync[w] == filtered_q[w]) begin
+        filter_count_q[w] <= '0;
+      end else if (filter_count_q[w] == FILTER_W'(FVID_FILTER_CYCLES - 1)) begin
+        filtered_q[w]     <= pins_sync[w];
+        filter_count_q[w] <= '0;
+      end else begin
+        filter_count_q[w] <= filter_count_q[w] + 1'b1;
+      end
+    end
+  end
+
+  assign clk_now = filtered_q[1];
+  assign data_now = filtered_q[0];
   assign rise = clk_now && !clk_prev_q;
   assign fall = !clk_now && clk_prev_q;
 

@@ -32,6 +32,8 @@ module vgv_host_glb
     input afe_stat_t                   afe_stat,
     input logic                        pec_error,
     input logic        [         15:0] pec_errors,
+    input logic                        i2c_timeout,
+    input logic        [         15:0] i2c_timeouts,
     input logic        [         15:0] fvid_frames,
     input logic        [         15:0] fvid_errors,
 
@@ -45,8 +47,8 @@ module vgv_host_glb
   localparam logic [BLOCK_WORDS-1:0] BUILT = glb_words_built(I2C_EN);
   localparam glb_cfg_t GLB_RESET = glb_cfg_fields(keep_words(glb_cfg_words(GLB_CFG_RESET), BUILT));
   localparam phase_cfg_t [NUM_PHASES-1:0] PHASE_RESET = '{default: PHASE_CFG_RESET};
-  localparam int unsigned EVENT_W = 11;
-  localparam logic [EVENT_W-1:0] EVENT_BUILT = {I2C_EN, 2'b11, {4{RAIL1_EN, 1'b1}}};
+  localparam int unsigned EVENT_W = 12;
+  localparam logic [EVENT_W-1:0] EVENT_BUILT = {{2{I2C_EN}}, 2'b11, {4{RAIL1_EN, 1'b1}}};
 
   glb_cfg_t                     glb_q;
   phase_cfg_t  [NUM_PHASES-1:0] phase_q;
@@ -140,7 +142,7 @@ module vgv_host_glb
   // A flag set in the cycle of its clearing write stays set.
   assign error = req_valid && final_cause != ERR_NONE;
   assign event_set = {
-    pec_error, error, log_valid, pgood_q & ~pgood, settled, swap_done, commit_done
+    i2c_timeout, pec_error, error, log_valid, pgood_q & ~pgood, settled, swap_done, commit_done
   } & EVENT_BUILT;
 
   always_ff @(posedge clk) begin
@@ -211,6 +213,7 @@ module vgv_host_glb
     glb_view[widx(GLB_AFE_STAT)][GLB_AFE_STAT_REQ_DROP.lsb+:16] = afe_stat.req_drop;
     glb_view[widx(GLB_AFE_LATE)][GLB_AFE_LATE_LATE_COUNT.lsb+:16] = afe_stat.late_count;
     glb_view[widx(GLB_I2C_STAT)][GLB_I2C_STAT_PEC_ERRORS.lsb+:16] = pec_errors;
+    glb_view[widx(GLB_I2C_STAT)][GLB_I2C_STAT_TIMEOUTS.lsb+:16] = i2c_timeouts;
     glb_view[widx(GLB_FVID_STAT)][GLB_FVID_STAT_FRAMES.lsb+:16] = fvid_frames;
     glb_view[widx(GLB_FVID_STAT)][GLB_FVID_STAT_ERRORS.lsb+:16] = fvid_errors;
     glb_view = keep_words(glb_view, BUILT);

@@ -13,8 +13,11 @@ module vgv_host_i2c
 
     // SETTINGS AND STATUS
     input  logic [ 6:0] target_addr,
+    input  logic [15:0] timeout,      // 256 cycles, 0 is off
     output logic        pec_error,    // strobe
     output logic [15:0] pec_errors,
+    output logic        timed_out,    // strobe
+    output logic [15:0] timeouts,
 
     // REGISTER FILE PORT
     output reg_req_t req,
@@ -31,6 +34,7 @@ module vgv_host_i2c
   localparam int unsigned BYTE_DATA = 3;
   localparam int unsigned BYTE_PEC = BYTE_DATA + DATA_BYTES;
   localparam int unsigned ACK_SLOT = 8;
+  localparam int unsigned LOW_COUNT_W = 16 + I2C_TIMEOUT_UNIT_W;
 
   logic     [              1:0] pins_sync;
   logic     [              1:0] filtered_q;  // {scl, sda}
@@ -62,6 +66,10 @@ module vgv_host_i2c
   reg_req_t                     req_q;
   logic                         pec_error_q;
   logic     [             15:0] pec_errors_q;
+  logic     [  LOW_COUNT_W-1:0] low_count_q;  // cycles of the present scl low period
+  logic                         low_expired_q;  // timeout taken in this low period
+  logic                         timed_out_q;
+  logic     [             15:0] timeouts_q;
 
   logic     [              7:0] byte_in;
   logic                         bit_out;
@@ -69,6 +77,8 @@ module vgv_host_i2c
   logic                         byte_done;
   logic                         repeated;
   logic     [              1:0] next_byte;
+  logic     [  LOW_COUNT_W-1:0] low_limit;
+  logic                         bus_timeout;
 
   // SYNCHRONIZERS AND GLITCH FILTERS
   vgv_sync #(
@@ -112,12 +122,36 @@ module vgv_host_i2c
     end
   end
 
-  assign scl_now   = filtered_q[1];
-  assign sda_now   = sda_delay_q[I2C_SDA_DELAY-1];
-  assign scl_rise  = scl_now && !scl_prev_q;
-  assign scl_fall  = !scl_now && scl_prev_q;
-  assign start     = scl_now && scl_prev_q && sda_prev_q && !sda_now;
-  assign stop      = scl_now && scl_prev_q && !sda_prev_q && sda_now;
+  assign scl_now     = filtered_q[1];
+  assign sda_now     = sda_delay_q[I2C_SDA_DELAY-1];
+  assign scl_rise    = scl_now && !scl_prev_q;
+  assign scl_fall    = !scl_now && scl_prev_q;
+  assign start       = scl_now && scl_prev_q && sda_prev_q && !sda_now;
+  assign stop        = scl_now && scl_prev_q && !sda_prev_q && sda_now;
+
+  // BUS TIMEOUT
+  assign low_limit   = {timeout, I2C_TIMEOUT_UNIT_W'(0)};
+  assign bus_timeout = !scl_now && !low_expired_q && timeout != '0 && low_count_q >= low_limit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      low_count_q   <= '0;
+      low_expired_q <= 1'b0;
+      timed_out_q   <= 1'b0;
+      timeouts_q    <= '0;
+    end else begin
+      if (scl_now) begin
+        low_count_q   <= '0;
+        low_expired_q <= 1'b0;
+      end else begin
+        if (low_count_q != '1) low_count_q <= low_count_q + 1'b1;
+        if (bus_timeout) low_expired_q <= 1'b1;
+      end
+
+      timed_out_q <= bus_timeout;
+      if (timed_out_q && timeouts_q != '1) timeouts_q <= timeouts_q + 1'b1;
+    end
+  end
 
   // BIT LEVEL
   assign byte_in   = {shift_q, sda_now};
@@ -153,7 +187,16 @@ module vgv_host_i2c
         if (!req_q.write) data_q <= rsp_rdata;
       end
 
-      if (stop) begin
+      // A timeout leaves the target idle as a stop does. scl is low then, so
+      // no start, stop or bit can meet it.
+      if (bus_timeout) begin
+        active_q     <= 1'b0;
+        transmit_q   <= 1'b0;
+        read_ready_q <= 1'b0;
+        bit_pos_q    <= '0;
+        byte_idx_q   <= '0;
+        sda_oe_q     <= 1'b0;
+      end else if (stop) begin
         active_q     <= 1'b0;
         read_ready_q <= 1'b0;
         sda_oe_q     <= 1'b0;
@@ -246,6 +289,8 @@ module vgv_host_i2c
   assign req_valid  = pending_q;
   assign pec_error  = pec_error_q;
   assign pec_errors = pec_errors_q;
+  assign timed_out  = timed_out_q;
+  assign timeouts   = timeouts_q;
 
   // CRC-8, x^8+x^2+x+1, one byte, most significant bit first
   function automatic logic [7:0] crc8_byte(logic [7:0] crc, logic [7:0] data);

@@ -364,6 +364,8 @@ package vgv_pkg;
   // SERIAL HOST PORTS
   localparam int unsigned I2C_FILTER_CYCLES = 16;  // 50 ns glitch filter
   localparam int unsigned I2C_SDA_DELAY = 4;  // target hold time behind scl
+  localparam int unsigned I2C_TIMEOUT_UNIT_W = 8;  // bus timeout counted in 256 cycles
+  localparam int unsigned FVID_FILTER_CYCLES = 3;  // 6.25 ns removed, 9.4 ns passed
 
   typedef enum logic [3:0] {
     FVID_SET_TARGET      = 4'h1,

@@ -149,6 +149,7 @@ package vgv_regs_pkg;
   localparam field_t GLB_EVENT_LOG = '{lsb: 8, width: 1};
   localparam field_t GLB_EVENT_ACCESS_ERR = '{lsb: 9, width: 1};
   localparam field_t GLB_EVENT_PEC_ERR = '{lsb: 10, width: 1};
+  localparam field_t GLB_EVENT_I2C_TIMEOUT = '{lsb: 11, width: 1};
   localparam field_t GLB_STAGE_SEEN_SEEN = '{lsb: 0, width: 16};
   localparam field_t GLB_STAGE_FAULT_PINS = '{lsb: 0, width: 16};
   localparam field_t GLB_ERR_INFO_ADDR = '{lsb: 0, width: 12};
@@ -178,7 +179,9 @@ package vgv_regs_pkg;
   localparam field_t GLB_TLM_CFG_IOUT_SHIFT = '{lsb: 4, width: 4};
   localparam field_t GLB_TLM_CFG_POUT_SHIFT = '{lsb: 8, width: 4};
   localparam field_t GLB_I2C_CFG_ADDR = '{lsb: 0, width: 7};
+  localparam field_t GLB_I2C_CFG_TIMEOUT = '{lsb: 16, width: 16};
   localparam field_t GLB_I2C_STAT_PEC_ERRORS = '{lsb: 0, width: 16};
+  localparam field_t GLB_I2C_STAT_TIMEOUTS = '{lsb: 16, width: 16};
   localparam field_t GLB_FVID_CFG_TIMEOUT = '{lsb: 0, width: 16};
   localparam field_t GLB_FVID_STAT_FRAMES = '{lsb: 0, width: 16};
   localparam field_t GLB_FVID_STAT_ERRORS = '{lsb: 16, width: 16};
@@ -308,6 +311,7 @@ package vgv_regs_pkg;
     prot_glb_cfg_t prot_glb;
     tlm_cfg_t      tlm;
     logic [6:0]    i2c_addr;
+    logic [15:0]   i2c_timeout;
     logic [15:0]   fvid_timeout;
   } glb_cfg_t;
 
@@ -393,6 +397,7 @@ package vgv_regs_pkg;
       },
       tlm: '{vout_shift: 4'd6, iout_shift: 4'd6, pout_shift: 4'd6},
       i2c_addr: 7'h60,
+      i2c_timeout: 16'd31250,
       fvid_timeout: 16'd320
   };
 
@@ -693,6 +698,7 @@ package vgv_regs_pkg;
     w[widx(GLB_TLM_CFG)][GLB_TLM_CFG_IOUT_SHIFT.lsb+:4] = c.tlm.iout_shift;
     w[widx(GLB_TLM_CFG)][GLB_TLM_CFG_POUT_SHIFT.lsb+:4] = c.tlm.pout_shift;
     w[widx(GLB_I2C_CFG)][GLB_I2C_CFG_ADDR.lsb+:7] = c.i2c_addr;
+    w[widx(GLB_I2C_CFG)][GLB_I2C_CFG_TIMEOUT.lsb+:16] = c.i2c_timeout;
     w[widx(GLB_FVID_CFG)][GLB_FVID_CFG_TIMEOUT.lsb+:16] = c.fvid_timeout;
     return w;
   endfunction
@@ -716,6 +722,7 @@ package vgv_regs_pkg;
     c.tlm.iout_shift = w[widx(GLB_TLM_CFG)][GLB_TLM_CFG_IOUT_SHIFT.lsb+:4];
     c.tlm.pout_shift = w[widx(GLB_TLM_CFG)][GLB_TLM_CFG_POUT_SHIFT.lsb+:4];
     c.i2c_addr = w[widx(GLB_I2C_CFG)][GLB_I2C_CFG_ADDR.lsb+:7];
+    c.i2c_timeout = w[widx(GLB_I2C_CFG)][GLB_I2C_CFG_TIMEOUT.lsb+:16];
     c.fvid_timeout = w[widx(GLB_FVID_CFG)][GLB_FVID_CFG_TIMEOUT.lsb+:16];
     return c;
   endfunction

@@ -234,7 +234,7 @@ module tb_host
   int unsigned        m_commit_cycle  [2];
   int unsigned        m_swap_cycle    [2];
   bit                 m_bank_sel      [2];
-  logic        [10:0] m_event;
+  logic        [11:0] m_event;
   logic        [15:0] m_seen;
   logic        [11:0] m_err_addr;
   int                 m_err_cause;
@@ -402,7 +402,7 @@ module tb_host
           case (r.acc)
             RW, SH, BK: m_val[r.addr] = merged;
             W1C: begin
-              if (r.name == "EVENT") m_event &= ~11'(wdata & bytes);
+              if (r.name == "EVENT") m_event &= ~12'(wdata & bytes);
               else m_seen &= ~16'(wdata & bytes);
             end
             W1: begin

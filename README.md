@@ -46,11 +46,12 @@ unless the known issues say otherwise:
 - APB4 register file with shadow and commit per rail, two coefficient banks per
   rail swapped at the switching-cycle boundary, and error responses
   (`host_directed`, `host_random`, `host_header`, `top_regs`).
-- I2C target at up to 1 MHz with a glitch filter and CRC-8 PEC on the same register
-  map, APB first when both write in one cycle (`host_serial`, `top_host_i2c`,
-  `top_host_reset`).
-- Fast-VID port with fast and slow targets, power state, status and telemetry
-  reads, parity, reject, timeout and alert (`host_serial`, `top_host_fvid`).
+- I2C target at up to 1 MHz with a glitch filter, CRC-8 PEC and the SMBus bus
+  timeout on the same register map, APB first when both write in one cycle
+  (`host_serial`, `top_host_i2c`, `top_host_i2c_timeout`, `top_host_reset`).
+- Fast-VID port with a glitch filter on both wires, fast and slow targets, power
+  state, status and telemetry reads, parity, reject, timeout and alert
+  (`host_serial`, `top_host_fvid`, `top_host_fvid_filter`).
 - Error-sample capture with offset trim, drop of early samples and stale detection,
   current-ADC sequencing at mid on-time with channel tags and backpressure, current
   trim and rail sums, diode-emulation current scaling, late results counted and
@@ -322,13 +323,15 @@ Weaknesses:
   no matching arc (STA-1111) whenever it reads both corners. We have not checked
   how it times those cells at the BC corner, so a hold slack at BC through them
   rests on the flow as it is.
-- The I2C target has no bus timeout, and fast-VID has no glitch filter beyond the
-  synchronizer.
 - PREADY is the only output that is not straight from a flop: it is gated with the
   reset so that no transfer completes in the first reset cycle.
-- `top_host_i2c` reads two internal request strobes of the host by hierarchical
-  name, and the cover-point tests read the cover modules' ports and the state of
-  the reference unit.
+- Besides the two probes that the interface specification names, the top bench
+  reads the design by hierarchical name in the cover-point tests (the cover
+  modules' ports and the state of the reference unit), the expected-output checks
+  of `top_atr_directed`, the add model and table checks of the phase-manager
+  tests, the rail-state watches of the protection and start tests,
+  `top_restart_charged`, and the run flags that the edge checker of every top
+  test takes.
 - The transient monitor of the top bench leaves a phase with a stage flag out of
   the forced set until it turns on again, so only `top_cbc_shed_cut` and
   `dpwm_unit` check that a shed phase cut in one event is forced by the next.
