@@ -258,8 +258,8 @@ compensator first and rail 1 one cycle later. The worst case is therefore 5 cycl
 against a target of 6, and no other arbitration exists on the path.
 
 While a rail is not running, its compensator and transient state are held cleared
-and its samples drive neither. Protection still watches them. A restart begins with
-duty 0.
+and its samples drive neither. Protection still watches them. A start is preloaded
+with the duty Vout / Vin of the output it finds, which is 0 from 0 V.
 
 Transient path
 --------------

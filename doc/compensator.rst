@@ -266,8 +266,9 @@ integrator holds (I' = I) when
 Both flags can be set together when MAX_ON < MIN_PULSE, and then the
 integrator moves in neither direction. The integrator also holds in a NORMAL
 frame whose cycle t has atr settle[r] high, which the transient engine asserts
-after an event until the error is back inside its levels. A held integrator is
-not bounded.
+after an event until the error is back inside its levels, and in a NORMAL frame
+whose cycle t falls in the hold after soft start (Preload). A held integrator
+is not bounded.
 
 The lane multiplies an 18-bit signed coefficient, or the period as a 12-bit
 signed value, by an operand of up to 36 bits. The operand is split at bit 17
@@ -470,10 +471,17 @@ integrator keeps both the event and its aftermath out of the integral.
 Preload
 -------
 
-vgv_preload_if.req[r] latches a preload for the rail. The next frame that
-starts in or after the cycle of the request, and is not FROZEN, consumes it;
-a later request before that frame replaces the earlier one. The sample of
-that frame is sent from the state before the preload.
+A preload has two sources. The phase manager requests one on
+vgv_preload_if (req, use_duty, duty), and the reference unit requests a DUTY
+preload when the rail starts, on vgv_rail_if (start, start_duty). The start
+preload is described in Sense, reference and phase table (Start preload).
+When both request in the same cycle, the start preload is taken.
+
+A request latches a preload for the rail. The next frame that starts in or
+after the cycle of the request, and is not FROZEN, consumes it; a later
+request before that frame replaces the earlier one. The sample of that frame
+is sent from the state before the preload. A request in a cycle with run[r]
+low is ignored.
 
 * use_duty 0 (KEEP) keeps the present output. The integrator is set so that
   a following sample with the same error gives the output of this sample
@@ -484,13 +492,27 @@ that frame is sent from the state before the preload.
 
 The integrator bounds apply to both kinds.
 
+A start request in a cycle q with ss_done[r] high is the preload at the end
+of soft start. It also starts a hold of the integrator: every NORMAL frame
+whose cycle t lies from q + 1 to q + 4096 (12.8 us) holds the integrator as
+with settle. A later request of this kind starts the hold again from its own
+cycle, and run[r] low ends it. At light load the phases enter forced CCM at
+the end of soft start with no inductor current, so each carries about half a
+ripple of extra current through its first periods, and at no load the output
+rises by about 20 mV. The PD terms ride this out. An integrator free to wind
+down on the overshoot left the output 14 mV low and still 12 mV off 20 us
+later, while the held one keeps the duty that the preload found.
+
 Rail off and stale samples
 --------------------------
 
 While run[r] is low, I, R, Q, S, PS, PS_alt and a pending preload of the
 rail are held at zero, no frame starts and no on-time is sent. A frame in
-progress when run falls is dropped. A restart therefore begins from duty 0,
-the same as a preload of duty 0.
+progress when run falls is dropped. A start therefore runs its first frames
+from duty 0 until a start preload arrives, 18 cycles after run rises or after
+soft start ends (Sense, reference and phase table, Start preload), and the
+first frame after that request sets the integrator to the duty of the output
+that the rail must hold.
 
 When no samples arrive (stale[r] high), no frame runs and the state holds.
 A sample that arrives later is handled normally.
@@ -548,7 +570,7 @@ Ports
      - comp status per rail
    * - rail
      - vgv_rail_if.sink
-     - run per rail
+     - run, start and start_duty per rail
 
 The parameter RAIL1_EN removes the lane, scale multiplier and state of rail
 1, which then sends nothing and shows ready low. After reset, P and P_alt
@@ -571,8 +593,12 @@ Verification status
 
 The bound checkers assert the sample-to-on-time timing (2 cycles, 3 for rail
 1 on a collision), the on-time limit, the frame finishing before the next
-sample, the anti-windup hold, the cleared state while a rail is off, and the
-neighbour rules above. A directed smoke test checks hand-derived on-times for
+sample, the anti-windup hold, the cleared state while a rail is off, a DUTY
+frame setting the bounded duty, the first frame after a DUTY request taking
+it, and the neighbour rules above. The reference checker asserts the cycle and
+the value of every start preload against its own quotient. comp_unit keeps
+ss_done low, so the integrator hold after soft start is checked only at the
+top level, where the edge checker follows it on every sample. A directed smoke test checks hand-derived on-times for
 the proportional and integral paths, a collision, the clamp with anti-windup,
 a restart, a preload of duty, a freeze and a period change.
 
@@ -586,6 +612,7 @@ The random tests draw their coefficient sets from three fixed ones, and each
 must be stable on the default plant with eight phases, because the final
 settle check judges regulation. A third set with its pole at a1 = 62000 had
 about -5 degrees of phase margin and made the rail oscillate by up to 90 mV,
-so it now uses the default pole (about 66 degrees at 67 kHz). The margins come
-from a floating-point loop-gain estimate of the averaged plant, not from the
-testbench.
+so it now uses the default pole (about 66 degrees at 67 kHz). The sets are
+kept in one case file that the tests load, and loop_margin requires at least
+45 degrees for each of them from a floating-point loop-gain estimate of the
+averaged plant.

@@ -80,8 +80,8 @@ fails today, the README lists it with its reason.
        that had wound up while the rail was off, so the first pulses ran at the old
        or the maximum duty and every retry tripped again.
      - While a rail is off its compensator and transient state are held cleared. A
-       restart preloads duty 0, and the transient engine is armed only after soft
-       start.
+       restart preloads the duty Vout / Vin of the output it finds (0 from 0 V),
+       and the transient engine is armed only after soft start.
      - ``comp_unit`` (rail off and restart) and ``top_prot_short`` (a short that
        clears after the first retry, and the rail returns through a normal soft
        start).
@@ -175,9 +175,9 @@ fails today, the README lists it with its reason.
        every low interval of the stop and the restart within the diode-emulation
        limit, and no phase current below -5 A from its first pulse of the stop).
        A restart that finds the output at its boot target ends soft start at
-       once, and the loop then starts from duty 0 in forced CCM. With 20 A applied
-       at that point the output fell to 0.67 V in the reduced build, and no test
-       bounds this yet.
+       once. From duty 0 in forced CCM the output fell to 0.67 V under 20 A, so
+       every start is now preloaded with Vout / Vin, and ``top_restart_loaded``
+       bounds the sag of a hiccup restart at no load, 60 A and 120 A.
    * - DR-14
      - medium
      - The transient handback preloaded the total duty into the integrator with the

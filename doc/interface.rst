@@ -775,6 +775,10 @@ and bank swap, Error responses).
        programmed count of consecutive stale windows is a sense fault.
    * - Protection and transient force-on
      - Protection wins at the gate stage over every other source.
+   * - Start preload and a phase-manager preload of one rail in the same cycle
+     - The start preload (the duty Vout / Vin) is taken. A phase-manager
+       preload in a later cycle, before a frame has consumed the start
+       preload, replaces it.
 
 Latency bounds
 ==============

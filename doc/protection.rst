@@ -324,7 +324,8 @@ still enabled from off through the normal start, so a restart always passes
 through soft start from the measured output and, for rail 1 with ``seq_after``,
 through the wait for rail 0. While the rail is in fault, its ``run`` and
 ``ss_done`` are low, so the compensator and transient state stay cleared, the
-restart begins with duty 0 and the transient engine is armed only once soft start
+restart is preloaded with the duty of the output it finds (Sense, reference and
+phase table, Start preload) and the transient engine is armed only once soft start
 has completed. The gate keeps every phase off until its next leading edge after
 release, and the first turn-on passes through TRI for ``dead_rise``.
 

@@ -262,10 +262,11 @@ Ports
    * - ``rail`` (vgv_rail_if.ref_out)
      - out
      - state, ``run``, ``ss_done``, ``ramp_busy``, ``settled``, ``dac``,
-       ``vref``
+       ``vref``, ``start`` and ``start_duty``
 
 With ``RAIL1_EN`` = 0 rail 1 has no logic and shows state off, ``run``,
-``ss_done``, ``ramp_busy`` and ``settled`` low, and ``dac`` and ``vref`` 0.
+``ss_done``, ``ramp_busy``, ``settled`` and ``start`` low, and ``dac``,
+``vref`` and ``start_duty`` 0.
 
 Reference and updates
 ~~~~~~~~~~~~~~~~~~~~~
@@ -297,6 +298,29 @@ configuration of the previous cycle.
    * - stop
      - 0
      - ``ss_slew``
+
+In soft start the step is shaped so that the reference approaches the
+target along an exponential, and the charge current of the output capacitor
+dies away over several loop time constants instead of stopping in one update.
+With s the soft-start step above, k = ``ss_taper``, T = {``target``, 16 zero
+bits} and V = ``vref_q``, an update in soft start computes
+
+- the taper t = (T >> k) - (V >> k), a signed difference of the two shifted
+  values (not the shifted difference),
+- the floor f = s >> 4,
+- the step m = s when abs(t) >= s, f when abs(t) <= f, and abs(t) otherwise,
+
+and then moves as any update does, with m in place of s. If ``|T - V| <= m``
+the reference becomes T, otherwise it moves by exactly m toward T. Since m
+is never above s, the reference still moves by at most one slew step per
+update. With k = 0 the taper equals the distance, so the ramp is the plain
+ramp of the table. k is taken from the configuration of the previous cycle,
+as the slew code is. At the reset value k = 8 the taper takes over 256 steps
+(128 mV at 20 mV/us) before the target, with a time constant of 256 updates
+(6.4 us), and the last 16 s of the distance (8 mV at 20 mV/us) are covered at
+s / 16. A start that finds the output at the target still ends soft start at
+the first update. The shaping applies in soft start only. Regulate and stop
+ramp at the plain step.
 
 Pre-bias tracking keeps the reference at the measured output while the rail
 is off, so that the error stays in range and soft start begins from the
@@ -387,6 +411,96 @@ therefore stays in its state until rail 1 has stopped. A stop ramps the
 reference to 0 at ``ss_slew``, and ``run`` falls in the cycle in which the
 state becomes off. A rail in stop finishes the stop even if it is enabled
 again.
+
+Start preload
+~~~~~~~~~~~~~
+
+A rail that starts on a charged output needs the duty that holds that output
+at once. From duty 0 the phases would pull the output down while the
+integrator winds up, and under load it sagged by more than 100 mV. vgv_ref
+therefore forms the duty Vout / Vin by a divider and the compensator takes it
+as a DUTY preload (Compensator, Preload). There are two occasions:
+
+- entry into soft start (first enable, restart after a hiccup, start after a
+  fault clear, start after rail 1 waited for rail 0), with Vout the measured
+  output;
+- entry into regulate from soft start, with Vout the target. The phases leave
+  diode emulation for forced CCM there, and the duty that the loop found in
+  diode emulation is too low for forced CCM at light load. Without this preload
+  the output fell by about 20 mV when soft start ended at 30 A.
+
+A start preload at soft-start entry is requested only when the measured output
+is more than 16 codes (8 mV) below the boot target. In diode emulation a light
+load holds the output with far less than Vout / Vin, so a start that finds the
+output at its boot target would pump it up by about 20 mV at no load. Such a
+start gets its duty at the entry into regulate, which follows within a few
+microseconds. On the testbench plant a load of 50 A or more discharges the
+output by at least 8 mV in the shortest hiccup off time, so a loaded restart
+there always gets the soft-start preload.
+
+Let c be the last cycle in another state before the state becomes soft start
+or regulate (the entry is visible in cycle c + 1). The operands are taken in
+cycle c:
+
+- M, the measured output register of the rail (``sat(dac - 2 * err)``, 12
+  bits at 0.5 mV, the value that pre-bias tracking uses) for a soft-start
+  entry, or the ``target`` register for a regulate entry,
+- U, ``meas.vin`` (12 bits at 10 mV),
+- for a soft-start entry, the request flag ``M < boot_target - 16`` with
+  ``boot_target`` of cycle c.
+
+The duty, 16 bits at 2^-16 of the period, is
+
+- 0 when U = 0, because Vin is not known,
+- 65535 when M >= 20 U,
+- floor(2^16 M / (20 U)) otherwise, the exact quotient.
+
+The quotient is formed by a restoring divider of 16 steps, one quotient bit
+per cycle, with no divide operator and no rounding. With s = c + 1,
+``rail.start[r]`` is high for the one cycle s + 18 when the entry requests
+a preload (always for a regulate entry), and ``rail.start_duty[r]`` shows the
+duty in that cycle and holds it until the next request. When another entry
+follows in a cycle s' <= s + 18, the request of s is not made and the
+division starts over for s'. A request in a cycle in which ``run`` is low has
+no effect in the compensator.
+
+At 0.8 V and 12 V (M = 1600, U = 1200) the duty is
+floor(2^16 * 1600 / 24000) = 4369. A start from 0 V gives a duty of 0 or near
+it. The integrator bounds of the compensator apply to the preload. The
+regulate preload clears the PD history as every DUTY preload does.
+
+Restart under load
+~~~~~~~~~~~~~~~~~~
+
+The start preload and the shaped soft start together bound the sag of a rail
+that restarts into its own charged and loaded output. We state the bound for
+the testbench plant of one rail: eight phases of 100 nH and 0.2 mOhm,
+5 mF with 0.2 mOhm ESR, Vin = 12 V, the eight-phase coefficient set of the
+compensator note, P = 640, ``boot_target`` 1600 (0.8 V), ``ss_slew`` 20,
+``ss_taper`` 8, light load off and the transient engine not armed until soft
+start ends. The rated load of this plant is 120 A per rail, and half load is
+60 A. The restart follows a hiccup with ``ovp_low`` clear, so every phase is
+TRI in the off time.
+
+Let V0 be the lower of the boot target and the output voltage of the plant in
+the first cycle of ``run`` after the off time. From that cycle until 40 us after
+the rail enters regulate, the output must stay above V0 - S, with
+
+.. list-table::
+   :header-rows: 1
+
+   * - Load
+     - S
+   * - none
+     - 10 mV
+   * - 60 A (half load)
+     - 40 mV
+   * - 120 A (rated load)
+     - 70 mV
+
+From 20 us to 30 us after the rail enters regulate, the output must also be
+within 6 mV of the DAC code. The load is constant through the off time and
+the restart.
 
 Load line and DAC
 ~~~~~~~~~~~~~~~~~
@@ -522,10 +636,10 @@ belongs to the verification tests.
      - pass
    * - ``ref_smoke``
      - default, min
-     - pre-bias tracking, soft start time, ramp update counts, fast-VID, a
-       reversal with the load line, falling-ramp pause, shutdown, rail 1
-       ordering, reset in soft start, and in every cycle the reference and DAC
-       code against the reference model
+     - pre-bias tracking, soft start time and its shaped end, ramp update
+       counts, fast-VID, a reversal with the load line, falling-ramp pause,
+       shutdown, rail 1 ordering, reset in soft start, and in every cycle the
+       reference and DAC code against the reference model
      - pass
 
 Light-load scaling of current samples and phase add and drop are tested at the

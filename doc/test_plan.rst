@@ -46,9 +46,12 @@ Tests
        backpressure, tag check, trim, Vin and temperature.
    * - ``ref_smoke``
      - both
-     - Ramps, soft start, pre-bias tracking, falling-ramp pause, load line,
-       sequencing. In every cycle the reference and the DAC code of both rails
-       are compared with the reference model's ramp, load-line and DAC functions.
+     - Ramps, soft start with its shaped end, pre-bias tracking, falling-ramp
+       pause, load line, sequencing. In every cycle the reference and the DAC
+       code of both rails are compared with the reference model's ramp,
+       load-line and DAC functions, and the start request and its duty with the
+       model's Vout/Vin. Vin is driven so that the duty is exact, saturated and
+       0, and a second entry before the request replaces it.
    * - ``phm_offsets``
      - both
      - round(kP/N) for every P from 160 to 1067 and N from 1 to 16, against exact
@@ -61,7 +64,9 @@ Tests
      - Compensator bit for bit against the model: coincident samples, clamp, skip,
        anti-windup, bounds, bank swap (also in the cycle of a transient entry),
        period change both ways, preload, handback, rail off and restart, reset in
-       traffic, fast-path latency.
+       traffic, fast-path latency. Start preloads come alone, in the cycle of a
+       phase-manager request (the start preload is taken) and while run is low
+       (ignored), and each kind must be seen.
    * - ``comp_float``
      - default
      - Fixed point against floating point over random coefficients and inputs,
@@ -70,7 +75,9 @@ Tests
      - default
      - The averaged loop of the bench plant with the range set: at least 45
        degrees of phase margin at every count from one to eight and at periods
-       160, 640 and 1067.
+       160, 640 and 1067. Every set of ``dv/tests/cases/random_coefficients.txt``,
+       the file that the random tests load, must keep the same 45 degrees at
+       eight phases and P = 640, where those tests run (62 to 64 degrees today).
    * - ``atr_unit``
      - default
      - Transient engine alone against its rules, stepped in the testbench, over 250,000
@@ -343,7 +350,30 @@ Tests
    * - ``top_prot_random``
      - both
      - Random stage flags and over-voltage samples under load and target traffic,
-       with the dead-time checker on. Both rails must return to regulation.
+       with the dead-time checker on. Both rails must return to regulation. The
+       registered seed is 1 (``+seed=1``). The test seeds its own process from
+       ``+seed``, so the plant spread, the OVP safe state and every fault, load,
+       target and wait follow it, and the log prints a fingerprint of the drawn
+       sequence. ADC latencies, backpressure and APB idle cycles come from the
+       simulator seed, which the run script fixes.
+   * - ``top_random_1`` to ``top_random_3``
+     - both
+     - Random loads, VID steps and reversals with the load line, bank swaps to
+       one of the three sets of the case file, lost samples and status reads,
+       with the edge checker on, then regulation within 5 mV. The registered
+       seeds are 1, 2 and 3, and every choice of the test's own process follows
+       ``+seed`` as in ``top_prot_random``.
+   * - ``top_restart_loaded``
+     - both
+     - Each rail is taken down by a full-scale over-voltage sample and restarts
+       after an off time of 4 x 256 cycles, at no load, 60 A and 120 A held
+       through the off time. From the first cycle of run until 40 us after
+       regulate the output must stay above V0 less 10, 40 and 70 mV, and from 20
+       to 30 us after regulate within 6 mV of the DAC code (the reference note,
+       "Restart under load"). The edge checker follows every restart from its
+       first sample, with the start preload taken by the first frame 18 cycles
+       after the entry, the pin and protection monitors stay on, and power good,
+       PROT_STAT and the log are checked before a fault clear.
    * - ``top_prot_during``
      - both
      - Stage flags during load steps, a transient event, a phase add and a bank
@@ -457,6 +487,15 @@ The phase manager tests turn the order and spacing check off at each table apply
 and on again two periods later, which is the settled rule of the phase manager
 note. The balance runs time the loop on one phase per rail, because a new trim
 can leave the edge of a phase unchanged while the others move.
+
+The edge checker follows the start preload of every start that it watches.
+When run rises in cycle s, it forms the duty with the model's Vout/Vin from
+the measured output register of cycle s - 1 (sat(dac - 2 err), from the DAC
+port and the last accepted sample) and from Vin as the front end shows it
+four cycles after its result at the port. The first sample whose port cycle
+is s + 17 or later runs a DUTY frame with that duty. The protection tests take
+the checker off a rail before a fault, so only ``top_restart_loaded`` checks
+a hiccup restart this way, by starting the checker again in the off time.
 
 Transient engine, phase manager and balance
 -------------------------------------------

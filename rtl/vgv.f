@@ -48,6 +48,7 @@ rtl/prot/vgv_prot_log.sv
 rtl/prot/vgv_prot_rail.sv
 rtl/prot/vgv_prot.sv
 rtl/ref/vgv_ref.sv
+rtl/ref/vgv_ref_start.sv
 rtl/tlm/vgv_tlm_pkg.sv
 rtl/tlm/vgv_tlm_avg.sv
 rtl/tlm/vgv_tlm_energy.sv

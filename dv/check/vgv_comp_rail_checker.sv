@@ -22,7 +22,11 @@ module vgv_comp_rail_checker
     input state_t                     sum_q,
     input ps_t                        ps_q,
     input ps_t                        ps_alt_q,
-    input logic                       pending_q
+    input logic                       pending_q,
+    input logic                       preload_req,
+    input logic                       preload_use_duty,
+    input duty_t                      preload_duty,
+    input duty_t                      duty_in_q
 );
 
   logic normal_update;
@@ -53,6 +57,41 @@ module vgv_comp_rail_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       normal_update && flag_lo && in_bounds |-> integ_next >= integ_q);
 
+  // DUTY PRELOAD
+  // The integrator takes the bounded duty, which is how a start lands on the output it finds.
+  wide_t duty_wide;
+  wide_t duty_bounded;
+
+  assign duty_wide = WIDE_W'({1'b0, duty_in_q}) <<< DUTY_SHIFT;
+  assign duty_bounded = (duty_wide > bound_hi) ? bound_hi : (duty_wide < bound_lo) ? bound_lo :
+      duty_wide;
+
+  a_duty_preload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run && slot_q[4] && (mode_q == MODE_DUTY) |-> WIDE_W'(integ_next) == duty_bounded);
+
+  // The first frame after a DUTY request takes that duty unless a newer request came.
+  duty_t requested_q;
+  logic  requested_duty_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !run) begin
+      requested_duty_q <= 1'b0;
+      requested_q      <= '0;
+    end else if (preload_req) begin
+      requested_duty_q <= preload_use_duty;
+      requested_q      <= preload_duty;
+    end else if (slot_q[1] && mode_q != MODE_FROZEN) begin
+      requested_duty_q <= 1'b0;
+    end
+  end
+
+  a_duty_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run && slot_q[1] && (mode_q != MODE_FROZEN) && $past(
+      requested_duty_q && !preload_req
+  ) |-> mode_q == MODE_DUTY && duty_in_q == requested_q);
+
   // OFF STATE
   a_off_cleared :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -81,5 +120,9 @@ bind vgv_comp_rail vgv_comp_rail_checker u_rail_checker (
     .sum_q     (sum_q),
     .ps_q      (ps_q),
     .ps_alt_q  (ps_alt_q),
-    .pending_q (pending_q)
+    .pending_q (pending_q),
+    .preload_req(preload_req),
+    .preload_use_duty(preload_use_duty),
+    .preload_duty(preload_duty),
+    .duty_in_q (duty_in_q)
 );

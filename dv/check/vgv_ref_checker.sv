@@ -11,10 +11,27 @@ module vgv_ref_checker
     input logic        [NUM_RAILS-1:0] vid_valid,
     input logic        [NUM_RAILS-1:0] vid_fast,
     input logic        [NUM_RAILS-1:0] shutdown,
-    input logic        [NUM_RAILS-1:0] run
+    input logic        [NUM_RAILS-1:0] run,
+    input dac_t                        meas_q      [NUM_RAILS],
+    input dac_t                        target_q    [NUM_RAILS],
+    input vt_t                         vin,
+    input logic        [NUM_RAILS-1:0] start,
+    input duty_t       [NUM_RAILS-1:0] start_duty
 );
 
   localparam int STEP_MAX = SLEW_MAX * SLEW_UNIT;
+  localparam int START_DELAY = 18;  // start request after the first cycle of soft start
+  localparam int FLOOR_SHIFT = 4;
+  localparam int START_MARGIN = 16;
+
+  // Vout / Vin from the operands, by a divide that only the checker may use
+  function automatic duty_t start_duty_of(input dac_t measured, input vt_t vin_code);
+    longint quotient;
+    if (vin_code == '0) return '0;
+    if (longint'(measured) >= 20 * longint'(vin_code)) return '1;
+    quotient = (longint'(measured) << 16) / (20 * longint'(vin_code));
+    return duty_t'(quotient);
+  endfunction
 
   function automatic int step_of(input logic [5:0] code);
     int clamped;
@@ -95,6 +112,86 @@ module vgv_ref_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         run[r] == (state_q[r] inside {RAIL_SOFTSTART, RAIL_REGULATE, RAIL_STOP}))
     else $error("rail %0d: run does not match the state", r);
+
+    // SHAPED SOFT START
+    // A move that stays in soft start is never below the floor step, so the ramp ends.
+    int floor_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) floor_q <= 0;
+      else floor_q <= step_of(refc_q.ss_slew) >> FLOOR_SHIFT;
+    end
+
+    a_taper_floor :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && prev_state_q == RAIL_SOFTSTART && state_q[r] == RAIL_SOFTSTART && move != 0 |->
+        move >= longint'(floor_q) || move <= -longint'(floor_q))
+    else $error("rail %0d: soft-start move %0d below the floor %0d", r, move, floor_q);
+
+    // START PRELOAD
+    // A soft-start entry asks for the duty of the measured output when that is below the boot
+    // target by more than the margin, and a regulate entry always asks for the duty of the target.
+    logic  entry_start;
+    logic  entry_regulate;
+    int    since_q;
+    int    since;
+    dac_t  measured_q;
+    dac_t  target_level_q;
+    vt_t   vin_q;
+    dac_t  start_measured_q;
+    vt_t   start_vin_q;
+    logic  start_wanted_q;
+    logic  wanted;
+
+    assign entry_start = state_q[r] == RAIL_SOFTSTART && prev_state_q != RAIL_SOFTSTART;
+    assign entry_regulate = state_q[r] == RAIL_REGULATE && prev_state_q == RAIL_SOFTSTART;
+    assign since = (entry_start || entry_regulate) ? 0 : since_q + 1;
+    assign wanted = entry_regulate ||
+        (int'(measured_q) < int'(refc_q.boot_target) - START_MARGIN);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        since_q          <= START_DELAY + 1;
+        measured_q       <= '0;
+        target_level_q   <= '0;
+        vin_q            <= '0;
+        start_measured_q <= '0;
+        start_vin_q      <= '0;
+        start_wanted_q   <= 1'b0;
+      end else begin
+        since_q        <= (since > START_DELAY) ? START_DELAY + 1 : since;
+        measured_q     <= meas_q[r];
+        target_level_q <= target_q[r];
+        vin_q          <= vin;
+        if (entry_start || entry_regulate) begin
+          start_measured_q <= entry_regulate ? target_level_q : measured_q;
+          start_vin_q      <= vin_q;
+          start_wanted_q   <= wanted;
+        end
+      end
+    end
+
+    a_start_time :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) |-> start[r] == (since == START_DELAY && start_wanted_q))
+    else $error("rail %0d: start preload %0d, %0d cycles after soft start", r, start[r], since);
+
+    a_start_duty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        start[r] |-> start_duty[r] == start_duty_of(start_measured_q, start_vin_q))
+    else
+      $error(
+          "rail %0d: start duty %0d, Vout code %0d and Vin code %0d give %0d",
+          r,
+          start_duty[r],
+          start_measured_q,
+          start_vin_q,
+          start_duty_of(
+              start_measured_q, start_vin_q
+          )
+      );
   end
 
 endmodule
@@ -109,5 +206,10 @@ bind vgv_ref vgv_ref_checker u_ref_checker (
     .vid_valid   (vid.valid),
     .vid_fast    (vid.fast),
     .shutdown    (safe.shutdown),
-    .run         (rail.run)
+    .run         (rail.run),
+    .meas_q      (meas_q),
+    .target_q    (target_q),
+    .vin         (meas.vin),
+    .start       (rail.start),
+    .start_duty  (rail.start_duty)
 );

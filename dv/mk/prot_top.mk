@@ -5,3 +5,4 @@ $(foreach t,$(PROT_TOP_TESTS),$(eval top_$(t).top := tb_top))
 $(foreach t,$(PROT_TOP_TESTS),$(eval top_$(t).f := dv/tb/tb_top.f))
 $(foreach t,$(PROT_TOP_TESTS),$(eval top_$(t).args := +test=$(t)))
 top_prot_sequence.builds := default
+top_prot_random.args := +test=prot_random +seed=1

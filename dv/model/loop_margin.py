@@ -59,36 +59,70 @@ def range_set(high):
     return (round(ki), round(b0), round(b1), round(pole * 2**16), 0)
 
 
+# Sets file of the testbench: five integers a line, '#' starts a comment
+def read_sets(path):
+    sets = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split("#")[0].split()
+            if not fields:
+                continue
+            if len(fields) != 5:
+                raise SystemExit(f"{path}: not five coefficients: {line.strip()}")
+            sets.append(tuple(int(field) for field in fields))
+    if not sets:
+        raise SystemExit(f"{path}: no coefficient sets")
+    return sets
+
+
+# Lowest margin of one set over the counts and periods, None when a loop
+# has no crossover
+def lowest_margin(coefficients, counts, periods):
+    print("set", *coefficients)
+    worst = None
+    for period in periods:
+        for phases in counts:
+            freq, degrees = margin(coefficients, phases, period)
+            if freq is None:
+                print(f"P {period} N {phases}: no crossover")
+                return None
+            print(f"P {period} N {phases}: crossover {freq / 1e3:.1f} kHz, margin {degrees:.1f} deg")
+            if worst is None or degrees < worst:
+                worst = degrees
+    print(f"lowest margin {worst:.1f} deg")
+    return worst
+
+
 def main():
     parser = argparse.ArgumentParser(description="Phase margin of a coefficient set per count")
     parser.add_argument("set", nargs="*", type=int, help="ki b0 b1 a1 a2")
     parser.add_argument("--range", type=int, metavar="HIGH",
                         help="use the range set for counts 1 to HIGH")
+    parser.add_argument("--sets", metavar="FILE", help="check every set of a testbench file")
+    parser.add_argument("--counts", nargs="+", type=int, default=None,
+                        help="phase counts (default 1 to 8, or 1 to HIGH)")
     parser.add_argument("--periods", nargs="+", type=int, default=[640, 1067])
     parser.add_argument("--bound", type=float, default=None,
                         help="fail below this margin in degrees")
     args = parser.parse_args()
-    low, high = 1, 8
+    high = 8
     if args.range:
         high = args.range
-        coefficients = range_set(high)
+        sets = [range_set(high)]
+    elif args.sets:
+        sets = read_sets(args.sets)
     elif len(args.set) == 5:
-        coefficients = tuple(args.set)
+        sets = [tuple(args.set)]
     else:
-        parser.error("give five coefficients or --range")
-    print("set", *coefficients)
-    worst = None
-    for period in args.periods:
-        for phases in range(low, high + 1):
-            freq, degrees = margin(coefficients, phases, period)
-            if freq is None:
-                print(f"P {period} N {phases}: no crossover")
-                continue
-            print(f"P {period} N {phases}: crossover {freq / 1e3:.1f} kHz, margin {degrees:.1f} deg")
-            if worst is None or degrees < worst:
-                worst = degrees
-    print(f"lowest margin {worst:.1f} deg")
-    if args.bound is not None and (worst is None or worst < args.bound):
+        parser.error("give five coefficients, --range or --sets")
+    counts = args.counts or list(range(1, high + 1))
+    failed = 0
+    for coefficients in sets:
+        worst = lowest_margin(coefficients, counts, args.periods)
+        if args.bound is not None and (worst is None or worst < args.bound):
+            print(f"below the bound of {args.bound:.0f} deg")
+            failed += 1
+    if failed:
         raise SystemExit(1)
 
 

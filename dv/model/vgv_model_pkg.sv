@@ -38,6 +38,7 @@ package vgv_model_pkg;
     dac_t        measured;  // registered sat(dac - 2 err) of the previous cycle
     err_t        err;       // sample register
     logic        stale;
+    logic [3:0]  taper;     // ss_taper of the previous cycle
   } ramp_in_t;
 
   function automatic wide_t ramp_step_size(int unsigned slew_code);
@@ -56,6 +57,20 @@ package vgv_model_pkg;
     return ref_t'(now - step);
   endfunction
 
+  // Soft-start step: the distance of the shifted reference and target, held
+  // between s/16 and s. The shift is applied to each value before the
+  // difference, so the low bits of the two do not cancel.
+  function automatic wide_t taper_step(ref_t vref, ref_t target, wide_t step, logic [3:0] taper);
+    wide_t distance;
+    wide_t floor_step;
+    distance = wide_t'(target >> taper) - wide_t'(vref >> taper);
+    if (distance < 0) distance = -distance;
+    floor_step = step >>> 4;
+    if (distance >= step) return step;
+    if (distance <= floor_step) return floor_step;
+    return distance;
+  endfunction
+
   // Measured output in DAC LSB, also the absolute voltage seen by protection
   function automatic dac_t vout_code(dac_t dac, err_t err);
     return dac_t'(clamp_range(wide_t'(dac) - 2 * wide_t'(err), 0, (1 << DAC_W) - 1));
@@ -65,6 +80,7 @@ package vgv_model_pkg;
   function automatic ref_t ramp_update(ref_t vref, ramp_in_t in, ref_cfg_t cfg);
     ref_t        goal;
     int unsigned slew;
+    wide_t       step;
     ref_t        next;
 
     case (in.state)
@@ -89,7 +105,9 @@ package vgv_model_pkg;
     // Pre-bias tracking stops while samples are missing
     if (in.stale && !(in.state inside {RAIL_SOFTSTART, RAIL_REGULATE, RAIL_STOP})) return vref;
 
-    next = ramp_toward(vref, goal, ramp_step_size(slew));
+    step = ramp_step_size(slew);
+    if (in.state == RAIL_SOFTSTART) step = taper_step(vref, goal, step, in.taper);
+    next = ramp_toward(vref, goal, step);
 
     if (ramp_paused(vref, next, in)) return vref;
     return next;
@@ -117,6 +135,19 @@ package vgv_model_pkg;
     wide_t applied;
     applied = (state inside {RAIL_REGULATE, RAIL_STOP}) ? droop : 0;
     return dac_t'(clamp_range(wide_t'(vref[REF_W-1:REF_FRAC_W]) - applied, 0, (1 << DAC_W) - 1));
+  endfunction
+
+  // START PRELOAD
+  localparam int unsigned START_DELAY = 18;  // soft-start entry to the preload request
+
+  // Duty Vout / Vin in 2^-16 of the period, from the measured output (0.5 mV)
+  // and meas.vin (10 mV) of the cycle before the soft-start entry
+  function automatic duty_t start_duty(dac_t measured, logic [11:0] vin);
+    wide_t divisor;
+    divisor = 20 * wide_t'(vin);
+    if (vin == '0) return '0;
+    if (wide_t'(measured) >= divisor) return '1;
+    return duty_t'((wide_t'(measured) <<< 16) / divisor);
   endfunction
 
   // ---------------------------------------------------------------------

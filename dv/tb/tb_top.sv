@@ -292,8 +292,15 @@ module tb_top
       .err_data,
       .frozen(atr_frozen),
       .settle(atr_settle),
-      .run   (dut.rail_if.run),
-      .edge_q(edge_probe)
+      .run     (dut.rail_if.run),
+      .state   (dut.rail_if.state),
+      .vref    (dut.rail_if.vref),
+      .refc    (dut.cfg_if.refc),
+      .edge_q  (edge_probe),
+      .dac     (dac_code),
+      .vt_valid(vt_rsp_valid),
+      .vt_chan (vt_rsp_chan),
+      .vt_data (vt_rsp_data)
   );
 
   // Blanking cuts pulses regardless of min on, so pulses cut by an unload are
@@ -863,6 +870,7 @@ module tb_top
   `include "tb_top_cbc_tests.svh"
   `include "tb_top_prot_start_tests.svh"
   `include "tb_top_cover_tests.svh"
+  `include "tb_top_restart_tests.svh"
 
   initial begin
     for (int r = 0; r < NUM_RAILS; r++) begin

@@ -723,10 +723,13 @@ task automatic test_prot_random();
   int seed;
   int flags_set = 0;
   int rail_faults = 0;
+  bit [31:0] fingerprint = 0;  // fingerprint of the drawn kinds and rails
   longint stop_cycle;
   bit seen;
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
-  void'($urandom(seed));
+  process::self().srandom(seed);
+  $display("prot_random seed %0d", seed);
+  load_random_sets();
   bring_up();
   use_backpressure();
   order_enable = rail_used;
@@ -747,7 +750,9 @@ task automatic test_prot_random();
   stop_cycle = ended_cycle() + 320 * 250;
   while (ended_cycle() < stop_cycle) begin
     automatic int rail = (rail_used[1] && $urandom_range(0, 1) == 1) ? 1 : 0;
-    case ($urandom_range(0, 9))
+    automatic int kind = $urandom_range(0, 9);
+    fingerprint = (fingerprint * 33) ^ 32'(kind * 2 + rail);
+    case (kind)
       0, 1, 2, 3: begin
         automatic int phase = $urandom_range(0, NUM_PHASES - 1);
         fork
@@ -782,7 +787,8 @@ task automatic test_prot_random();
     if (!seen) tb_error($sformatf("rail %0d did not return after the random faults", r));
   end
   exempt = '0;
-  $display("random faults: %0d stage flags, %0d over-voltage samples", flags_set, rail_faults);
+  $display("random faults: seed %0d, %0d stage flags, %0d over-voltage samples, fingerprint %08x",
+           seed, flags_set, rail_faults, fingerprint);
   run_us(40.0);
   check_regulation(rail_used, 10.0, 6.0, "after the random faults");
 endtask

@@ -319,7 +319,36 @@ task automatic test_vid_down_light();
 endtask
 
 // RANDOM TRAFFIC ON A FIXED SEED
+// The coefficient sets of the random tests live in a case file, so that
+// loop_margin checks the same lines that the tests load.
+localparam string RANDOM_SETS_FILE = "dv/tests/cases/random_coefficients.txt";
 coefficients_t random_sets[3];
+
+task automatic load_random_sets();
+  int handle;
+  int count = 0;
+  string line;
+  coefficients_t c;
+  handle = $fopen(RANDOM_SETS_FILE, "r");
+  if (handle == 0) begin
+    tb_error({"cannot open ", RANDOM_SETS_FILE});
+    return;
+  end
+  while (!$feof(handle)) begin
+    line = "";
+    void'($fgets(line, handle));
+    if (line.len() == 0 || line.substr(0, 0) == "#") continue;
+    if ($sscanf(line, "%d %d %d %d %d", c.ki, c.b0, c.b1, c.a1, c.a2) != 5) continue;
+    if (count < 3) random_sets[count] = c;
+    count++;
+  end
+  $fclose(handle);
+  if (count != 3) tb_error($sformatf("%s holds %0d sets, not 3", RANDOM_SETS_FILE, count));
+  for (int k = 0; k < 3; k++)
+    $display("random set %0d: %0d %0d %0d %0d %0d", k, random_sets[k].ki, random_sets[k].b0,
+             random_sets[k].b1, random_sets[k].a1, random_sets[k].a2);
+  coefficients = random_sets[0];
+endtask
 
 task automatic swap_random_bank(int rail);
   int spare = bank_active[rail] ? 0 : 1;
@@ -353,14 +382,10 @@ task automatic random_traffic(int seed);
   int rail;
   int counts[6] = '{default: 0};
   longint stop_cycle;
-  void'($urandom(seed));
-  // Every set must be stable on the default plant with eight phases, because the
-  // final settle check judges regulation. A pole at a1 = 62000 with this gain left
-  // about -5 degrees of margin and the rail oscillated, so the third set keeps the
-  // default pole (about 66 degrees at 67 kHz).
-  random_sets[0] = default_coefficients();
-  random_sets[1] = '{ki: 10, b0: 24000, b1: -23925, a1: 63992, a2: 0};
-  random_sets[2] = '{ki: 24, b0: 34000, b1: -33880, a1: 63992, a2: 0};
+  // A $urandom(seed) call does not reseed the calling process in Verilator, so
+  // the process is seeded by srandom.
+  process::self().srandom(seed);
+  load_random_sets();
   err_adc.sample_phase[1] = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 7);
   for (int r = 0; r < NUM_RAILS; r++) begin
     setup[r].r_ll = $urandom_range(16, 64);

@@ -589,7 +589,7 @@ task automatic test_regs();
       '{R_PWM_DEAD, 32'h0000_2020},
       '{R_REF_TARGET, 32'h050A_0640},
       '{R_REF_LL, 32'h0003_0000},
-      '{R_REF_SEQ, 32'h0},
+      '{R_REF_SEQ, 32'h0080_0000},
       '{R_AFE, 32'h0008_0C00},
       '{R_COMP_INT, 32'h3000_0000},
       '{R_PHM_CTRL, 32'h1001_0800},

@@ -10,7 +10,14 @@ module vgv_edge_checker
     input logic  [ NUM_RAILS-1:0] frozen,     // the sample falls in a transient event
     input logic  [ NUM_RAILS-1:0] settle,     // the sample holds the integrator after an event
     input logic  [ NUM_RAILS-1:0] run,
-    input time_t [NUM_PHASES-1:0] edge_q
+    input rail_state_e [NUM_RAILS-1:0] state,
+    input dac_t  [ NUM_RAILS-1:0] vref,
+    input ref_cfg_t [NUM_RAILS-1:0] refc,
+    input time_t [NUM_PHASES-1:0] edge_q,
+    input dac_t  [ NUM_RAILS-1:0] dac,
+    input logic                   vt_valid,
+    input logic                   vt_chan,
+    input vt_t                    vt_data
 );
 
   localparam int MAX_CANDIDATES = 24;
@@ -42,6 +49,9 @@ module vgv_edge_checker
   longint      start_deadline [NUM_RAILS];  // last port cycle at which run may rise
   longint      change_latest  [NUM_RAILS];  // first port cycle that must see the change
   bit          preload_open   [NUM_RAILS] = '{default: 1'b0};  // a KEEP preload may come
+  int          err_trim       [NUM_RAILS] = '{default: 0};  // offset trim of the front end
+  int          vin_gain = 1024;
+  int          vin_offset = 0;
 
   // STATE
   typedef candidate_t reading_queue_t[$];
@@ -53,6 +63,7 @@ module vgv_edge_checker
   longint         changes_seen    [NUM_RAILS] = '{default: 0};
   longint         changes_taken   [NUM_RAILS] = '{default: 0};
   longint         frozen_checked  [NUM_RAILS] = '{default: 0};
+  longint         start_preloads  [NUM_RAILS] = '{default: 0};
   longint         dropped         [NUM_RAILS] = '{default: 0};  // samples closer than 8 cycles
   longint         mismatches = 0;
   int             largest_set = 0;
@@ -80,6 +91,7 @@ module vgv_edge_checker
     idle.prior = '0;
     idle.expected = '0;
     config_now[rail] = cfg;
+    err_trim[rail] = cfg.err_offset;
     change_open[rail] = 1'b0;
     stop_open[rail] = 1'b0;
     start_open[rail] = 1'b1;
@@ -183,6 +195,37 @@ module vgv_edge_checker
     preload_open[rail] = 1'b0;
   endfunction
 
+  // START PRELOAD
+  // An entry into soft start that finds the output more than 16 codes below the
+  // boot target, and every entry into regulate from soft start, request a DUTY
+  // preload 18 cycles later; a later entry within those cycles cancels the
+  // request. The first frame from the request cycle on takes it. The frame of a
+  // port sample starts a cycle after the port, and a request while run is low is
+  // lost. A request made in regulate holds the integrator in the frames of the
+  // following 4096 cycles.
+  localparam int START_MARGIN = 16;
+  localparam int START_HOLD = 4096;
+  bit     start_due    [NUM_RAILS] = '{default: 1'b0};  // an entry waits for its request cycle
+  longint start_due_at [NUM_RAILS];
+  duty_t  start_due_value[NUM_RAILS];
+  bit     start_due_hold[NUM_RAILS];
+  longint hold_first   [NUM_RAILS] = '{default: -1};  // port cycles whose frames hold
+  longint hold_last    [NUM_RAILS] = '{default: -2};
+  rail_state_e state_seen[NUM_RAILS] = '{default: RAIL_OFF};
+  dac_t   boot_seen    [NUM_RAILS] = '{default: '0};
+  bit     start_pending[NUM_RAILS] = '{default: 1'b0};
+  longint start_from   [NUM_RAILS];  // first port cycle whose frame takes the request
+  longint start_until  [NUM_RAILS];  // run fell here, so later frames do not
+  duty_t  start_value  [NUM_RAILS];
+
+  function automatic bit start_taken(int rail, longint port_cycle, bit frozen_frame);
+    if (!start_pending[rail] || frozen_frame || port_cycle < start_from[rail]) return 1'b0;
+    start_pending[rail] = 1'b0;
+    if (port_cycle + 1 >= start_until[rail]) return 1'b0;
+    start_preloads[rail]++;
+    return 1'b1;
+  endfunction
+
   // MODEL STEP
   function automatic rail_cfg_t config_of(int rail, candidate_t c);
     return c.changed ? config_next[rail] : config_now[rail];
@@ -194,14 +237,15 @@ module vgv_edge_checker
 
   // On-time and frame of one sample; returns the new edge value
   function automatic candidate_t advance(int rail, candidate_t c, err_t raw,
-                                        frame_mode_e mode = FRAME_NORMAL, bit hold = 1'b0);
+                                        frame_mode_e mode = FRAME_NORMAL, bit hold = 1'b0,
+                                        duty_t duty = '0);
     rail_cfg_t   cfg = config_of(rail, c);
     coef_bank_t  bank = cfg.bank[cfg.bank_sel];
     err_t        err = trimmed(raw, cfg.err_offset);
     comp_fast_t  fast;
     comp_frame_t frame;
     fast = comp_fast(c.state, err, bank, cfg.pwm.period, cfg.pwm);
-    frame = comp_frame(c.state, err, bank, mode, fast.flag_hi, fast.flag_lo, '0, cfg.limits,
+    frame = comp_frame(c.state, err, bank, mode, fast.flag_hi, fast.flag_lo, duty, cfg.limits,
                        hold);
     c.prior = c.expected;
     c.expected = edge_value(fast.ontime, '0, fast.max_on, edge_min(cfg.pwm));
@@ -231,6 +275,8 @@ module vgv_edge_checker
   function automatic void branch(int rail, longint port_cycle, err_t raw, bit frozen_frame,
                                   bit settle_frame);
     candidate_t grown[$];
+    frame_mode_e mode = FRAME_NORMAL;
+    if (start_taken(rail, port_cycle, frozen_frame)) mode = FRAME_DUTY;
     options.delete();
     foreach (candidates[rail][k]) begin
       automatic candidate_t c = candidates[rail][k];
@@ -245,7 +291,7 @@ module vgv_edge_checker
       automatic candidate_t c = grown[k];
       if (c.running) begin
         options.push_back(frozen_frame ? freeze(rail, c, raw) :
-                              advance(rail, c, raw, FRAME_NORMAL, settle_frame));
+                              advance(rail, c, raw, mode, settle_frame, start_value[rail]));
         if (preload_open[rail] && !c.preloaded && !frozen_frame) begin
           automatic candidate_t keep = advance(rail, c, raw, FRAME_KEEP);
           keep.preloaded = 1'b1;
@@ -262,7 +308,7 @@ module vgv_edge_checker
           c.running = 1'b1;
           c.fresh   = 1'b1;
           c.state   = '0;
-          options.push_back(advance(rail, c, raw, FRAME_NORMAL, settle_frame));
+          options.push_back(advance(rail, c, raw, mode, settle_frame, start_value[rail]));
         end
       end
     end
@@ -391,17 +437,92 @@ module vgv_edge_checker
     run_before <= rst_n ? run : '0;
   end
 
+  // Operands of the start preload as the reference unit sees them: the
+  // measured output register sat(dac - 2 err) of the cycle before the entry,
+  // and Vin four cycles after its result at the port.
+  err_t   sample_reg   [NUM_RAILS];
+  dac_t   measured     [NUM_RAILS][2];  // registered values of this and the previous cycle
+  logic [11:0] vin_now = '0;
+  logic [11:0] vin_before = '0;
+  longint vin_due[$];
+  logic [11:0] vin_next[$];
+  logic [NUM_RAILS-1:0] run_seen = '0;
+
+  function automatic logic [11:0] vin_code(vt_t code);
+    longint value = ((longint'(code) - longint'(vin_offset)) * longint'(vin_gain)) >>> 10;
+    return 12'(saturate(int'(value), 0, 4095));
+  endfunction
+
+  function automatic void track_start();
+    vin_before = vin_now;
+    while (vin_due.size() != 0 && vin_due[0] <= cycle) begin
+      vin_now = vin_next[0];
+      void'(vin_due.pop_front());
+      void'(vin_next.pop_front());
+    end
+    if (vt_valid && !vt_chan) begin
+      vin_due.push_back(cycle + 4);
+      vin_next.push_back(vin_code(vt_data));
+    end
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      automatic bit entry_start = state[r] == RAIL_SOFTSTART && state_seen[r] != RAIL_SOFTSTART;
+      automatic bit entry_regulate = state[r] == RAIL_REGULATE && state_seen[r] == RAIL_SOFTSTART;
+      if (entry_start || entry_regulate) begin
+        start_due[r] = entry_regulate ||
+            (int'(measured[r][1]) < int'(boot_seen[r]) - START_MARGIN);
+        start_due_at[r] = cycle + longint'(START_DELAY);
+        start_due_value[r] = start_duty(entry_regulate ? vref[r] : measured[r][1],
+                                        vin_before);
+        start_due_hold[r] = entry_regulate;
+      end
+      if (start_due[r] && cycle == start_due_at[r]) begin
+        start_due[r] = 1'b0;
+        if (run[r]) begin
+          start_pending[r] = 1'b1;
+          start_from[r] = cycle - 1;
+          start_until[r] = longint'(1) <<< 62;
+          start_value[r] = start_due_value[r];
+          if (start_due_hold[r]) begin
+            hold_first[r] = cycle;
+            hold_last[r] = cycle + longint'(START_HOLD) - 1;
+          end
+        end
+      end
+      if (!run[r] && run_seen[r] && start_pending[r] && start_until[r] > cycle)
+        start_until[r] = cycle;
+      if (!run[r]) hold_last[r] = -2;
+      state_seen[r] = state[r];
+      boot_seen[r] = refc[r].boot_target;
+      measured[r][1] = measured[r][0];
+      measured[r][0] = vout_code(dac[r], sample_reg[r]);
+    end
+    run_seen = run;
+  endfunction
+
   always @(posedge clk) begin
     automatic pending_t sample;
     automatic logic [NUM_RAILS-1:0] accepted;
     cycle++;
     if (!rst_n) begin
       pending.delete();
+      vin_due.delete();
+      vin_next.delete();
+      vin_now = '0;
+      vin_before = '0;
+      run_seen = '0;
       for (int r = 0; r < NUM_RAILS; r++) begin
         forget(r);
         last_accepted[r] = -1;
+        sample_reg[r] = '0;
+        measured[r] = '{default: '0};
+        start_pending[r] = 1'b0;
+        start_due[r] = 1'b0;
+        hold_last[r] = -2;
+        state_seen[r] = RAIL_OFF;
+        boot_seen[r] = '0;
       end
     end else begin
+      track_start();
 
       // samples due now
       for (int k = 0; k < pending.size(); k++) if (pending[k].due == cycle) check(pending[k]);
@@ -420,13 +541,14 @@ module vgv_edge_checker
         end
         last_accepted[r] = cycle;
         accepted[r] = 1'b1;
+        sample_reg[r] = trimmed(err_data[r], err_trim[r]);
 
         sample.due = cycle + WRITE_DELAY + ((r == 1 && accepted[0]) ? 1 : 0);
         sample.rail = r;
         sample.err = err_data[r];
         sample.port_cycle = cycle;
         sample.frozen = frozen[r];
-        sample.settle = settle[r];
+        sample.settle = settle[r] || (cycle >= hold_first[r] && cycle <= hold_last[r]);
         pending.push_back(sample);
       end
     end
@@ -441,6 +563,7 @@ module vgv_edge_checker
              changes_seen[0], changes_seen[1], largest_set);
     if (dropped[0] + dropped[1] > 0)
       $display("edge check: close samples dropped %0d/%0d", dropped[0], dropped[1]);
+    $display("edge check: start preloads %0d/%0d", start_preloads[0], start_preloads[1]);
     if (frozen_checked[0] + frozen_checked[1] > 0)
       $display("edge check: frozen samples %0d/%0d", frozen_checked[0], frozen_checked[1]);
   endfunction

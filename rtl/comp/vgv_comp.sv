@@ -37,10 +37,14 @@ module vgv_comp
   logic  [NUM_RAILS-1:0]      int_bound;
   duty_t [NUM_RAILS-1:0]      duty;
 
-  // Rail 1 bits of start and send_b go unread when RAIL1_EN is 0.
+  // Rail 1 bits of start, send_b and the preload go unread when RAIL1_EN is 0.
   /* verilator lint_off UNUSEDSIGNAL */
   logic  [NUM_RAILS-1:0]      start;
   logic  [NUM_RAILS-1:0]      send_b;
+  logic  [NUM_RAILS-1:0]      preload_req;
+  logic  [NUM_RAILS-1:0]      preload_use_duty;
+  duty_t [NUM_RAILS-1:0]      preload_duty;
+  logic  [NUM_RAILS-1:0]      settle;
   /* verilator lint_on UNUSEDSIGNAL */
   logic  [NUM_RAILS-1:0]      flag_hi;
   logic  [NUM_RAILS-1:0]      flag_lo;
@@ -53,6 +57,34 @@ module vgv_comp
       sample_valid[r] = sample_if.valid[r];
       run[r]          = rail_if.run[r];
     end
+  end
+
+  // PRELOAD SOURCES
+  // The start preload of the reference unit wins over a phase-manager preload in the same
+  // cycle. A later request of either kind replaces a pending one.
+  always_comb begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      preload_req[r]      = preload_if.req[r] || rail_if.start[r];
+      preload_use_duty[r] = preload_if.use_duty[r] || rail_if.start[r];
+      preload_duty[r]     = rail_if.start[r] ? rail_if.start_duty[r] : preload_if.duty[r];
+    end
+  end
+
+  // INTEGRATOR HOLD AFTER SOFT START
+  // The start preload at the end of soft start meets phases that enter forced CCM with no
+  // inductor current at light load, so their first periods carry half a ripple of extra current
+  // each. The integrator holds its preloaded duty while the PD terms ride out that overshoot,
+  // because winding down on it would leave a slow undershoot behind.
+  logic [START_HOLD_W-1:0] hold_q [NUM_RAILS];
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_hold
+    always_ff @(posedge clk) begin
+      if (!rst_n || !run[r]) hold_q[r] <= '0;
+      else if (rail_if.start[r] && rail_if.ss_done[r]) hold_q[r] <= START_HOLD_W'(START_HOLD);
+      else if (hold_q[r] != '0) hold_q[r] <= hold_q[r] - 1'b1;
+    end
+
+    assign settle[r] = atr_if.settle[r] || (hold_q[r] != '0);
   end
 
   // FRAME START
@@ -99,13 +131,13 @@ module vgv_comp
           .start_err          (sample_if.err[r]),
           .start_bank         (cfg_if.bank_sel[r]),
           .start_frozen       (atr_if.active[r]),
-          .start_settle       (atr_if.settle[r]),
+          .start_settle       (settle[r]),
           .send_b             (send_b[r]),
           .flag_hi            (flag_hi[r]),
           .flag_lo            (flag_lo[r]),
-          .preload_req        (preload_if.req[r]),
-          .preload_use_duty   (preload_if.use_duty[r]),
-          .preload_duty       (preload_if.duty[r]),
+          .preload_req        (preload_req[r]),
+          .preload_use_duty   (preload_use_duty[r]),
+          .preload_duty       (preload_duty[r]),
           .table_req          (table_if.req[r]),
           .table_period       (table_if.period[r]),
           .apply              (ontime_if.apply[r]),

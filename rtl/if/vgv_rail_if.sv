@@ -9,7 +9,9 @@ interface vgv_rail_if;
   logic [NUM_RAILS-1:0]        settled;  // strobe when a ramp reaches its target
   dac_t [NUM_RAILS-1:0]        dac;  // code at the DAC port
   dac_t [NUM_RAILS-1:0]        vref;  // reference before the load line
+  logic [NUM_RAILS-1:0]        start;  // strobe, start preload of the compensator
+  duty_t [NUM_RAILS-1:0]       start_duty;  // Vout / Vin when the rail started
 
-  modport ref_out(output state, run, ss_done, ramp_busy, settled, dac, vref);
-  modport sink(input state, run, ss_done, ramp_busy, settled, dac, vref);
+  modport ref_out(output state, run, ss_done, ramp_busy, settled, dac, vref, start, start_duty);
+  modport sink(input state, run, ss_done, ramp_busy, settled, dac, vref, start, start_duty);
 endinterface

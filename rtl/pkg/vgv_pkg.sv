@@ -153,6 +153,7 @@ package vgv_pkg;
     logic [3:0]  ll_filter;  // load-line current filter shift
     logic        seq_after;  // rail 1 waits for rail 0 power-good
     logic [15:0] seq_delay;  // units of 256 cycles
+    logic [3:0]  ss_taper;  // soft-start taper shift, 0 for the plain ramp
   } ref_cfg_t;
 
   // Sense front end per rail
@@ -278,7 +279,8 @@ package vgv_pkg;
       r_ll: 10'd0,
       ll_filter: 4'd3,
       seq_after: 1'b0,
-      seq_delay: 16'd0
+      seq_delay: 16'd0,
+      ss_taper: 4'd8
   };
 
   localparam afe_rail_cfg_t AFE_RAIL_CFG_RESET = '{

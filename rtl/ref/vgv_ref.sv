@@ -23,6 +23,8 @@ module vgv_ref
   localparam logic [5:0] SLEW_FAST = 6'(SLEW_MAX);
   localparam logic [STEP_W-1:0] STEP_FAST = STEP_W'(SLEW_MAX * SLEW_UNIT);
   localparam err_t FALL_PAUSE = -err_t'(128);  // a falling ramp waits below this error
+  localparam int unsigned FLOOR_SHIFT = 4;  // last stretch of soft start at s / 16
+  localparam int unsigned START_MARGIN = 16;  // codes below the boot target for a start preload
 
   typedef logic [STEP_W-1:0] step_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
@@ -59,10 +61,13 @@ module vgv_ref
   logic                        settled_q     [NUM_RAILS];
   step_t                       step_ss_q     [NUM_RAILS];
   step_t                       step_reg_q    [NUM_RAILS];
+  logic        [          3:0] taper_q       [NUM_RAILS];
   dac_t                        meas_q        [NUM_RAILS];  // measured output in DAC codes
   filt_t                       filt_q        [NUM_RAILS];
   droop_t                      droop_q       [NUM_RAILS];
   dac_t                        dac_q         [NUM_RAILS];
+  logic                        start_q       [NUM_RAILS];
+  duty_t                       start_duty_q  [NUM_RAILS];
 
   // ---------------------------------------------------------------------
   // ORDERING BETWEEN RAILS
@@ -85,6 +90,17 @@ module vgv_ref
       diff_t                        over_dn;
       logic                         rising;
       logic                         falling;
+      logic                         shaped;
+      ref_t                         target_part;
+      ref_t                         vref_part;
+      step_t                        floor_step;
+      ref_t                         taper_move;
+      diff_t                        taper_up_full;
+      diff_t                        taper_dn_full;
+      diff_t                        taper_up_floor;
+      diff_t                        taper_dn_floor;
+      diff_t                        floor_up;
+      diff_t                        floor_dn;
       logic                         hold;
       logic                         reach;
       ref_t                         vref_next;
@@ -92,6 +108,12 @@ module vgv_ref
       logic                         settle;
       logic                         stop_cond;
       logic                         wait_done;
+      logic                         entry_start;
+      logic                         entry_regulate;
+      logic                         entry;
+      logic                         start_allow;
+      dac_t                         start_level;
+      logic signed [    MEAS_W-1:0] start_room;
       logic signed [    MEAS_W-1:0] measured;
       logic signed [   DROOP_W+1:0] dac_diff;
       logic signed [CUR_SUM_W+10:0] droop_product;
@@ -126,15 +148,52 @@ module vgv_ref
 
       assign hold = tracking ? sample.stale[r] : (falling && ($signed(sample.err[r]) < FALL_PAUSE));
 
+      // SOFT-START TAPER
+      // The taper is the difference of the shifted values, so the move and every compare are
+      // three-operand sums beside the distance instead of a shift after it.
+      assign shaped = (state_q[r] == RAIL_SOFTSTART);
+      assign target_part = ramp_target >> taper_q[r];
+      assign vref_part = vref_q[r] >> taper_q[r];
+      assign floor_step = step >> FLOOR_SHIFT;
+      assign taper_move = vref_q[r] + target_part - vref_part;
+      assign taper_up_full = diff_t'({1'b0, target_part}) - diff_t'({1'b0, vref_part})
+          - diff_t'({1'b0, step});
+      assign taper_dn_full = diff_t'({1'b0, target_part}) - diff_t'({1'b0, vref_part})
+          + diff_t'({1'b0, step});
+      assign taper_up_floor = diff_t'({1'b0, target_part}) - diff_t'({1'b0, vref_part})
+          - diff_t'({1'b0, floor_step});
+      assign taper_dn_floor = diff_t'({1'b0, target_part}) - diff_t'({1'b0, vref_part})
+          + diff_t'({1'b0, floor_step});
+      assign floor_up = diff - diff_t'({1'b0, floor_step});
+      assign floor_dn = diff + diff_t'({1'b0, floor_step});
+
+      // Between the floor and the full step the taper is far from the target, so that move
+      // lands on it only with a shift of 0.
       always_comb begin
         vref_next = vref_q[r];
         reach = (diff == 0);
         if (rising && !hold) begin
-          reach = (over_up <= 0);
-          vref_next = reach ? ramp_target : vref_q[r] + REF_W'(step);
+          if (!shaped || taper_up_full >= 0) begin
+            reach = (over_up <= 0);
+            vref_next = reach ? ramp_target : vref_q[r] + REF_W'(step);
+          end else if (taper_up_floor <= 0) begin
+            reach = (floor_up <= 0);
+            vref_next = reach ? ramp_target : vref_q[r] + REF_W'(floor_step);
+          end else begin
+            reach = (taper_q[r] == '0);
+            vref_next = taper_move;
+          end
         end else if (falling && !hold) begin
-          reach = (over_dn >= 0);
-          vref_next = reach ? ramp_target : vref_q[r] - REF_W'(step);
+          if (!shaped || taper_dn_full <= 0) begin
+            reach = (over_dn >= 0);
+            vref_next = reach ? ramp_target : vref_q[r] - REF_W'(step);
+          end else if (taper_dn_floor >= 0) begin
+            reach = (floor_dn >= 0);
+            vref_next = reach ? ramp_target : vref_q[r] - REF_W'(floor_step);
+          end else begin
+            reach = (taper_q[r] == '0);
+            vref_next = taper_move;
+          end
         end
       end
 
@@ -233,15 +292,40 @@ module vgv_ref
         if (!rst_n) begin
           step_ss_q[r]  <= '0;
           step_reg_q[r] <= '0;
+          taper_q[r]    <= '0;
           meas_q[r]     <= '0;
         end else begin
           step_ss_q[r]  <= slew_step(cfg.refc[r].ss_slew);
           step_reg_q[r] <= slew_step(cfg.refc[r].slew);
+          taper_q[r]    <= cfg.refc[r].ss_taper;
           if (measured < 0) meas_q[r] <= '0;
           else if (measured > MEAS_W'(2 ** DAC_W - 1)) meas_q[r] <= '1;
           else meas_q[r] <= measured[DAC_W-1:0];
         end
       end
+
+      // START PRELOAD
+      // In diode emulation a light load needs far less than Vout / Vin, so a start that finds
+      // the output at its boot target waits for forced CCM at the end of soft start instead of
+      // pumping the output up.
+      assign entry_start = (state_next == RAIL_SOFTSTART) && (state_q[r] != RAIL_SOFTSTART);
+      assign entry_regulate = (state_next == RAIL_REGULATE) && (state_q[r] == RAIL_SOFTSTART);
+      assign entry = entry_start || entry_regulate;
+      assign start_room = MEAS_W'({1'b0, cfg.refc[r].boot_target}) - MEAS_W'({1'b0, meas_q[r]})
+          - MEAS_W'(START_MARGIN);
+      assign start_allow = entry_regulate || (start_room > 0);
+      assign start_level = entry_regulate ? target_q[r] : meas_q[r];
+
+      vgv_ref_start u_start (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .enter   (entry),
+          .allow   (start_allow),
+          .measured(start_level),
+          .vin     (meas.vin),
+          .start_q (start_q[r]),
+          .duty_q  (start_duty_q[r])
+      );
 
       // LOAD LINE AND DAC
       assign filt_decay = filt_q[r] >>> cfg.refc[r].ll_filter;
@@ -277,10 +361,13 @@ module vgv_ref
         settled_q[r]  <= 1'b0;
         step_ss_q[r]  <= '0;
         step_reg_q[r] <= '0;
+        taper_q[r]    <= '0;
         meas_q[r]     <= '0;
         filt_q[r]     <= '0;
         droop_q[r]    <= '0;
         dac_q[r]      <= '0;
+        start_q[r]      <= 1'b0;
+        start_duty_q[r] <= '0;
       end
     end
 
@@ -292,6 +379,8 @@ module vgv_ref
     assign rail.settled[r]   = settled_q[r];
     assign rail.dac[r]       = dac_q[r];
     assign rail.vref[r]      = vref_q[r][REF_W-1:REF_FRAC_W];
+    assign rail.start[r]     = start_q[r];
+    assign rail.start_duty[r] = start_duty_q[r];
   end
 
 endmodule

@@ -139,6 +139,9 @@ module tb_comp #(
   int unsigned hits_sat = 0;
   int unsigned hits_keep = 0;
   int unsigned hits_duty = 0;
+  int unsigned starts_taken = 0;
+  int unsigned starts_with_phm = 0;
+  int unsigned starts_lost = 0;  // requested while run was low
   int unsigned hits_frozen = 0;
   int unsigned applies = 0;
   int unsigned swaps = 0;
@@ -266,6 +269,8 @@ module tb_comp #(
     rail_if.settled = '0;
     rail_if.dac = '0;
     rail_if.vref = '0;
+    rail_if.start = '0;
+    rail_if.start_duty = '0;
   endtask
 
   // State of the model and of the modulator side after a reset
@@ -306,6 +311,7 @@ module tb_comp #(
       drive_and_model();
       @(negedge clk);
       preload_if.req = '0;
+      rail_if.start = '0;
       check_outputs();
       step_busy = 1'b0;
     end
@@ -444,11 +450,19 @@ module tb_comp #(
         model[r] = '0;
         preload_pending[r] = 1'b0;
         latest[r].valid = 1'b0;
+      end else if (rail_if.start[r]) begin
+        // the start preload wins over a phase-manager request in the same cycle
+        preload_pending[r] = 1'b1;
+        preload_use[r] = 1'b1;
+        preload_duty[r] = rail_if.start_duty[r];
+        starts_taken++;
+        if (preload_if.req[r]) starts_with_phm++;
       end else if (preload_if.req[r]) begin
         preload_pending[r] = 1'b1;
         preload_use[r] = preload_if.use_duty[r];
         preload_duty[r] = preload_if.duty[r];
       end
+      if (!run_now[r] && rail_if.start[r]) starts_lost++;
 
       // Stage B of a sample whose stage A was the previous cycle
       if (flight[r].busy && flight[r].stage_a == cycle - 1) begin
@@ -631,6 +645,18 @@ module tb_comp #(
     step();
   endtask
 
+  // Start preload of the reference unit, alone or with a phase-manager request
+  task automatic start_preload(int r, logic with_phm);
+    rail_if.start[r] = 1'b1;
+    rail_if.start_duty[r] = duty_t'($urandom() % 50000);
+    if (with_phm) begin
+      preload_if.req[r] = 1'b1;
+      preload_if.use_duty[r] = 1'($urandom() % 2);
+      preload_if.duty[r] = duty_t'($urandom() % 50000);
+    end
+    step();
+  endtask
+
   // Period change through the table handshake, with the active record first
   task automatic change_period(int r, coarse_t period);
     longint start;
@@ -685,6 +711,7 @@ module tb_comp #(
           set_run(r, 1'b1);
         end
         6: change_period(r, coarse_t'(rand_range(PERIOD_MIN, PERIOD_MAX)));
+        7: start_preload(r, $urandom() % 3 == 0);
         default: ;
       endcase
     end
@@ -700,6 +727,7 @@ module tb_comp #(
     OP_SWAP,
     OP_ATR,
     OP_PRELOAD,
+    OP_START,
     OP_LIMITS,
     OP_RUN,
     OP_RESET
@@ -721,6 +749,7 @@ module tb_comp #(
         OP_SWAP:    swap_bank(op_a, op_b[0], op_c[0]);
         OP_ATR:     atr_event(op_a, op_b);
         OP_PRELOAD: preload(op_a, op_b[0]);
+        OP_START:   start_preload(op_a, op_b[0]);
         OP_LIMITS:  new_limits(op_a);
         OP_RUN:     set_run(op_a, op_b[0]);
         default:    reset_dut(op_a);
@@ -817,7 +846,12 @@ module tb_comp #(
     for (int k = 0; k < 6; k++) begin
       run(OP_RUN, k % 2, 0);
       run(OP_TRAFFIC, rand_range(20, 200), 1000000);
+      run(OP_START, k % 2, 0);
       run(OP_RUN, k % 2, 1);
+      run(OP_STEPS, START_DELAY);
+      run(OP_START, k % 2, k % 4 < 2);
+      run(OP_TRAFFIC, rand_range(0, 20), 1000000);
+      run(OP_PRELOAD, k % 2, 1'b0);
       run(OP_TRAFFIC, 300, 1000000);
     end
 
@@ -863,9 +897,12 @@ module tb_comp #(
              hits_hi, hits_zero, hits_skip, hits_hold, hits_bound, hits_sat);
     $display("keep %0d, duty %0d, frozen %0d, swap with entry %0d, apply on-time checks %0d",
              hits_keep, hits_duty, hits_frozen, swap_with_atr, next_checked);
+    $display("start preloads %0d, with a phase-manager request %0d, with run low %0d",
+             starts_taken, starts_with_phm, starts_lost);
     if (hits_hi == 0 || hits_zero == 0 || hits_skip == 0 || hits_hold == 0 || hits_bound == 0 ||
         hits_keep == 0 || hits_duty == 0 || hits_frozen == 0 || swap_with_atr == 0 ||
-        applies < 3 || (RAIL1_EN && collisions == 0) || apply_in_flight == 0 || next_checked == 0)
+        applies < 3 || (RAIL1_EN && collisions == 0) || apply_in_flight == 0 || next_checked == 0 ||
+        starts_taken == 0 || starts_with_phm == 0 || starts_lost == 0)
       fail("a required case was not reached");
 
     if (errors != 0) begin

@@ -116,6 +116,24 @@ module tb_ref_smoke
   int                 droop_checks = 0;
   int                 pause_checks = 0;
 
+  // Start preload: a request 18 cycles after a soft-start entry that finds the
+  // measured output more than 16 codes below the boot target, with the duty
+  // from that output, and after every entry into regulate from soft start, with
+  // the duty from the target reached. Operands are those of the cycle before.
+  dac_t               model_measured_before[NUM_RAILS];  // register of the previous cycle
+  dac_t               target_before      [NUM_RAILS];
+  dac_t               boot_before        [NUM_RAILS];
+  logic [11:0]        vin_before = '0;
+  longint             start_at           [NUM_RAILS];
+  duty_t              start_expected     [NUM_RAILS];
+  duty_t              start_shown        [NUM_RAILS];  // duty of the last request
+  bit                 start_made         [NUM_RAILS];  // a request since reset
+  int                 start_checks = 0;
+  int                 starts_full = 0;
+  int                 starts_zero = 0;
+  int                 starts_exact = 0;
+  int                 starts_replaced = 0;
+
   always @(posedge clk) begin
     logic tick;
     tick = (model_divider == SAMPLE_DIV - 1);
@@ -138,8 +156,42 @@ module tb_ref_smoke
         write_vid[r] = 1'b0;
         write_reg[r] = 1'b0;
         model_cfg[r] = cfg.refc[r];
+        model_measured_before[r] = '0;
+        target_before[r] = '0;
+        boot_before[r] = '0;
+        start_at[r] = -1;
+        start_made[r] = 1'b0;
         continue;
       end
+
+      // Start request of the latest entry, and the duty it carries
+      if (rail.state[r] == RAIL_SOFTSTART && last_state[r] != RAIL_SOFTSTART) begin
+        if (start_at[r] > cycle) starts_replaced++;
+        start_at[r] = (int'(model_measured_before[r]) < int'(boot_before[r]) - 16) ?
+            cycle + START_DELAY : -1;
+        start_expected[r] = start_duty(model_measured_before[r], vin_before);
+      end else if (rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_SOFTSTART) begin
+        if (start_at[r] > cycle) starts_replaced++;
+        start_at[r] = cycle + START_DELAY;
+        start_expected[r] = start_duty(target_before[r], vin_before);
+      end
+      if (model_checking && (r == 0 || RAIL1_EN)) begin
+        if (rail.start[r] != (cycle == start_at[r]))
+          fail($sformatf("rail %0d start %0b, model %0b", r, rail.start[r], cycle == start_at[r]));
+        if (cycle == start_at[r]) begin
+          start_made[r] = 1'b1;
+          start_shown[r] = start_expected[r];
+          start_checks++;
+          if (start_expected[r] == '1) starts_full++;
+          else if (start_expected[r] == '0) starts_zero++;
+          else starts_exact++;
+        end
+        if (start_made[r] && rail.start_duty[r] != start_shown[r])
+          fail($sformatf("rail %0d start duty %0d, model %0d", r, rail.start_duty[r], start_shown[r]
+               ));
+      end
+      if (r == 1 && !RAIL1_EN && (rail.start[1] || rail.start_duty[1] != '0))
+        fail("absent rail 1 shows a start request");
 
       // Target register: soft-start entry first, then fast-VID, then registers
       if (rail.state[r] == RAIL_SOFTSTART && last_state[r] != RAIL_SOFTSTART) begin
@@ -177,6 +229,7 @@ module tb_ref_smoke
       in.measured = model_measured[r];
       in.err = sample.err[r];
       in.stale = sample.stale[r];
+      in.taper = model_cfg[r].ss_taper;
       next = model_vref[r];
       model_reached[r] = 1'b0;
       if (tick) begin
@@ -192,7 +245,10 @@ module tb_ref_smoke
       model_droop[r] = droop_code(cfg.refc[r].r_ll, model_filter[r]);
       if (meas.rail_valid[r])
         model_filter[r] = ll_filter_step(model_filter[r], cfg.refc[r].ll_filter, meas.rail_cur[r]);
+      model_measured_before[r] = model_measured[r];
       model_measured[r] = vout_code(rail.dac[r], sample.err[r]);
+      target_before[r] = model_target[r];
+      boot_before[r] = cfg.refc[r].boot_target;
       model_vref[r] = next;
       model_cfg[r] = cfg.refc[r];
 
@@ -207,7 +263,16 @@ module tb_ref_smoke
     end
 
     model_divider = rst_n ? (model_divider + 1) % SAMPLE_DIV : 0;
+    vin_before = meas.vin;
   end
+
+  // Vin result as the front end presents it, held between results
+  task automatic set_vin(input int code);
+    meas.vin = 12'(code);
+    meas.vin_valid = 1'b1;
+    step(1);
+    meas.vin_valid = 1'b0;
+  endtask
 
   // ---------------------------------------------------------------------
   // SCENARIO HELPERS (inputs change just after a rising edge)
@@ -310,6 +375,7 @@ module tb_ref_smoke
     if (rail.dac[0] != 0 || rail.run[0]) fail("DAC or run not cleared in reset");
     rst_n = 1'b1;
     model_checking = 1;
+    set_vin(1200);
 
     // PRE-BIAS TRACKING
     step(3000);
@@ -323,10 +389,17 @@ module tb_ref_smoke
       longint step_size;
       longint expected_updates;
       longint begin_cycle;
+      ref_t walk;
+      ref_t goal;
       start = longint'(u_ref.vref_q[0]);
       step_size = 5 * longint'(SLEW_UNIT);
-      expected_updates = (longint'(REF_CFG_RESET.boot_target) * 65536 - start + step_size - 1) /
-          step_size;
+      goal = {REF_CFG_RESET.boot_target, REF_FRAC_W'(0)};
+      walk = ref_t'(start);
+      expected_updates = 0;
+      while (walk != goal) begin
+        walk = ramp_toward(walk, goal, taper_step(walk, goal, step_size, REF_CFG_RESET.ss_taper));
+        expected_updates++;
+      end
       cfg.rail_enable[0] = 1'b1;
       step(1);
       if (rail.state[0] != RAIL_SOFTSTART || !rail.run[0]) fail("soft start did not begin");
@@ -411,7 +484,13 @@ module tb_ref_smoke
     cfg.rail_enable[0] = 1'b1;
     wait_state(0, RAIL_REGULATE, 400_000);
 
-    // SHUTDOWN AND RESTART
+    // SHUTDOWN AND RESTART, with Vin low enough to saturate the start duty and
+    // a second shutdown before the first request. The error holds the measured
+    // output 50 codes below the reference, so the soft-start entry asks for a
+    // preload.
+    set_vin(25);
+    err_forced[0]   = 25;
+    err_override[0] = 1;
     safe.shutdown[0] = 1'b1;
     step(1);
     if (rail.state[0] != RAIL_FAULT || rail.run[0]) fail("shutdown did not reach fault");
@@ -421,7 +500,14 @@ module tb_ref_smoke
     if (rail.state[0] != RAIL_OFF) fail("fault did not release to off");
     step(1);
     if (rail.state[0] != RAIL_SOFTSTART) fail("enabled rail did not restart");
+    step(6);
+    safe.shutdown[0] = 1'b1;
+    step(1);
+    safe.shutdown[0] = 1'b0;
+    wait_state(0, RAIL_SOFTSTART, 10);
+    err_override[0] = 0;
     wait_state(0, RAIL_REGULATE, 400_000);
+    set_vin(1200);
     safe.pgood[0] = 1'b1;
 
     // RAIL 1 AFTER RAIL 0 POWER-GOOD, STOPS FIRST
@@ -470,11 +556,12 @@ module tb_ref_smoke
       wait_state(0, RAIL_OFF, 400_000);
     end
 
-    // RESET DURING SOFT START, ENABLE IN THE FIRST CYCLE AFTER IT
+    // RESET DURING SOFT START, ENABLE IN THE FIRST CYCLE AFTER IT, Vin unknown
     cfg.rail_enable[0] = 1'b1;
     step(2000);
     if (rail.state[0] != RAIL_SOFTSTART) fail("rail 0 not in soft start before the reset");
     rst_n = 1'b0;
+    meas.vin = '0;
     step(1);
     repeat (3) begin
       if (rail.dac[0] != 0 || u_ref.vref_q[0] != 0 || rail.state[0] != RAIL_OFF || rail.run[0] ||
@@ -488,9 +575,14 @@ module tb_ref_smoke
       fail("enable in the first cycle after reset did not start the rail");
     step(7);
     if (u_ref.vref_q[0] == 0) fail("reference did not move at the first update after reset");
+    step(START_DELAY);
 
     $display("model checks: %0d reference, %0d DAC, %0d with droop, %0d paused updates",
              ref_checks, dac_checks, droop_checks, pause_checks);
+    $display("start requests: %0d checked, %0d full, %0d zero, %0d exact, %0d replaced by a new entry",
+             start_checks, starts_full, starts_zero, starts_exact, starts_replaced);
+    if (starts_full == 0 || starts_zero == 0 || starts_exact == 0 || starts_replaced == 0)
+      fail("a start case was not reached");
     if (errors == 0 && dac_checks > 100_000 && droop_checks > 1000 && pause_checks >= 20) begin
       $display("TEST PASSED");
       $finish;

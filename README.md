@@ -56,9 +56,14 @@ unless the known issues say otherwise:
   current-ADC sequencing at mid on-time with channel tags and backpressure, current
   trim and rail sums, diode-emulation current scaling, late results counted and
   not used, Vin and temperature polling (`afe_smoke`, `top_afe_late`).
-- Reference with slew-limited ramps, soft start, pre-bias tracking, the falling-ramp
-  pause, load line and rail ordering after power good, checked every cycle against
-  the reference model (`ref_smoke`, `top_vid`, `top_prot_global`).
+- Reference with slew-limited ramps, soft start with an exponential end, pre-bias
+  tracking, the falling-ramp pause, load line and rail ordering after power good,
+  checked every cycle against the reference model (`ref_smoke`, `top_vid`,
+  `top_prot_global`). A rail that starts on a charged output is preloaded with
+  Vout/Vin from a restoring divider, and again with the duty of its target when
+  soft start ends and the phases leave diode emulation, after which the
+  integrator holds for 12.8 us (`top_restart_loaded`,
+  `top_restart_charged`, `top_prot_random`).
 - Compensator (PID with two extra poles) on one fast path for both rails, bit-exact
   against the reference model, with anti-windup, integrator bounds, preload,
   freeze and handback, and a period change prepared ahead of the wrap
@@ -249,13 +254,20 @@ and two known cover-point misses reported.
 Failing tests, listed in `dv/known_failures.txt` and reported by `make test`
 without failing it:
 
-- `top_prot_random` (default build): both rails restart from a hiccup at their
-  boot target under load just before the end. Soft start then ends at once and
-  the loop starts from duty 0 in forced CCM, so the outputs sag to 0.67 V and are
-  still up to 8 mV out of band 40 us later.
-- `top_prot_atr_event` (default build): after the over-voltage hiccup and the
-  restart from duty 0 the output rings from 0.76 to 0.815 V while the engine fires
-  on it. Its protection and transient latencies are within bounds.
+- `top_restart_loaded` (default build): the rail 0 restart at 120 A is 6.08 mV
+  from the DAC code 20 to 30 us after regulate, against the 6 mV of the reference
+  note. The preload at the end of soft start is the duty of the target without
+  the share of the load current, and the integrator only adds that share once its
+  12.8 us hold has ended. The sags are 3.1, 2.9 and 12.5 mV at 0, 60 and 120 A
+  against 10, 40 and 70 mV.
+- `top_restart_loaded` (reduced build): not rerun since the preload at the end of
+  soft start and the integrator hold. Before them the no-load restart fell 17 to
+  21 mV below V0.
+
+The reduced build of `top_prot_ovp`, `top_prot_random`, `top_prot_atr_event`,
+`top_prot_global_order` and the other top tests was not run on this design. In
+the default build `top_prot_ovp`, `top_prot_short` and `top_prot_global_order`
+pass again.
 
 Cover points that no passing test hits, listed in `dv/known_failures.txt`: an
 error sample accepted at age 8, and 16 current-ADC requests outstanding with
@@ -277,15 +289,18 @@ Missed targets:
 
 Weaknesses:
 
-- A restart into a charged output begins from duty 0, so under load the output
-  sags (to about 0.67 V at 20 to 30 A in `top_prot_random`, and a total-OCP level
-  below the recovery current can trip again after a restart). Two start preloads
-  of Vout/Vin were built: one from a reciprocal table, and one from an exact
-  quotient of the reference and Vin taken when the rail starts. Both cured the
-  sag, but the second then tracked the 20 mV/us soft-start ramp into 5 mF so
-  closely that the 110 A of charge current left the output 16 mV high at the end
-  of the ramp, ringing 18 mV below the target about 17 us later, which
-  `top_prot_ovp` sees in its 6 mV window. Neither was merged.
+- A start that finds its output within 8 mV of the boot target gets no preload at
+  soft-start entry, because in diode emulation Vout/Vin pumps a lightly loaded
+  output up by about 20 mV. It runs from duty 0 until soft start ends, which is
+  a few microseconds. A heavy load with an off time too short to discharge 8 mV
+  sags in that time. On the bench plant this needs under 50 A or an off time
+  below the shortest hiccup.
+- The preload at the end of soft start is the duty of the target in forced CCM.
+  A rail whose applied phase table still has light load set when soft start ends
+  (a restart within about one period of leaving light load) gets too high a duty
+  and rises until the integrator winds down. No test covers this case.
+- The exponential end of soft start (SS_TAPER 8) adds about 18 us to a soft start
+  at 20 mV/us, and the last 8 mV run at 1/16 of the slew rate.
 - A phase added by the phase manager starts from zero current and takes its share
   through the proportional term of the balance, which must be programmed for
   automatic mode as the phase balance note gives. An add applies up to three
@@ -339,9 +354,9 @@ Weaknesses:
   pause, so a stop whose reference reaches 0 is not exercised.
 - At the extreme pole placement the compensator's truncation bias reaches about one
   fine step at the longest period.
-- The random-traffic coefficient sets were chosen stable from an averaged-plant
-  estimate outside the repository. The bench does not check it.
-- `+seed` does not change the fault sequence of `top_prot_random`.
+- The random-traffic coefficient sets are checked by `loop_margin` on the
+  averaged plant at eight phases and P = 640 only. The load line that
+  `top_random_1` to `top_random_3` draw is not in that estimate.
 - The formal harnesses leave the phase table's ordering, the averaged fault paths
   and the front end's sample register to simulation.
 
