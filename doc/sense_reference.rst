@@ -433,8 +433,9 @@ A start preload at soft-start entry is requested only when the measured output
 is more than 16 codes (8 mV) below the boot target. In diode emulation a light
 load holds the output with far less than Vout / Vin, so a start that finds the
 output at its boot target would pump it up by about 20 mV at no load. Such a
-start gets its duty at the entry into regulate, which follows within a few
-microseconds. On the testbench plant a load of 50 A or more discharges the
+start gets its duty at the entry into regulate. With the taper at its reset
+shift that entry comes 6.4 us later at 20 mV/us and 25.7 us later at 1 mV/us,
+and in that time the phases run from duty 0 in diode emulation. On the testbench plant a load of 50 A or more discharges the
 output by at least 8 mV in the shortest hiccup off time, so a loaded restart
 there always gets the soft-start preload.
 
@@ -446,8 +447,8 @@ cycle c:
   bits at 0.5 mV, the value that pre-bias tracking uses) for a soft-start
   entry, or the ``target`` register for a regulate entry,
 - U, ``meas.vin`` (12 bits at 10 mV),
-- for a soft-start entry, the request flag ``M < boot_target - 16`` with
-  ``boot_target`` of cycle c.
+- for a soft-start entry, the request flag ``M + 16 < boot_target`` with
+  ``boot_target`` of cycle c, compared without wrap.
 
 The duty, 16 bits at 2^-16 of the period, is
 
@@ -480,7 +481,9 @@ compensator note, P = 640, ``boot_target`` 1600 (0.8 V), ``ss_slew`` 20,
 ``ss_taper`` 8, light load off and the transient engine not armed until soft
 start ends. The rated load of this plant is 120 A per rail, and half load is
 60 A. The restart follows a hiccup with ``ovp_low`` clear, so every phase is
-TRI in the off time.
+TRI in the off time, and with ``hiccup_time`` 4 (1,024 cycles, 3.2 us), so the
+output keeps most of its charge. At the reset off time of 1 ms a 60 A load
+drains the output to 0 V, and the bound then says nothing.
 
 Let V0 be the lower of the boot target and the output voltage of the plant in
 the first cycle of ``run`` after the off time. From that cycle until 40 us after
