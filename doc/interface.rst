@@ -449,6 +449,11 @@ The rules around it:
 - Idle is the state after a stop. The target is not addressed, holds no register
   address for a read, and drives ``sda_oe`` to 0. A write whose PEC byte had not
   been received is dropped without any status, as at a stop.
+- A write whose PEC byte had been received stays made when the timeout falls in
+  the acknowledge of that byte, although the master sees no acknowledge. A
+  master that then repeats the write repeats its effect, so one-shot fields
+  (``LOG_POP``, ``FAULT_CLEAR`` and the write-1-to-clear bits) act twice. Software
+  should read the register back before it repeats such a write.
 - After a timeout the target ignores the bus until the next start, so a master
   that carries on with the cut transfer gets no acknowledge. It must begin again
   with a start.
