@@ -274,10 +274,12 @@ over-voltage, because the output is then at least 256 mV above the DAC voltage.
 Current-ADC port
 ================
 
-The block samples each phase once per pulse, near the middle of its on-time.
+The block samples each phase once per pulse, at the centre of its on-time.
 
 - A request is transferred at a rising edge where ``iadc_req_valid`` and
   ``iadc_req_ready`` are both high. ``iadc_req_chan`` is the phase index.
+- The ADC must take its sample at the rising edge that transfers the request.
+  The block times its requests on this edge.
 - The ADC returns exactly one response per accepted request, in the order of
   acceptance, after any latency of at least one cycle. The response carries the
   channel of its request in ``iadc_rsp_chan``.
@@ -286,9 +288,20 @@ The block samples each phase once per pulse, near the middle of its on-time.
 - A response whose channel is not that of the oldest outstanding request is counted
   as a tag mismatch and discarded.
 
+The block raises ``iadc_req_valid`` for a phase 2 cycles after the modulator's
+trigger of the pulse, so with ``iadc_req_ready`` high the sample is taken at the
+rising edge that ends the third cycle, counted from the trigger cycle as the first.
+The modulator fires the trigger that far ahead of the centre of the high interval
+at the stage, rounded to the nearest rising edge, so the sample of a phase whose
+request finds the port free is within half a cycle (16 fine steps) of the centre.
+A request that waits, for ``iadc_req_ready`` or behind other requests, keeps its
+place and is sampled later by the cycles it waited. No request is made for a pulse
+that protection cut before its trigger, and the result of a request that is not
+accepted before the pulse ends or is cut is discarded.
+
 The order in which pending requests are issued, the number of requests that may be
 outstanding, when a request is dropped, and the trim of the raw code are given in
-Sense, reference and phase table.
+Sense, reference and phase table, and the trigger in Modulator and output stage.
 
 The Vin and temperature port has the same request and response rules on its own
 signals. Channel 0 is Vin and channel 1 is temperature, and the block polls them in

@@ -63,6 +63,9 @@ vgv_dpwm:
    * - ``rail_if`` (vgv_rail_if.sink)
      - in
      - ``run`` and ``ss_done`` per rail
+   * - ``safe_if`` (vgv_safe_if.sink)
+     - in
+     - ``safe`` and ``cut`` per phase, for the mid-on trigger only
 
 vgv_gate:
 
@@ -257,11 +260,63 @@ not-high interval is longer.
 Mid-on trigger
 ~~~~~~~~~~~~~~
 
-The trigger is armed at each leading edge. ``mid_on[k]`` is high in the first
-cycle of the pulse in which local count * 32 >= edge_q >> 1, with the edge
-register of that cycle, or in the trailing-edge cycle if the pulse ends
-first. It then disarms until the next leading edge, so it fires exactly once
-per pulse however the edge moves.
+The trigger asks the front end for the current sample of a pulse. The high
+side of a pulse with leading edge in cycle L is on at the stage from
+(L + 1) * 32 + ``dead_rise`` to (L + 1) * 32 + edge_q (Output stage), so the
+centre of its on-time is
+
+``M = (L + 1) * 32 + (edge_q + dead_rise) / 2``
+
+The request path takes a fixed time from the trigger to the conversion
+(Sense, reference and phase table, Current-ADC sequencing), and the trigger
+fires that much ahead of M.
+
+The trigger is armed at each leading edge. In cycle X of the pulse, with local
+count c, ``mid_on[k]`` is high when the trigger is armed, the pulse is not cut
+(see below), and either
+
+- the state is HIGH and c * 64 + 160 >= edge_q + dead_rise, or
+- ``trail[k]`` is high, because the pulse ended first.
+
+edge_q is the edge register of cycle X, and dead_rise is the rail's
+``dead_rise`` registered one cycle after the configuration, like min_edge.
+The trigger then disarms until the next leading edge. It therefore fires at
+most once per pulse however the edge moves, and exactly once for a pulse that
+is not cut.
+
+With the request port free, a trigger in cycle X starts the conversion at the
+rising edge that ends cycle X + 2, at S = (X + 3) * 32. The first count that
+meets the compare gives -16 <= S - M < 16, so the sample is within half a
+cycle of the centre. Two cases fall outside this:
+
+- A pulse with edge_q + dead_rise below 96 fine steps (``min_on`` of 0 with
+  short dead times) meets the compare in the leading-edge cycle and is
+  sampled up to 32 fine steps after M.
+- A forced pulse (Transient inputs) turns on when the gate allows and ends
+  when force falls, so the compare, which assumes the uniform turn-on and the
+  edge register, does not centre its sample.
+- An update that moves the edge earlier while the trigger is armed can put
+  the point behind the local count. The trigger then fires in the cycle of
+  the update, late by up to half the move, and an update after the trigger
+  moves the centre away from a sample already requested.
+
+Because edge_q is at least min_edge, which includes dead_rise, the compare is
+met no later than the cycle in which a pulse ends by its edge register, so a pulse ends before its
+trigger only by blank, by ``run`` or by a disable. The front end drops a
+trigger that comes with ``trail``.
+
+A pulse is cut when ``safe_if.safe[k]`` or ``safe_if.cut[k]`` is high in any
+cycle from the cycle of its ``lead`` strobe to the cycle in which the trigger
+would fire, or when its leading edge is forced while the phase holds
+a cut from its own stage flag (Output stage, Enables and protection, item
+Cut). The gate then holds the high side off or turns it off, and a sample
+would read a current that no longer rises. A cut disarms the trigger, so a cut
+pulse gives no ``mid_on``, not even at its trailing edge. The modulator keeps
+its own copy of the gate's cut flag, formed by the gate's rule from
+``safe_if.cut[k]`` and the ``lead``, ``forced``, ``skipped``, ``active`` and
+``state`` it drives itself, so the two flags always agree. A cut after the
+trigger is handled by the front end, which drops the request or discards the
+result.
 
 Off states
 ~~~~~~~~~~
@@ -317,9 +372,9 @@ not in DE mode. Cycle L is the cycle with count 160.
      - HIGH, 0
      -
      - HIGH, 0
-   * - L + 21
+   * - L + 19
      - HIGH, 0
-     - mid_on (21 * 32 >= 646)
+     - mid_on (19 * 64 + 160 >= 1292 + 32)
      - HIGH, 0
    * - L + 40
      - LOW, 12
@@ -335,7 +390,8 @@ not in DE mode. Cycle L is the cycle with count 160.
      - LOW, 12
 
 The stage sees the high side for 1292 - 32 = 1260 fine steps, which is the
-edge register less ``dead_rise``.
+edge register less ``dead_rise``. Its centre is at L * 32 + 694, and the ADC
+converts at the start of cycle L + 22 (L * 32 + 704), 10 fine steps later.
 
 With ``min_on`` at 0 an edge register shorter than ``dead_rise`` + 32 can end
 before the high side turns on, so that pulse never reaches the stage. A
@@ -403,7 +459,8 @@ When ``rail_if.run[r]`` is low, every phase of the rail goes to TRI in the next
 cycle with fine code 0 (a HIGH phase is cut, with ``trail``), its pending
 leading edge is cleared and it fires nothing. A phase that is disabled
 (``cfg.phase[k].enable`` low) is treated the same way. Protection reaches the
-pins through vgv_gate and is not seen by the modulator.
+pins through vgv_gate. The modulator reads it only to withhold the trigger of
+a cut pulse (Mid-on trigger).
 
 Period change
 -------------
@@ -546,7 +603,8 @@ The bound checkers vgv_dpwm_checker and vgv_gate_checker assert:
   after a forced leading edge on a TRI phase that is not cut, not safe and
   enabled, once ``dead_rise`` allows it,
 - the safe state in the cycle after ``safe``,
-- exactly one ``mid_on`` per pulse, between ``lead`` and ``trail``,
+- at most one ``mid_on`` per pulse, between ``lead`` and ``trail``, exactly
+  one for a pulse that is not cut, and none for a cut pulse,
 - every edge register written lies between min_edge and max_on of the write
   cycle,
 - ``ack`` and ``apply`` only in a wrap cycle with ``req`` and ``ready``.

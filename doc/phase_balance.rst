@@ -337,10 +337,11 @@ rails).
 Late current results
 --------------------
 
-A request of phase p is late when ``trail[p]`` comes in the cycle in which
-the request is loaded, or in a cycle in which it is presented at the port
-(``iadc_req_valid`` high) and not accepted. A request accepted in the cycle of
-the trailing edge is not late. Its tag
+A request of phase p is late when ``trail[p]`` or ``safe.safe[p]`` comes in
+the cycle in which the request is loaded, or in a cycle in which it is
+presented at the port (``iadc_req_valid`` high) and not accepted. A request
+accepted in the cycle of the trailing edge or the safe request is not late,
+because the stage turns off no earlier than the edge that accepts it. Its tag
 carries a late bit. A matched result with the late bit set does not change
 ``phase_cur``, raises no ``phase_valid`` and therefore reaches neither
 balance, averaged OCP nor the load line. It increments the 16-bit

@@ -122,15 +122,80 @@ follows:
 - When several requests are pending, the first pending phase at or above the
   phase after the last issued one is taken, wrapping from 15 to 0 (round
   robin, the pointer starts at phase 0 after reset).
-- ``trail[p]`` in cycle n drops a request of phase p that is pending and not
-  loaded in cycle n.
-- A ``mid_on[p]`` strobe in the same cycle as ``trail[p]`` is dropped at once,
-  because the pulse has already ended.
+- ``trail[p]`` or ``safe.safe[p]`` in cycle n drops a request of phase p that
+  is pending and not loaded in cycle n.
+- A ``mid_on[p]`` strobe in the same cycle as ``trail[p]`` or ``safe.safe[p]``
+  is dropped at once, because the pulse has ended or been cut.
 - A ``mid_on[p]`` strobe that finds a request of phase p still pending (and
   not loaded in that cycle) is dropped, and the older request keeps its place.
 
 Every dropped request increments ``req_drop``, at most one per phase per
 cycle. Each trigger therefore ends in exactly one issue or one drop.
+
+Sample timing
+~~~~~~~~~~~~~
+
+The ADC takes its sample at the rising edge that accepts the request
+(Interface, Current-ADC port). The path from the trigger to that edge is
+fixed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - n
+     - ``mid_on[p]``
+   * - n+1
+     - pending bit set, request register loaded
+   * - n+2
+     - ``iadc_req_valid`` high with ``iadc_req_chan`` = p
+   * - end of n+2
+     - request accepted with ``iadc_req_ready``, conversion starts
+
+The modulator places the trigger 3 cycles ahead of the centre of the on-time
+at the stage, rounded to the nearest rising edge (Modulator and output stage,
+Mid-on trigger), so with the port free the conversion starts within half a
+cycle of the centre.
+
+Any cycle that a request waits moves its conversion one cycle later. A request
+waits in the pending set while the request register holds another request that
+is not accepted, while another pending phase comes first in round robin, or
+while 16 requests are outstanding, and in the request register while
+``iadc_req_ready`` is low. The order of the samples is kept and nothing is
+dropped for a wait alone. A request that is still pending at its trailing edge
+or at a safe request of its phase is dropped, and one that is loaded but not
+yet accepted by then gives a late result, which is discarded (Phase manager, light load and current balance,
+Late current results).
+
+Residual bias
+~~~~~~~~~~~~~
+
+We measured what remains with a probe bound into the top testbench, in one run
+of ``make test-top_tlm_average`` (default build, 5,190 samples) and one of
+``make test-top_closed_loop``. The probe is not part of the repository. No
+request waited in either run.
+
+- At the pins the accepting edge lies on average 1.7 fine steps
+  (``top_tlm_average``) and 1.3 fine steps (``top_closed_loop``) before the
+  centre of the high interval, and every checked pulse lies within the -16 to
+  16 fine steps of the rule above. At the plant's on-time slope (about 0.011 A
+  per fine step at 12 V to 0.8 V with 100 nH) this reads 0.02 A low per phase.
+- The plant delays both edges of a phase by its stage delay, which the block
+  cannot see (0 to 8 fine steps in the top testbench). The centre moves later
+  by that much, so a phase reads up to 0.09 A low, 0.04 A on average.
+- The current-ADC model of the testbench converts the plant current as it was
+  before the plant's step at the accepting edge, which is one cycle ahead of
+  the sample point that Interface (Current-ADC port) specifies. Its results read
+  0.35 A below the plant current at the accepting edge on average in both runs,
+  which is one cycle of on-time slope. This offset belongs to the testbench,
+  not to the block.
+
+Against the average current of each switching period, the converted results
+read 0.07 A (``top_tlm_average``) and 0.16 A (``top_closed_loop``) low per
+phase on average. These figures include diode-emulation periods, whose mid-on
+sample lies above the period average before the front end scales it, so a
+figure for continuous conduction alone was not obtained.
 
 Accepted requests enter a 16-entry tag queue. A result at the port in cycle n
 is compared at n+1 with the oldest outstanding request. On a match the result

@@ -1106,7 +1106,8 @@ The coverage run will collect these points, and every one must be hit:
   pattern;
 - table apply with a period change, with a count change, and with both;
 - a new on-time that moves an edge not yet passed, and one that has already passed;
-- the mid-on trigger fired by the half-edge compare and by the trailing edge;
+- the mid-on trigger fired by its compare, by the trailing edge, and withheld for a
+  cut pulse;
 - current-ADC backpressure with 16 requests outstanding, a tag mismatch and a
   dropped request;
 - every fault cause, both safe states, hiccup with retries and latch-off;
@@ -1162,7 +1163,11 @@ followed by the label. The corner cases of the requirements have a point each.
        ``c_apply_period_add`` (a new period in the table of a phase add)
    * - ``vgv_dpwm_phase_cover``
      - ``c_edge_move_ahead``, ``c_edge_move_passed``, ``c_mid_on_half``,
-       ``c_mid_on_trail``
+       ``c_mid_on_trail``, and ``c_mid_on_cut`` (a trigger withheld for a cut
+       pulse)
+   * - ``vgv_sample_checker``
+     - ``c_sample_centred``, a pulse whose current sample is checked against
+       the centre of its high interval at the pins
    * - ``vgv_prot_rail_cover``
      - ``c_fault_cbc``, ``c_fault_ocp``, ``c_fault_tocp``, ``c_fault_ovp``,
        ``c_fault_uvp``, ``c_fault_otp``, ``c_fault_uvlo``, ``c_fault_sense``,
@@ -1546,6 +1551,12 @@ of ``vgv_afe`` in front of it is not part of the job.
        order, and never counted as a mismatch.
      - k-induction, depth 3
      - ``a_result_in_order``
+   * - ``afe_iadc``
+     - ``p_cut_dropped``, ``p_cut_late``
+     - No request is issued after a safe request of its phase since its trigger,
+       and a request held past a safe request of its phase gives a late result.
+     - k-induction, depth 3
+     - ``a_cut_dropped``, ``a_cut_late``
    * - ``dpwm_phase``
      - ``p_lead_per_crossing``
      - Every leading edge not forced by the transient engine uses up a crossing
@@ -1558,6 +1569,12 @@ of ``vgv_afe`` in front of it is not part of the job.
        always shows HIGH.
      - pdr
      - ``a_mid_once``, ``a_lead_from_off``
+   * - ``dpwm_phase``
+     - ``p_cut_quiet``, ``p_sample_by_trail``
+     - A pulse cut by protection, or held by the gate's cut flag, gives no
+       mid-on trigger, and every other pulse gives one by its trailing edge.
+     - pdr
+     - ``a_mid_not_cut``, ``a_mid_by_trail``
    * - ``host_apb``
      - ``p_no_ready_in_reset``, ``p_one_wait``
      - PREADY is low in reset. A transfer whose setup phase came outside reset

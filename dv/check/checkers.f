@@ -31,3 +31,4 @@ dv/check/vgv_host_rail_cover.sv
 dv/check/vgv_phm_rail_cover.sv
 dv/check/vgv_prot_rail_cover.sv
 dv/check/vgv_ref_cover.sv
+dv/check/vgv_sample_checker.sv

@@ -6,6 +6,7 @@ module vgv_afe_checker
     input logic                          rst_n,
     input phase_mask_t                   mid_on,
     input phase_mask_t                   trail,
+    input phase_mask_t                   safe,
     input phase_mask_t                   req_drop,
     input logic                          iadc_req_valid,
     input logic                          iadc_req_ready,
@@ -59,6 +60,7 @@ module vgv_afe_checker
   phase_mask_t issue;
   phase_mask_t mid_on_q;
   phase_mask_t trail_q;
+  phase_mask_t safe_q;
   phase_mask_t drop_q;
   int          open_q      [NUM_PHASES];
 
@@ -69,12 +71,14 @@ module vgv_afe_checker
       presented_q <= 1'b0;
       mid_on_q    <= '0;
       trail_q     <= '0;
+      safe_q      <= '0;
       drop_q      <= '0;
       for (int p = 0; p < NUM_PHASES; p++) open_q[p] <= 0;
     end else begin
       presented_q <= iadc_req_valid && !iadc_req_ready;
       mid_on_q    <= mid_on;
       trail_q     <= trail;
+      safe_q      <= safe;
       drop_q      <= req_drop;
       for (int p = 0; p < NUM_PHASES; p++) begin
         open_q[p] <= open_q[p] + int'(mid_on_q[p]) - int'(issue[p]) - int'(drop_q[p]);
@@ -90,6 +94,10 @@ module vgv_afe_checker
     a_closed_after_trail :
     assert property (@(posedge clk) disable iff (!rst_n) trail_q[p] |=> open_q[p] == 0)
     else $error("phase %0d: request still open after its trailing edge", p);
+
+    a_closed_after_cut :
+    assert property (@(posedge clk) disable iff (!rst_n) safe_q[p] |=> open_q[p] == 0)
+    else $error("phase %0d: request still open after a safe request", p);
   end
 
   // OUTSTANDING REQUESTS
@@ -156,6 +164,7 @@ bind vgv_afe vgv_afe_checker u_afe_checker (
     .rst_n         (rst_n),
     .mid_on        (pwm.mid_on),
     .trail         (pwm.trail),
+    .safe          (safe.safe),
     .req_drop      (req_drop),
     .iadc_req_valid(iadc_req_valid),
     .iadc_req_ready(iadc_req_ready),

@@ -18,7 +18,12 @@ module vgv_dpwm_checker
     input pwm_cmd_e    [NUM_PHASES-1:0] state,
     input phase_mask_t                  lead,
     input phase_mask_t                  trail,
-    input phase_mask_t                  mid_on
+    input phase_mask_t                  mid_on,
+    input phase_mask_t                  forced,
+    input phase_mask_t                  skipped,
+    input phase_mask_t                  active,
+    input phase_mask_t                  safe,
+    input phase_mask_t                  cut
 );
 
   // TABLE APPLY
@@ -39,6 +44,10 @@ module vgv_dpwm_checker
     time_t low_limit;
     time_t high_limit;
     logic  mid_seen_q;
+    logic  gate_cut_q;  // the gate's cut flag, by the rule of the output stage
+    logic  cut_now;
+    logic  pulse_cut_q;
+    logic  pulse_cut;  // cut in some cycle from the leading edge to this one
     logic  written_q;
     logic  ordered_q;
     time_t low_limit_q;
@@ -72,11 +81,25 @@ module vgv_dpwm_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         written_q && ordered_q |-> edge_q[k] <= high_limit_q);
 
-    // MID-ON ONCE PER PULSE
+    // MID-ON ONCE PER PULSE THAT IS NOT CUT
     always_ff @(posedge clk) begin
       if (!rst_n) mid_seen_q <= 1'b0;
-      else if (lead[k]) mid_seen_q <= 1'b0;
+      else if (lead[k]) mid_seen_q <= mid_on[k];
       else if (mid_on[k]) mid_seen_q <= 1'b1;
+    end
+
+    assign cut_now   = safe[k] || cut[k] || (gate_cut_q && !(lead[k] && !forced[k]));
+    assign pulse_cut = (pulse_cut_q && !lead[k]) || cut_now;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        gate_cut_q  <= 1'b0;
+        pulse_cut_q <= 1'b0;
+      end else begin
+        gate_cut_q <= cut[k] || (gate_cut_q && !(lead[k] && !forced[k]) && !skipped[k]
+            && (active[k] || (state[k] == PWM_HIGH)));
+        pulse_cut_q <= pulse_cut;
+      end
     end
 
     a_mid_once :
@@ -84,8 +107,13 @@ module vgv_dpwm_checker
     a_mid_inside :
     assert property (@(posedge clk) disable iff (!rst_n)
         mid_on[k] |-> (state[k] == PWM_HIGH) || trail[k]);
+    a_mid_not_cut :
+    assert property (@(posedge clk) disable iff (!rst_n) mid_on[k] |-> !pulse_cut)
+    else $error("phase %0d: current trigger for a pulse that protection cut", k);
     a_mid_by_trail :
-    assert property (@(posedge clk) disable iff (!rst_n) trail[k] |-> mid_seen_q || mid_on[k]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trail[k] |-> mid_seen_q || mid_on[k] || pulse_cut)
+    else $error("phase %0d: pulse ended without its current trigger", k);
     a_lead_from_off :
     assert property (@(posedge clk) disable iff (!rst_n)
         lead[k] |-> (state[k] == PWM_HIGH) && ($past(
@@ -112,5 +140,10 @@ bind vgv_dpwm vgv_dpwm_checker u_checker (
     .state        (pwm_if.state),
     .lead         (pwm_if.lead),
     .trail        (pwm_if.trail),
-    .mid_on       (pwm_if.mid_on)
+    .mid_on       (pwm_if.mid_on),
+    .forced       (pwm_if.forced),
+    .skipped      (pwm_if.skipped),
+    .active       (pwm_if.active),
+    .safe         (safe_if.safe),
+    .cut          (safe_if.cut)
 );

@@ -8,7 +8,9 @@ module vgv_dpwm_phase_cover
     input time_t              edge_time,
     input logic  [COARSE_W:0] local_inc,
     input logic               mid_on,
-    input logic               trail_q
+    input logic               trail_q,
+    input logic               armed_q,
+    input logic               killed
 );
 
   time_t edge_q;
@@ -31,6 +33,8 @@ module vgv_dpwm_phase_cover
   cover property (@(posedge clk) disable iff (!rst_n) mid_on && !trail_q);
   c_mid_on_trail :
   cover property (@(posedge clk) disable iff (!rst_n) mid_on && trail_q);
+  c_mid_on_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) armed_q && killed);
 
 endmodule
 
@@ -41,5 +45,7 @@ bind vgv_dpwm_phase vgv_dpwm_phase_cover u_phase_cover (
     .edge_time(edge_time),
     .local_inc(local_inc),
     .mid_on   (mid_on),
-    .trail_q  (trail_q)
+    .trail_q  (trail_q),
+    .armed_q  (armed_q),
+    .killed   (killed)
 );

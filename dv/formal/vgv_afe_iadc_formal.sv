@@ -7,6 +7,7 @@ module vgv_afe_iadc_formal
     input phase_mask_t                  mid_on,
     input phase_mask_t                  trail,
     input phase_mask_t                  skipped,
+    input phase_mask_t                  safe,
     input logic        [ NUM_RAILS-1:0] rail_light,
     input scale_t      [ NUM_RAILS-1:0] rail_scale,
     input phase_mask_t                  enter,
@@ -45,6 +46,8 @@ module vgv_afe_iadc_formal
   logic        [    OPEN_W-1:0] ahead_q;  // responses due before the followed one
   logic                         tracked_rsp;
   logic                         tracked_rsp_q;
+  phase_mask_t                  safe_q;
+  phase_mask_t                  cut_q;  // safe seen since the phase's last trigger
 
   vgv_afe_iadc u_dut (
       .clk        (clk),
@@ -52,6 +55,7 @@ module vgv_afe_iadc_formal
       .mid_on     (mid_on),
       .trail      (trail),
       .skipped    (skipped),
+      .safe       (safe),
       .rail_light (rail_light),
       .rail_scale (rail_scale),
       .enter      (enter),
@@ -100,12 +104,16 @@ module vgv_afe_iadc_formal
       tracked_chan_q <= '0;
       ahead_q        <= '0;
       tracked_rsp_q  <= 1'b0;
+      safe_q         <= '0;
+      cut_q          <= '0;
     end else begin
       req_valid_q   <= req_valid;
       req_ready_q   <= req_ready;
       req_chan_q    <= req_chan;
       open_q        <= open_q + OPEN_W'(accept) - OPEN_W'(rsp_valid);
       tracked_rsp_q <= tracked_rsp;
+      safe_q        <= safe;
+      cut_q         <= (cut_q & ~mid_on) | safe;
       if (tracked_rsp) begin
         tracked_q <= 1'b0;
       end else if (tracked_q) begin
@@ -143,6 +151,7 @@ module vgv_afe_iadc_formal
       p_tracked_slot :
       assert (!tracked_q
           || (u_dut.u_tags.store_q[tracked_slot][PHASE_IDX_W-1:0] == tracked_chan_q));
+      p_cut_pending : assert ((u_dut.pending_q & cut_q) == '0);
       p_tracked_head :
       assert (!tracked_rsp_q || (u_dut.rsp_chan_q == tracked_chan_q
           && u_dut.u_tags.store_q[head_slot][PHASE_IDX_W-1:0] == tracked_chan_q
@@ -157,6 +166,9 @@ module vgv_afe_iadc_formal
       p_hold : assert (!(req_valid_q && !req_ready_q) || (req_valid && (req_chan == req_chan_q)));
       p_credit : assert ((open_q + OPEN_W'(req_valid)) <= OPEN_W'(QUEUE_DEPTH));
       p_matched : assert (!tracked_rsp_q || !mismatch);
+      p_cut_dropped : assert (!u_dut.load || !cut_q[u_dut.pick]);
+      p_cut_late :
+      assert (!(req_valid_q && !req_ready_q && safe_q[req_chan_q]) || u_dut.req_late_q);
     end
   end
 

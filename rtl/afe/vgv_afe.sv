@@ -105,6 +105,7 @@ module vgv_afe
       .mid_on     (pwm.mid_on),
       .trail      (pwm.trail),
       .skipped    (pwm.skipped),
+      .safe       (safe.safe),
       .rail_light (rail_light),
       .rail_scale (rail_scale),
       .enter      (enter),

@@ -9,6 +9,7 @@ module vgv_afe_iadc
     input phase_mask_t mid_on,
     input phase_mask_t trail,
     input phase_mask_t skipped,
+    input phase_mask_t safe,     // protection holds the phase off
 
     // LIGHT LOAD AND TABLE CHANGES
     input logic        [NUM_RAILS-1:0] rail_light,
@@ -79,6 +80,7 @@ module vgv_afe_iadc
   phase_mask_t keep;
   logic retire;
   logic req_late_q;
+  phase_mask_t ended;  // pulse over, by its trailing edge or protection
 
   assign upper_mask = pending_q & ~((phase_mask_t'(1) << rr_q) - phase_mask_t'(1));
   assign pick_upper = first_set(upper_mask);
@@ -92,8 +94,9 @@ module vgv_afe_iadc
 
   // Pending and not issued now
   assign keep = pending_q & ~load_mask;
+  assign ended = trail | safe;
 
-  assign drop = (keep & trail) | (mid_on & (trail | keep));
+  assign drop = (keep & ended) | (mid_on & (ended | keep));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -104,15 +107,15 @@ module vgv_afe_iadc
       req_late_q <= 1'b0;
       credit_q   <= CREDIT_W'(QUEUE_DEPTH);
     end else begin
-      pending_q <= ~trail & (keep | mid_on);
+      pending_q <= ~ended & (keep | mid_on);
       if (load) begin
         req_valid  <= 1'b1;
         req_chan   <= pick;
-        req_late_q <= trail[pick];
+        req_late_q <= ended[pick];
         rr_q       <= pick + 1'b1;
       end else if (req_ready) begin
         req_valid <= 1'b0;
-      end else if (req_valid && trail[req_chan]) begin
+      end else if (req_valid && ended[req_chan]) begin
         req_late_q <= 1'b1;
       end
       credit_q <= credit_q - CREDIT_W'(load) + CREDIT_W'(retire);

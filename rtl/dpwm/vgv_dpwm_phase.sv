@@ -6,20 +6,26 @@ module vgv_dpwm_phase
     input logic rst_n,
 
     // RAIL AND PHASE CONTROL
-    input logic         run,
-    input logic         enabled,
-    input logic         active,     // in the mask of the next cycle
-    input logic         crossing,   // next cycle is the phase's offset
-    input logic         skip,
-    input logic         force_on,
-    input logic         blank,
-    input logic         blank_low,
-    input logic         de_mode,    // soft start or light load
-    input time_t        edge_time,
-    input dead_t        dead_rise,
-    input logic  [ 7:0] de_ratio,
-    input logic  [13:0] off_need,   // min_off * 32 + dead_fall + 31
-    input logic  [ 8:0] de_base,    // dead_fall + 63
+    input logic                 run,
+    input logic                 enabled,
+    input logic                 active,     // in the mask of the next cycle
+    input logic                 crossing,   // next cycle is the phase's offset
+    input logic                 skip,
+    input logic                 force_on,
+    input logic                 blank,
+    input logic                 blank_low,
+    input logic                 de_mode,    // soft start or light load
+    input time_t                edge_time,
+    input dead_t                dead_rise,
+    input logic        [   7:0] de_ratio,
+    input logic        [  13:0] off_need,   // min_off * 32 + dead_fall + 31
+    input logic        [   8:0] de_base,    // dead_fall + 63
+    input logic signed [DT_W:0] mid_offset, // 160 - dead_rise
+
+    // PROTECTION SEEN AT THE GATE
+    input logic in_mask,  // mask bit of this cycle, as the gate sees it
+    input logic safe,
+    input logic cut,
 
     // REQUESTED STATE AND EVENTS
     output pwm_cmd_e state_q,
@@ -33,10 +39,12 @@ module vgv_dpwm_phase
 
   localparam int unsigned WaitW = 9;
   localparam int unsigned DeCountW = 16;
+  localparam int unsigned MidW = TIME_W + 3;  // local * 64 + offset - edge, signed
 
   coarse_t                 local_q;  // cycles since the leading edge
   logic                    pend_q;  // leading edge waiting to fire
   logic                    armed_q;  // mid-on trigger armed
+  logic                    cut_q;  // copy of the gate's cut flag
   logic                    blank_q;
   logic     [   WaitW-1:0] off_wait_q;  // cycles until min off has passed
   time_t                   on_q;  // edge less dead_rise, for diode emulation
@@ -66,13 +74,33 @@ module vgv_dpwm_phase
   logic     [DeCountW-1:0] de_limit_next;
   pwm_cmd_e                rest_state;
   pwm_cmd_e                blank_state;
+  logic     [    MidW-1:0] mid_sum;
+  logic                    mid_reach;
+  logic                    scheduled;
+  logic                    killed;
 
   // EDGE COMPARES
   assign high = (state_q == PWM_HIGH);
   assign local_inc = {1'b0, local_q} + 1'b1;
   assign reach = ({1'b0, edge_time[TIME_W-1:FINE_W]} <= local_inc);
   assign exact = ({1'b0, edge_time[TIME_W-1:FINE_W]} == local_inc);
-  assign mid_on = armed_q && ((high && ({local_q, {FINE_W{1'b0}}} >= (edge_time >> 1))) || trail_q);
+
+  // MID-ON TRIGGER
+  // Fires three cycles ahead of the centre of the high interval at the stage,
+  // which is the latency from the trigger to the conversion in the front end.
+  assign mid_sum = $signed(
+      {2'b00, local_q, {(FINE_W + 1) {1'b0}}}
+  ) + MidW'(mid_offset) - $signed(
+      {3'b000, edge_time}
+  );
+  assign mid_reach = high && !mid_sum[MidW-1];
+
+  // The gate holds a pulse off while safe, cut or its cut flag is set, and a
+  // scheduled leading edge clears the flag. A sample of such a pulse would read
+  // a current that no longer rises, so the trigger is withheld.
+  assign scheduled = lead_q && !forced_q;
+  assign killed = safe || cut || (cut_q && !scheduled);
+  assign mid_on = armed_q && !killed && (mid_reach || trail_q);
 
   // LEADING EDGE
   assign pend_any = pend_q || crossing;
@@ -132,6 +160,7 @@ module vgv_dpwm_phase
       local_q    <= '0;
       pend_q     <= 1'b0;
       armed_q    <= 1'b0;
+      cut_q      <= 1'b0;
       blank_q    <= 1'b0;
       off_wait_q <= '0;
       on_q       <= '0;
@@ -150,7 +179,8 @@ module vgv_dpwm_phase
       // A crossing under force or blank is dropped, so the phases of a rail come back
       // at their own offsets after an event instead of firing together.
       pend_q    <= run && enabled && active && pend_any && !can_lead && !force_on && !blank;
-      armed_q   <= lead_next || (armed_q && !mid_on);
+      armed_q   <= lead_next || (armed_q && !mid_on && !killed);
+      cut_q     <= cut || (cut_q && !scheduled && !skipped_q && (in_mask || high));
       on_q      <= (edge_time > TIME_W'(dead_rise)) ? edge_time - TIME_W'(dead_rise) : '0;
 
       // local count

@@ -203,7 +203,8 @@ module vgv_top
       .pwm_if(pwm_if.dpwm),
       .cfg_if(cfg_if.unit),
       .stat_if(stat_if.dpwm_out),
-      .rail_if(rail_if.sink)
+      .rail_if(rail_if.sink),
+      .safe_if(safe_if.sink)
   );
 
   // OUTPUT STAGE

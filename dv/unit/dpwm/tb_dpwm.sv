@@ -50,7 +50,8 @@ module tb_dpwm #(
       .pwm_if(pwm_if),
       .cfg_if(cfg_if),
       .stat_if(stat_if),
-      .rail_if(rail_if)
+      .rail_if(rail_if),
+      .safe_if(safe_if)
   );
 
   vgv_gate u_gate (

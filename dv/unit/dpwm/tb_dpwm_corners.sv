@@ -46,6 +46,7 @@ module tb_dpwm_corners
   vgv_cfg_if cfg_if ();
   vgv_stat_if stat_if ();
   vgv_rail_if rail_if ();
+  vgv_safe_if safe_if ();
 
   vgv_dpwm u_dpwm (
       .clk      (clk),
@@ -57,7 +58,8 @@ module tb_dpwm_corners
       .pwm_if   (pwm_if),
       .cfg_if   (cfg_if),
       .stat_if  (stat_if),
-      .rail_if  (rail_if)
+      .rail_if  (rail_if),
+      .safe_if  (safe_if)
   );
 
   // LONE PHASE SCHEDULER
@@ -74,28 +76,32 @@ module tb_dpwm_corners
   logic     phase_skipped;
 
   vgv_dpwm_phase u_phase (
-      .clk      (clk),
-      .rst_n    (phase_rst_n),
-      .run      (phase_run),
-      .enabled  (1'b1),
-      .active   (phase_active),
-      .crossing (phase_crossing),
-      .skip     (1'b0),
-      .force_on (1'b0),
-      .blank    (1'b0),
-      .blank_low(1'b0),
-      .de_mode  (1'b0),
-      .edge_time(phase_edge),
-      .dead_rise(dead_t'(40)),
-      .de_ratio (8'd0),
-      .off_need (14'd231),
-      .de_base  (9'd99),
-      .state_q  (phase_state),
-      .fine_q   (phase_fine),
-      .lead_q   (phase_lead),
-      .trail_q  (phase_trail),
-      .mid_on   (phase_mid_on),
-      .skipped_q(phase_skipped)
+      .clk       (clk),
+      .rst_n     (phase_rst_n),
+      .run       (phase_run),
+      .enabled   (1'b1),
+      .active    (phase_active),
+      .crossing  (phase_crossing),
+      .skip      (1'b0),
+      .force_on  (1'b0),
+      .blank     (1'b0),
+      .blank_low (1'b0),
+      .de_mode   (1'b0),
+      .edge_time (phase_edge),
+      .dead_rise (dead_t'(40)),
+      .de_ratio  (8'd0),
+      .off_need  (14'd231),
+      .de_base   (9'd99),
+      .mid_offset(9'sd120),
+      .in_mask   (phase_active),
+      .safe      (1'b0),
+      .cut       (1'b0),
+      .state_q   (phase_state),
+      .fine_q    (phase_fine),
+      .lead_q    (phase_lead),
+      .trail_q   (phase_trail),
+      .mid_on    (phase_mid_on),
+      .skipped_q (phase_skipped)
   );
 
   // SETTINGS
@@ -239,6 +245,11 @@ module tb_dpwm_corners
     rail_if.settled = '0;
     rail_if.dac = '0;
     rail_if.vref = '0;
+    safe_if.safe = '0;
+    safe_if.safe_low = '0;
+    safe_if.cut = '0;
+    safe_if.shutdown = '0;
+    safe_if.pgood = '0;
     skip_flag = 1'b1;  // set after reset
 
     wait (rst_n);

@@ -90,7 +90,8 @@ module tb_dpwm_dead
       .pwm_if   (pwm_if),
       .cfg_if   (cfg_if),
       .stat_if  (stat_if),
-      .rail_if  (rail_if)
+      .rail_if  (rail_if),
+      .safe_if  (safe_if)
   );
 
   vgv_gate u_gate (

@@ -315,13 +315,14 @@ Weaknesses:
 - A rail that runs a range of phase counts needs the coefficient set of the
   compensator note, and light load needs `DE_RATIO` programmed from Vin and Vout.
   The reset values suit eight phases and read the diode-emulation current low.
-- The current sample of a phase reads about 0.6 A high, because the ADC samples up
-  to two cycles after mid on-time while the current still rises. Telemetry Iout
-  carries this bias. The telemetry tolerances were set after the first run, with a
-  per-phase allowance for it.
+- The current sample is taken within 16 fine steps of the centre of the on-time at
+  the pins when its request finds the port free, but the stage delay of the plant,
+  which the block cannot see, leaves a phase up to 0.09 A low. The testbench's
+  current ADC converts one cycle before the accepting edge, so in simulation every
+  phase reads about 0.35 A lower still (Sense, reference and phase table, Residual
+  bias).
 - Under current-ADC backpressure a phase current can be sampled after its pulse has
   ended. Such a result is counted and not used for balance, OCP or the load line.
-- The modulator still requests a current sample for a pulse that protection cut.
 - Blanking can leave a one-cycle pulse when a scheduled leading edge falls one
   cycle before the blank.
 - Power good has no deglitch, and the 50 mV default band is narrower than the load
