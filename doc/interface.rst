@@ -693,8 +693,12 @@ because any later rising edge with the data wire low is taken as a start bit.
 Power good and alert
 ====================
 
-``pgood`` of a rail is high while its output is regulated within the programmed band
-after soft start. ``alert_oe`` pulls the host alert wire low from the cycle in which
+``pgood`` of a rail rises a programmed delay after the first sample within the
+power-good band once soft start has ended. It stays high through excursions of up
+to a programmed number of consecutive samples outside the band, and falls at n+2
+of the sample after them. A shutdown, a stale error sample and the end of
+regulation take it low in the next cycle, whatever the filter. The exact timing is
+given in Protection (Power good and alert). ``alert_oe`` pulls the host alert wire low from the cycle in which
 protection logs a fault until the fault flags are cleared. Both are driven by
 protection.
 

@@ -317,7 +317,8 @@ The response follows the settings of the rail:
 - Retry limit. A shutdown that starts while ``retries`` is not 0 and the retry
   count equals ``retries`` latches instead, so ``retries`` restarts are made and
   the next fault latches the rail. ``retries`` 0 means endless retries. The retry
-  count is cleared when ``pgood`` of the rail rises and by ``fault_clear``.
+  count is cleared when ``pgood`` of the rail rises, after its assertion delay
+  (Power good and alert), and by ``fault_clear``.
 
 When ``shutdown`` falls, vgv_ref takes the rail from fault to off, and if it is
 still enabled from off through the normal start, so a restart always passes
@@ -348,13 +349,128 @@ entries.
 Power good and alert
 --------------------
 
-``pgood`` of a rail is a register, updated at each ``sample.valid`` of the rail:
-it becomes 1 when ``rail.ss_done`` is high, the rail is not down and the sample is
-within the band (-``pgood_band`` <= ``err`` <= ``pgood_band``, in mV), and 0 when
-the sample is outside the band. Between samples it holds. It is cleared in the
-cycle after ``ss_done`` falls, after the rail goes down (d+1) and after
-``sample.stale`` rises. So ``pgood`` rises at n+2 for the first sample in the band
-after soft start.
+Power good of a rail is qualified in two steps. The samples first pass a
+deassertion filter, which keeps a qualified state through short excursions, and
+``pgood`` then follows the qualified state after an assertion delay. Both steps
+use the active values of PGOOD_BAND (PROT_TOCP), DELAY and FILTER (PROT_PGOOD).
+
+A sample is in the band when -``pgood_band`` <= ``err`` <= ``pgood_band`` (mV).
+The rail is eligible in a cycle in which ``rail.ss_done`` is high, the rail is not
+down and ``sample.stale`` is low. Each rail keeps four registers, all cleared by
+reset:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - State
+     - Width
+     - Content
+   * - qualified
+     - 1
+     - the filtered in-band state
+   * - out count
+     - 12
+     - consecutive out-of-band samples since the last in-band sample
+   * - delay timer
+     - 20
+     - cycles left of the assertion delay
+   * - ``pgood``
+     - 1
+     - the output, also STATUS.PGOOD
+
+Normal operation
+~~~~~~~~~~~~~~~~
+
+In an eligible cycle v with ``sample.valid`` (v = n+1 for a sample at the error
+port in cycle n), the sample acts as follows, and the result shows at v+1 = n+2:
+
+- An in-band sample clears the out count. If the rail is not qualified it becomes
+  qualified and the delay timer is loaded with DELAY x 256.
+- An out-of-band sample of a qualified rail whose out count is below FILTER adds
+  one to the count. ``pgood`` and the timer carry on.
+- An out-of-band sample of a qualified rail whose out count is at or above FILTER
+  ends the qualification. The qualified state, the count, the timer and ``pgood``
+  are 0 at n+2.
+- An out-of-band sample of a rail that is not qualified changes nothing.
+
+The delay timer counts down by one in every cycle in which the rail is qualified
+and the timer is not 0. ``pgood`` is registered from the two: it is 1 in the cycle
+after one in which the rail stays qualified and the timer reaches 0 or is loaded
+with 0. For the sample at cycle n that
+qualifies the rail, ``pgood`` therefore rises at n + 2 + 256 x DELAY, provided the
+rail stays qualified and eligible up to that cycle. With DELAY at 0 it rises at
+n+2, with the qualified state.
+
+An excursion of FILTER consecutive out-of-band samples leaves ``pgood`` high, and
+one of FILTER + 1 samples takes it low at n+2 of the last of them. Any in-band
+sample in between starts the count again. The filter acts in the same way during
+the delay, so up to FILTER consecutive samples out of the band do not stop the
+timer, and the sample after them ends the qualification. A rail that has lost its
+qualification needs a new in-band sample and the whole delay again.
+
+With DELAY and FILTER at 0 ``pgood`` follows every sample, rising and falling at
+n+2.
+
+Immediate drops
+~~~~~~~~~~~~~~~
+
+In a cycle in which the rail is not eligible, the qualified state, the out count,
+the timer and ``pgood`` are cleared, so ``pgood`` is low in the next cycle. This
+takes no account of the filter:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Event
+     - Cycle
+     - ``pgood`` low
+   * - rail down (any decision, a global state, the Vin wait)
+     - d
+     - d+1
+   * - over-voltage sample at the error port
+     - n (d = n+2)
+     - n+3
+   * - ``sample.stale`` rises (lost samples)
+     - s
+     - s+1
+   * - ``rail.ss_done`` falls (stop, disable, fault)
+     - x
+     - x+1
+
+So a shutdown drops ``pgood`` within the protection bound of the specification,
+3 cycles from the over-voltage sample, and a sense fault, being a shutdown, at
+d+1. After any of these the rail starts again from an unqualified state.
+
+Settings and consumers
+~~~~~~~~~~~~~~~~~~~~~~
+
+A commit takes effect at the next sample for FILTER and PGOOD_BAND. A running
+delay keeps the value it was loaded with, and a new DELAY applies from the next
+qualification. Lowering FILTER below a running out count makes the next
+out-of-band sample end the qualification.
+
+Everything outside the filter sees the filtered ``pgood`` only:
+
+- the ``pgood`` pin and STATUS.PGOOD,
+- EVENT.PGOOD_LOST, which is set when ``pgood`` falls,
+- the retry count of the hiccup response, which is 0 from the first cycle with
+  ``pgood`` high. A restart that trips again during the delay keeps its count,
+- rail ordering, where rail 1 with ``seq_after`` counts its ``seq_delay`` from
+  the first cycle of ``pgood[0]`` high (Sense, reference and phase table,
+  Sequencing).
+
+The reset values are DELAY = 4 (1024 cycles, 3.2 us) and FILTER = 400 samples
+(10 us at one sample every 8 cycles), with PGOOD_BAND at 50 mV. We keep the band
+at 50 mV, because a wider band would also hide a slow drift of the output, and let
+the filter carry the load steps instead. The rated load steps of the testbench
+(150 A and 200 A on rail 0, 100 A on rail 1) peak at about 72 mV, and the filter
+is set to hold ``pgood`` through their excursions past 50 mV. A real loss of
+regulation is still caught by UVP and OVP, which are not filtered, so the filter
+only delays the report of a slow one. The delay covers the settling at the end of
+soft start, when the load-line term steps in at once (Sense, reference and phase
+table, Sequencing).
 
 ``alert_oe`` is 1 while any flag of either rail is set. It rises at d+1 together
 with the flag, and falls in the cycle after ``fault_clear`` has cleared the last
@@ -417,8 +533,8 @@ not reset, but the pointers are, so the log is empty after reset.
 Registers
 ---------
 
-The settings are in PROT_VOLT, PROT_OCP, PROT_TOCP and PROT_RESP of each rail
-(shadowed) and PROT_OTP and PROT_UVLO of the global block. The log registers are
+The settings are in PROT_VOLT, PROT_OCP, PROT_TOCP, PROT_RESP and PROT_PGOOD of
+each rail (shadowed) and PROT_OTP and PROT_UVLO of the global block. The log registers are
 in the global block:
 
 ============  =====  ==========  ======  =====================================
@@ -457,7 +573,8 @@ and status read 0, and a global fault writes one log entry.
 Assertions
 ----------
 
-The bound checkers (vgv_prot_checker and vgv_prot_log_checker) assert that:
+The bound checkers (vgv_prot_checker, vgv_prot_log_checker and
+vgv_prot_pgood_checker) assert that:
 
 - a synchronized stage flag or a rail that is down requests ``safe`` for the
   affected phases in the same cycle, and ``safe`` is never requested otherwise,
@@ -468,6 +585,11 @@ The bound checkers (vgv_prot_checker and vgv_prot_log_checker) assert that:
   arrived since reset,
 - ``pgood`` is low in the cycle after the rail is down and is high only after a
   cycle with ``ss_done``, and a latched rail is down,
+- ``pgood`` is low in the cycle after one in which the rail is not eligible,
+  rises exactly 256 x DELAY cycles after the cycle that follows its qualifying
+  sample, stays high through FILTER consecutive out-of-band samples and falls
+  after the next one (vgv_prot_pgood_checker, which keeps its own count of the
+  samples),
 - ``alert_oe`` equals the OR of the flags of both rails,
 - the log never holds more than 16 entries, its fill level matches its pointers,
   a pop of an empty log and a write to a full log move no pointer, and a new

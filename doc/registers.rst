@@ -258,6 +258,7 @@ Offset   Register         Type  Purpose
 0x60     PROT_OCP         SH    phase over-current
 0x64     PROT_TOCP        SH    rail over-current, power-good band
 0x68     PROT_RESP        SH    fault response
+0x6C     PROT_PGOOD       SH    power-good delay and filter
 0x80     BANK0_KI         BK    bank 0 coefficients
 0x84     BANK0_B0         BK
 0x88     BANK0_B1         BK
@@ -351,6 +352,8 @@ PROT_RESP        0      LATCH_OFF       SH      0
 PROT_RESP        1      OVP_LOW         SH      0
 PROT_RESP        7:4    RETRIES         SH      3      0 is endless
 PROT_RESP        31:16  HICCUP_TIME     SH      1250   256 cycles
+PROT_PGOOD       11:0   DELAY           SH      4      assertion delay, 256 cycles
+PROT_PGOOD       27:16  FILTER          SH      400    consecutive out-of-band samples
 BANKn_KI         17:0   KI              BK      0      signed, duty 2^-24 per mV
 BANKn_B0         17:0   B0              BK      0      signed, duty 2^-24 per mV
 BANKn_B1         17:0   B1              BK      0      signed, duty 2^-24 per mV

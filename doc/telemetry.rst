@@ -180,26 +180,21 @@ independent of the design:
 
 * averages of Vout, Iout and Pout against the plant's output voltage and
   summed inductor current, averaged over the 20 us before the read, for two
-  window settings and three load levels. Vout must be within 3 mV, Iout
-  within 3% plus Is and Pout within 4% plus Vout times Is;
-* the Vout valley and the Iout peak after a load step against the lowest
-  plant output and the highest summed inductor current since the clear.
-  Vout must be within 3 mV and Iout within 5% plus Is;
+  window settings and three load levels;
+* the Vout valley and the Iout peak after a load step against the output at
+  the error samples and the phase currents since the clear;
 * ENERGY over 400 us at 100 A against the integral of the plant's output
-  voltage times its summed inductor current, within 3% plus Is / 100 A.
+  voltage times its summed inductor current.
 
-Is is 0.75 A per active phase. The current ADC converts up to two cycles
-after the middle of the on-time, and on the default plant (12 V in, 100 nH)
-the phase current rises by 0.7 A in that time, so the sensed rail current
-reads high by up to that much per phase. The Vout tolerance covers the 1 mV
-error quantization and the output variation between the register window and
-the 20 us plant window.
+The bounds follow from the sampling and trim rules and from the plant. The test
+plan derives them (Telemetry tolerances), with no allowance for a sense bias.
 
 Results
 -------
 
 All three tests pass in the default build and in the build without rail 1,
-the transient engine, light load and I2C. The largest errors seen were:
+the transient engine, light load and I2C. The largest errors seen, with the
+bounds of the same reading, were:
 
 .. list-table::
    :header-rows: 1
@@ -208,16 +203,19 @@ the transient engine, light load and I2C. The largest errors seen were:
      - Largest error
      - Bound
    * - Vout average
-     - 0.85 mV
-     - 3 mV
+     - 0.47 mV low
+     - 1.30 mV
    * - Iout average
-     - 5.4 A high at 20 A on eight phases
-     - 6.6 A at that point
+     - 3.32 A low at 56 A on eight phases (rail 1)
+     - 3.82 A low
    * - Energy over 400 us at 100 A
-     - 4.2% high
-     - 9%
+     - 2.99% low (reduced build)
+     - 8.3%
 
-The Iout and energy errors are the sense bias described above, so the sensed
-rail current reads about 0.6 A per phase high on the default plant. The
-saturation of the energy count is asserted by the checker but never reached in
-simulation, since it needs 57 minutes at full scale.
+The Iout readings sit below the plant in almost every case, by 0.5 to 3.3 A on
+eight phases. The bench trims the current results at the port itself and finds
+each phase from 0.55 A low to 0.29 A high against its plant average, with the
+same phases low at every load, so most of the bias is the offset residue of the
+trim and the floor of the trim and of the average. The saturation of the energy
+count is asserted by the checker but never reached in simulation, since it
+needs 57 minutes at full scale.

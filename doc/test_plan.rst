@@ -188,13 +188,15 @@ Tests
    * - ``top_tlm_average``
      - both
      - Telemetry averages against the plant at three loads and two window
-       settings, with the tolerances of Telemetry (Verification).
+       settings, within the bounds of "Telemetry tolerances" below.
    * - ``top_tlm_peak``
      - both
-     - Vout valley and Iout peak after a load step, and the valley after a clear.
+     - Vout valley and Iout peak after a load step, and the valley after a
+       clear, within the bounds of "Telemetry tolerances".
    * - ``top_tlm_energy``
      - both
-     - The energy count over 400 us against the plant's output energy.
+     - The energy count over 400 us against the plant's output energy, within
+       the bounds of "Telemetry tolerances".
    * - ``tlm_energy_unit``
      - default
      - The energy count of one rail alone against a 64-bit reference count, over
@@ -316,9 +318,15 @@ Tests
      - vgv_prot against the cycle model of protection on two seeds, compared in
        every cycle: safe and safe_low, shutdown, pgood, alert_oe, the status
        record and the fault log. Random flags, samples, currents, Vin and
-       temperature, stops of a rail, and reset in traffic. Every cause, a latch, a
-       hiccup end, a low-side safe state, a log overflow, a pop and a full-scale
-       sample in stop must be reached.
+       temperature, stops of a rail, and reset in traffic. The power-good DELAY
+       (0 in three settings of four, else 1 or 2) and FILTER (0 to 8) step
+       with each new setting, outside the random stream. Every
+       cause, a latch, a hiccup end, a low-side safe state, a log overflow, a
+       pop and a full-scale sample in stop must be reached. The rails hold
+       power good only for short spells in this traffic (2 to 20 rises in
+       200,000 cycles over the seeds and builds), so the samples held and
+       dropped by the filter are only counted here and are placed by
+       ``top_pgood_filter``.
    * - ``prot_unit_vin``
      - both
      - The same comparison on a third seed with ``CTRL.ENABLE`` driven from the
@@ -479,6 +487,93 @@ Tests
        high, sampled as the wrap is. Passes in both builds (it failed on the 7
        cycle case while it took the return of the bus model, one cycle later, as
        the completion).
+   * - ``top_cover_accept_age``
+     - both
+     - The error converter of each rail is moved one cycle later right after
+       a sample, eight times, so eight samples come 9 cycles after the last
+       accepted one. The bench counts the gaps at the port, and every such
+       sample must be accepted, so the drop and stale counts of the rail must
+       not move. The edge checker follows the same samples bit for bit.
+   * - ``top_cover_iadc_full``
+     - both
+     - The current ADC answers 2000 cycles after each request for 40 us, which
+       is longer than 16 trigger intervals in either build. Counted at the
+       ports, accepted requests without a result (a result frees its tag in
+       the next cycle) plus the one presented must never exceed 16 and must
+       reach 16. Triggers must be dropped meanwhile, with no tag mismatch, every pulse must end in one request or one counted drop,
+       and the rails must regulate once the converter is fast again.
+
+   * - ``top_pgood_delay``
+     - both
+     - With the reset DELAY of 4, ``pgood`` of each rail must rise exactly once,
+       at n + 2 + 1024, where n is the first accepted sample inside the band
+       with n + 1 at or after the end of soft start. The end of soft start is
+       the cycle before the DAC code reaches the boot target, with no load line.
+   * - ``top_pgood_step``
+     - both
+     - The load profile of ``top_load_step`` (150 A and 200 A on rail 0, 100 A
+       on rail 1, and the releases) with the reset FILTER of 400. Some samples
+       must leave the band, no run may be longer than FILTER, and ``pgood``
+       must stay high throughout.
+   * - ``top_pgood_filter``
+     - both
+     - With FILTER 8 and DELAY 1, the error converter of each rail is offset to
+       read 20 mV past the band for 7, 8 and 9 consecutive samples, each bounded
+       by samples inside the band. After 7 and 8 ``pgood`` must stay high.
+       After 9 it must fall exactly at n + 2 of the ninth and rise exactly at
+       n' + 2 + 256 for the first sample n' inside the band.
+   * - ``top_pgood_fault``
+     - both
+     - Two lost samples of each rail: ``pgood`` must fall exactly 14 cycles
+       after the last sample (stale rises after the 12-cycle window) and rise
+       again 2 + 1024 cycles after the next sample. Then a full-scale sample:
+       ``pgood`` must fall exactly at n + 3, inside the protection bound, and
+       the rail must return to power good after the hiccup. The edge checker,
+       the loop timing and the pulse-length checks of the rail are off from the
+       over-voltage until 10 us after power good, as in the other hiccup tests.
+
+The power-good and cover-point tests gave, in the same run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 12 50
+
+   * - Test
+     - Default
+     - Reduced
+     - Figure
+   * - ``top_pgood_delay``
+     - pass
+     - pass
+     - rises at exactly n + 2 + 1024 on every rail
+   * - ``top_pgood_step``
+     - fail
+     - pass
+     - reduced build: 544 samples outside 50 mV, longest run 207 against the
+       filter of 400, no fall. Default build: stopped by the sample-position
+       assertion of the current trigger. With the later form of that assertion
+       rail 0 ran 212 samples out with no fall, and rail 1 stayed inside the
+       band, which fails the test's own demand that every rail leaves it
+       (known failures)
+   * - ``top_pgood_filter``
+     - pass
+     - pass
+     - held through 7 and 8 samples, fell at n + 2 of the ninth, rose again at
+       n' + 2 + 256
+   * - ``top_pgood_fault``
+     - pass
+     - pass
+     - fell 14 cycles after the last sample before the loss and at n + 3 of the
+       full-scale sample
+   * - ``top_cover_accept_age``
+     - pass
+     - pass
+     - ``c_accept_age_8`` hit 16 and 8 times
+   * - ``top_cover_iadc_full``
+     - pass
+     - pass
+     - 16 requests in use at the peak, ``c_iadc_sixteen_outstanding`` hit 3359
+       and 2591 times
 
 Every top-level test runs the pin checker (dead time, command encoding, off states,
 min on and min off at the stage, one current request per pulse, phase order and
@@ -732,9 +827,120 @@ It also runs the protection monitor and a power-good and alert check:
   -256 mV outside a stop) must put every phase of the rail in its safe state by
   n+3 and keep it there for 8 more cycles. The worst case is printed as
   ``protection_latency``.
-- A sample outside the power-good band must leave ``pgood`` low two cycles
-  later, and ``pgood`` may rise only two cycles after a sample inside the band.
-  ``alert_oe`` must stay low in a test that injects no fault.
+- Power good follows the filter and delay of Protection (Power good and
+  alert), counted from the samples that the front end accepts. A sample that
+  makes the run of samples outside the band longer than FILTER must leave
+  ``pgood`` low two cycles later, and ``pgood`` may rise at t only if the
+  sample of cycle t - 2 - 256 DELAY was inside the band and no run longer than
+  FILTER followed it. The bench takes DELAY and FILTER as the test programmed
+  them, and the reset values (4 and 400) otherwise. ``alert_oe`` must stay low
+  in a test that injects no fault.
+
+Telemetry tolerances
+--------------------
+
+The telemetry tests compare each register with the plant. Every bound is the
+plant figure plus the error terms of the path from the plant to the register.
+The bench forms the terms in each run from the rules of the sense and telemetry
+notes and from the settings of the plant and the converters, and no term is
+taken from a result. Bounds are not symmetric, because several terms have one
+sign.
+
+A phase reading differs from the period average of the phase current by:
+
+- Converter and trim. The current ADC model gives code = round(s I + o), with
+  s = 4 (1 + g) codes per ampere and o = 128 + o_e codes, g within 3% and o_e
+  within 4 codes, drawn per phase. The bench programs the offset trim
+  128 + round(o_e) and the gain trim round(2048 / (1 + g)). The reading
+  floor((code - offset) gain / 1024) in 0.125 A then carries a known residue of
+  the offset and gain trims, up to half a code (0.5 gain / 8192, about 0.125 A)
+  either way from the rounding of the converter, and up to 0.125 A low from the
+  floor.
+- Sample position. With the request port free the conversion starts within 16
+  fine steps of the centre of the high interval at the stage (Interface,
+  Current-ADC port). The plant delays both edges of a phase by its stage delay d
+  (0 to 8 fine steps), so the sample lies from 16 + d fine steps before to
+  16 - d after the centre of the plant's pulse. In the default build a trigger
+  of each rail can fall in one cycle, and one of the two requests then waits a
+  cycle and converts 32 fine steps later. Triggers of one rail are a period over
+  the phase count apart, so no request waits longer. At the centre of a linear
+  rise the current equals its period average, so the error is the offset times
+  the on-time slope (Vin - Vout - I R) / L, about 0.012 A per fine step on the
+  bench plant (0.19 A for 16 fine steps).
+
+We neglect the bend of the current by the DCR (L/R is 500 us against a 2 us
+period). The bench relies on the plant stepping before the ADC model converts
+at an edge, which is the order the simulator gives today, so the conversion
+sees the current at the edge that accepts the request.
+
+An Iout reading is the sum of these over the phases of the rail. A Vout
+reading is within 0.5 mV of the output at its sample, because the error
+converter rounds to 1 mV. The plant and the converter step on the same edge, so
+the bench takes both of the two cycles the converter may have seen.
+
+For an average the register rounds toward minus infinity, one LSB at most
+(0.5 mV, 0.125 A, and 1 mW for the average plus 1 mW for the shift of the
+product in Pout). The register window of 2^n readings is not the 20 us of the
+plant figure, so the bounds add the largest difference between the plant
+figure and a plant average over one register window that can hold the
+readings:
+
+- for Iout, the period average of the rail current, over windows ending up to
+  two register windows and two periods before the read, because a reading
+  holds samples up to a period old;
+- for Vout, the mean of the sampled outputs over 2^n samples, over windows
+  ending up to one register window before the read, which also takes in the
+  ripple at the sample instants.
+
+Pout is a Vout reading times an Iout reading, so its bounds are the products of
+their bounds over the Pout window. The energy lies between the run time times
+the lowest and the highest product of the run, with the Vout readings within
+0.5 mV of the lowest and highest sampled output and the Iout readings at the
+lowest and highest period average of the rail current plus their errors, less
+one register LSB and one product either way.
+
+The Vout valley lies within 0.5 mV of the lowest sampled output since the
+clear. The Iout peak lies below the sum over the phases of the highest phase
+current since the clear, converted with its trim and half a code. It also lies
+above the largest sum, over the readings made from three periods after the
+transient event, of each phase's lowest period average in the four periods
+around the reading, less the reading errors. Samples of forced pulses are not
+centred, so only readings after the event count for this bound.
+
+The runs below were made with the counters on, seed 1, after merging the
+current-trigger and power-good changes of the design. The per-phase figures come
+from the current results at the port, trimmed by the bench, against each
+phase's plant average over the same 20 us.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 12 50
+
+   * - Test
+     - Default
+     - Reduced
+     - Figure
+   * - ``top_tlm_average``
+     - pass
+     - pass
+     - Vout within 0.47 mV (bounds 0.66 to 1.45 mV), Iout from 3.32 A low to
+       0.00 A (bounds 3.8 to 5.6 A)
+   * - ``top_tlm_peak``
+     - pass
+     - pass
+     - valley within 0.5 mV of the lowest sampled output, Iout peak 173 to
+       175 A within bounds of about 156 to 236 A
+   * - ``top_tlm_energy``
+     - pass
+     - pass
+     - 0.9% low (default) and 3.0% low (reduced), bounds 8.3 to 9.2%
+
+The residual bias that the tests measure is low. On eight phases Iout reads
+0.5 to 3.3 A below the plant, and single phases read from 0.55 A low to 0.29 A
+high, the same phases low at every load and window. The bounds are wide on the
+high side mostly through the one-cycle wait that two rails can cause, and the
+energy bound through the ripple extremes of the sampled output and the spread of
+the period averages over the run.
 
 Invariants
 ----------
@@ -1172,7 +1378,8 @@ followed by the label. The corner cases of the requirements have a point each.
      - ``c_fault_cbc``, ``c_fault_ocp``, ``c_fault_tocp``, ``c_fault_ovp``,
        ``c_fault_uvp``, ``c_fault_otp``, ``c_fault_uvlo``, ``c_fault_sense``,
        ``c_safe_tri``, ``c_safe_low``, ``c_hiccup_end``, ``c_hiccup_retry``,
-       ``c_latch_after_retries``, ``c_latch_off``
+       ``c_latch_after_retries``, ``c_latch_off``, ``c_pgood_filter_hold``,
+       ``c_pgood_filter_drop``, ``c_pgood_delay_end``, ``c_pgood_down``
    * - ``vgv_atr_rail_cover``
      - ``c_atr_insertion``, ``c_atr_unload``, ``c_atr_lockout_hold``,
        ``c_atr_exit_band``, ``c_atr_exit_time``, ``c_atr_exit_stale``
@@ -1346,11 +1553,11 @@ the fast-VID telemetry command, the default arm of the I2C byte counter (a byte
 after the PEC), the gain saturation of ``vgv_bal`` and the DAC clamp at full
 scale of ``vgv_ref``. Most missed branches are the unused arm of a saturation
 or of an enable that the tests never drop. Three cover points were not hit in
-that run, and ``dv/known_failures.txt`` lists two of them with their reasons: a
-sample accepted at age 8, and 16 current-ADC requests outstanding with another
-waiting. The third, a wrap 9 cycles after a commit write, is placed by
-``top_cover_commit_setup``, which failed in that run and passes in both builds
-since its completion cycle was corrected.
+that run. A sample accepted at age 8 is now placed by ``top_cover_accept_age``
+and 16 current-ADC requests outstanding with another waiting by
+``top_cover_iadc_full``. The third, a wrap 9 cycles after a commit write, is
+placed by ``top_cover_commit_setup``, which failed in that run and passes in
+both builds since its completion cycle was corrected.
 
 The cost was measured on the default top bench, built twice side by side from
 an empty compiler cache with two jobs each:

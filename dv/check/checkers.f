@@ -15,6 +15,7 @@ dv/check/vgv_host_i2c_checker.sv
 dv/check/vgv_host_fvid_checker.sv
 dv/check/vgv_prot_checker.sv
 dv/check/vgv_prot_log_checker.sv
+dv/check/vgv_prot_pgood_checker.sv
 dv/check/vgv_atr_checker.sv
 dv/check/vgv_afe_tag_fifo_checker.sv
 dv/check/vgv_afe_iadc_checker.sv

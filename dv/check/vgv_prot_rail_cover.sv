@@ -12,7 +12,13 @@ module vgv_prot_rail_cover
     input logic   latch_now,
     input logic   latch_off,
     input logic   retried,
-    input logic   hiccup_end
+    input logic   hiccup_end,
+    input logic   pgood,
+    input logic   eligible,
+    input logic   sample_valid,
+    input logic   in_band,
+    input logic   filter_full,
+    input logic   delay_end
 );
 
   // CAUSES
@@ -49,18 +55,36 @@ module vgv_prot_rail_cover
   c_latch_off :
   cover property (@(posedge clk) disable iff (!rst_n) rail_start && latch_off);
 
+  // POWER GOOD
+  c_pgood_filter_hold :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pgood && eligible && sample_valid && !in_band && !filter_full);
+  c_pgood_filter_drop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pgood && eligible && sample_valid && !in_band && filter_full);
+  c_pgood_delay_end :
+  cover property (@(posedge clk) disable iff (!rst_n) !pgood && eligible && delay_end);
+  c_pgood_down :
+  cover property (@(posedge clk) disable iff (!rst_n) pgood && down);
+
 endmodule
 
 bind vgv_prot_rail vgv_prot_rail_cover u_rail_cover (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .start     (start),
-    .cause     (start_cause),
-    .down      (down),
-    .down_low  (down_low),
-    .rail_start(rail_start),
-    .latch_now (latch_now),
-    .latch_off (cfg.latch_off),
-    .retried   (retry_q != '0),
-    .hiccup_end(timer_q == 24'd1 && !rail_start && !fault_clear)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .start       (start),
+    .cause       (start_cause),
+    .down        (down),
+    .down_low    (down_low),
+    .rail_start  (rail_start),
+    .latch_now   (latch_now),
+    .latch_off   (cfg.latch_off),
+    .retried     (retry_q != '0),
+    .hiccup_end  (timer_q == 24'd1 && !rail_start && !fault_clear),
+    .pgood       (pgood_q),
+    .eligible    (eligible),
+    .sample_valid(sample_valid),
+    .in_band     (err_in_band),
+    .filter_full (filter_full),
+    .delay_end   (band_q && (delay_q == DELAY_W'(1)))
 );

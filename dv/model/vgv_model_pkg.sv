@@ -368,8 +368,10 @@ package vgv_model_pkg;
     return int'((by_ratio > floor_cycles) ? by_ratio : floor_cycles);
   endfunction
 
-  function automatic logic mid_on_due(int unsigned local_count, time_t edge_reg);
-    return local_count * 32 >= (int'(edge_reg) >> 1);
+  // The trigger leads the centre of the high interval, (edge + dead_rise) / 2
+  // after the turn-on edge, by the 3 cycles from trigger to conversion.
+  function automatic logic mid_on_due(int unsigned local_count, time_t edge_reg, dead_t dead_rise);
+    return local_count * 64 + 160 >= int'(edge_reg) + int'(dead_rise);
   endfunction
 
   // ---------------------------------------------------------------------

@@ -80,6 +80,9 @@
     fault_e       cause[NUM_RAILS];
     logic [8:0]   flags[NUM_RAILS];
     logic         pgood[NUM_RAILS];
+    logic         qualified[NUM_RAILS];  // power good past the deassertion filter
+    int unsigned  out_count[NUM_RAILS];  // consecutive samples outside the band
+    int unsigned  pgood_timer[NUM_RAILS];  // cycles left of the assertion delay
     // margins of the previous cycle, for the sample of that cycle
     dac_t         dac_before[NUM_RAILS];
     dac_t         ovp_before[NUM_RAILS];
@@ -127,6 +130,9 @@
       s.cause[r] = FAULT_NONE;
       s.flags[r] = '0;
       s.pgood[r] = 1'b0;
+      s.qualified[r] = 1'b0;
+      s.out_count[r] = 0;
+      s.pgood_timer[r] = 0;
       s.dac_before[r] = '0;
       s.ovp_before[r] = '0;
       s.uvp_before[r] = '0;
@@ -317,9 +323,29 @@
       end
       n.flags[r] = n.flags[r] | s.decided[r] | global_bits(s);
 
-      pgood_next = s.pgood[r];
-      if (!in.ss_done[r] || down[r] || in.stale[r]) pgood_next = 1'b0;
-      else if (in.sample_valid[r]) pgood_next = in_band(in.err[r], in.prot[r].pgood_band);
+      // Power good: deassertion filter, then assertion delay
+      if (!in.ss_done[r] || down[r] || in.stale[r]) begin
+        n.qualified[r] = 1'b0;
+        n.out_count[r] = 0;
+        n.pgood_timer[r] = 0;
+      end else begin
+        if (s.qualified[r] && s.pgood_timer[r] != 0) n.pgood_timer[r] = s.pgood_timer[r] - 1;
+        if (in.sample_valid[r] && in_band(in.err[r], in.prot[r].pgood_band)) begin
+          n.out_count[r] = 0;
+          if (!s.qualified[r]) begin
+            n.qualified[r] = 1'b1;
+            n.pgood_timer[r] = int'(in.prot[r].pgood_delay) * 256;
+          end
+        end else if (in.sample_valid[r] && s.qualified[r]) begin
+          if (s.out_count[r] < int'(in.prot[r].pgood_filter)) n.out_count[r] = s.out_count[r] + 1;
+          else begin
+            n.qualified[r] = 1'b0;
+            n.out_count[r] = 0;
+            n.pgood_timer[r] = 0;
+          end
+        end
+      end
+      pgood_next = n.qualified[r] && n.pgood_timer[r] == 0;
       if (pgood_next && !s.pgood[r]) n.retry[r] = '0;
       n.pgood[r] = pgood_next;
     end

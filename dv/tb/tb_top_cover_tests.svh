@@ -423,7 +423,147 @@ task automatic test_cover_commit_setup();
   check_regulation(2'b01, 10.0, 6.0, "after the commits");
 endtask
 
+// SAMPLE ACCEPTED AT AGE 8
+// The converter of each rail is moved one cycle later right after a sample,
+// eight times in a row, so each following sample comes 9 cycles after the
+// last accepted one. Every such sample must be accepted: it is past the
+// 8-cycle spacing and inside the 12-cycle stale window, so neither the drop
+// count nor the stale count may move. The edge checker applies the same rule
+// to every sample, so a dropped sample also shows as a wrong on-time.
+localparam int AGE_SHIFTS = 8;
+
+longint age_last_sample[NUM_RAILS] = '{default: -1};
+int age_gaps_nine[NUM_RAILS] = '{default: 0};
+
+always @(posedge clk)
+  for (int r = 0; r < NUM_RAILS; r++)
+  if (rst_n && err_valid[r]) begin
+    if (age_last_sample[r] >= 0 && ended_cycle() - age_last_sample[r] == 9) age_gaps_nine[r]++;
+    age_last_sample[r] = ended_cycle();
+  end
+
+task automatic accept_age(int rail);
+  logic [31:0] counts_before;
+  logic [31:0] counts_after;
+  int gaps_before = age_gaps_nine[rail];
+
+  rd(rail_reg(rail, R_AFE_STAT), counts_before);
+  repeat (AGE_SHIFTS) begin
+    @(posedge clk iff err_valid[rail]);
+    cycles(2);
+    err_adc.sample_phase[rail] = (err_adc.sample_phase[rail] + 1) % SAMPLE_DIV;
+    cycles(3 * SAMPLE_DIV);
+  end
+  cycles(64);
+  rd(rail_reg(rail, R_AFE_STAT), counts_after);
+  $display("rail %0d: %0d gaps of 9 cycles, stale count %0d to %0d, drop count %0d to %0d", rail,
+           age_gaps_nine[rail] - gaps_before, counts_before[15:0], counts_after[15:0], counts_before[31:16],
+           counts_after[31:16]);
+  if (age_gaps_nine[rail] - gaps_before != AGE_SHIFTS)
+    tb_error($sformatf("rail %0d: %0d gaps of 9 cycles at the port, expected %0d", rail,
+                       age_gaps_nine[rail] - gaps_before, AGE_SHIFTS));
+  if (counts_after[31:16] != counts_before[31:16])
+    tb_error($sformatf("rail %0d: %0d samples 9 cycles counts_after the last one were dropped", rail,
+                       counts_after[31:16] - counts_before[31:16]));
+  if (counts_after[15:0] != counts_before[15:0])
+    tb_error($sformatf("rail %0d: %0d stale windows ended with a sample every 9 cycles", rail,
+                       counts_after[15:0] - counts_before[15:0]));
+endtask
+
+task automatic test_cover_accept_age();
+  bring_up();
+  for (int r = 0; r < NUM_RAILS; r++) if (rail_used[r]) plant.set_load(r, 40.0, 1.0);
+  run_us(30.0);
+  for (int r = 0; r < NUM_RAILS; r++) if (rail_used[r]) accept_age(r);
+  run_us(20.0);
+  check_regulation(rail_used, 10.0, 8.0, "after the shifted samples");
+endtask
+
+// SIXTEEN CURRENT REQUESTS OUTSTANDING
+// The current ADC answers 2000 cycles after each request, longer than 16
+// trigger intervals in either build, so every tag is in use and further
+// triggers wait or are dropped. Counted at the ports, the requests accepted
+// and not yet answered, plus one presented on the port, may never exceed 16.
+// A result retires its tag in the next cycle, so a request presented two
+// cycles after a result may use it. The count must reach 16, because a
+// pending request is issued whenever a tag is free.
+localparam int FULL_LATENCY = 2000;
+localparam int TAGS = 16;
+
+bit full_watch = 1'b0;
+longint full_accepted = 0;
+longint full_answered[2] = '{default: 0};  // through the last cycle and the one before
+int full_peak = 0;
+longint full_cycles_at_peak = 0;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    full_accepted = 0;
+    full_answered = '{default: 0};
+  end else begin
+    automatic int in_use = int'(full_accepted - full_answered[1]) + int'(iadc_req_valid);
+    if (full_watch && in_use > TAGS)
+      tb_error($sformatf("%0d current requests issued and not retired", in_use));
+    if (full_watch && in_use > full_peak) full_peak = in_use;
+    if (full_watch && in_use == TAGS) full_cycles_at_peak++;
+    full_answered[1] = full_answered[0];
+    if (iadc_rsp_valid) full_answered[0]++;
+    if (iadc_req_valid && iadc_req_ready) full_accepted++;
+  end
+end
+
+task automatic test_cover_iadc_full();
+  logic [31:0] afe_before;
+  logic [31:0] afe_after;
+  int dropped;
+
+  bring_up();
+  for (int r = 0; r < NUM_RAILS; r++) if (rail_used[r]) plant.set_load(r, 40.0, 1.0);
+  run_us(30.0);
+  rd(REG_AFE_STAT, afe_before);
+
+  // slow converter with every tag in use
+  full_watch = 1'b1;
+  iadc.latency_min = FULL_LATENCY;
+  iadc.latency_max = FULL_LATENCY;
+  run_us(40.0);
+  iadc.latency_min = 3;
+  iadc.latency_max = 12;
+  run_us(20.0);
+  full_watch = 1'b0;
+  rd(REG_AFE_STAT, afe_after);
+  dropped = int'(afe_after[31:16]) - int'(afe_before[31:16]);
+  $display("slow current ADC: peak of %0d requests in use, %0d cycles at %0d, %0d drops", full_peak,
+           full_cycles_at_peak, TAGS, dropped);
+  if (full_peak != TAGS)
+    tb_error($sformatf("at most %0d current requests in use with a converter latency of %0d",
+                       full_peak, FULL_LATENCY));
+  if (dropped <= 0) tb_error("no trigger dropped while every tag was in use");
+  if (afe_after[15:0] != afe_before[15:0])
+    tb_error($sformatf("%0d tag mismatches from an in-order converter",
+                       afe_after[15:0] - afe_before[15:0]));
+
+  // every pulse ends in one request or one counted drop
+  begin
+    longint pulses = 0;
+    longint requests = 0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      pulses += pins.pulses[p];
+      requests += pins.requests[p];
+    end
+    $display("current requests: %0d pulses, %0d issued, %0d dropped", pulses, requests,
+             afe_after[31:16]);
+    if (pulses - requests - longint'(afe_after[31:16]) > NUM_PHASES ||
+        pulses - requests - longint'(afe_after[31:16]) < 0)
+      tb_error($sformatf("%0d pulses against %0d requests and %0d drops", pulses, requests,
+                         afe_after[31:16]));
+  end
+  check_regulation(rail_used, 10.0, 8.0, "after the slow converter");
+endtask
+
 `VGV_TEST(cover_drop_in_unload)
 `VGV_TEST(cover_softstart_stop)
 `VGV_TEST(cover_stop_fault)
 `VGV_TEST(cover_commit_setup)
+`VGV_TEST(cover_accept_age)
+`VGV_TEST(cover_iadc_full)

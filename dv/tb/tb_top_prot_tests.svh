@@ -62,40 +62,84 @@ task automatic program_prot(int rail);
 endtask
 
 // POWER GOOD AND ALERT AT THE PINS
-// pgood of a rail is updated by each accepted sample, which reaches the
-// register at n+2: a sample outside the band clears it, and it can rise
-// only after a sample inside the band.
+// Each accepted sample reaches the power-good state at n+2. A sample that makes the run of
+// consecutive samples outside the band longer than FILTER must leave pgood low at n+2,
+// whatever else happened to the rail, because only an in-band sample starts a new
+// qualification. pgood may rise at t only if the accepted sample of cycle
+// t - 2 - 256 DELAY was in the band and no run longer than FILTER followed it. The bench
+// counts runs from the port, so a rail taken down in between only lowers the design's count.
+localparam int PGOOD_RECORD = 4096;  // accepted samples kept per rail
+
+int pgood_delay[NUM_RAILS] = '{default: 4};
+int pgood_filter[NUM_RAILS] = '{default: 400};
 logic [NUM_RAILS-1:0] pgood_before = '0;
-logic [NUM_RAILS-1:0] valid_delay[2] = '{default: '0};
-err_t [NUM_RAILS-1:0] error_delay[2];
 longint pgood_errors = 0;
+longint pgood_last_accept[NUM_RAILS] = '{default: -100};
+int pgood_out_run[NUM_RAILS] = '{default: 0};
+longint pgood_sample_cycle[NUM_RAILS][$];  // accepted samples, port cycle
+int pgood_sample_run[NUM_RAILS][$];  // and the out-of-band run they end, 0 in the band
+
+function automatic bit pgood_in_band(int rail, err_t err);
+  return int'(err) >= -pgood_band[rail] && int'(err) <= pgood_band[rail];
+endfunction
+
+// The accepted sample of port cycle n, in the band, with no run past FILTER after it
+function automatic bit pgood_rise_allowed(int rail, longint n, longint last);
+  int size = pgood_sample_cycle[rail].size();
+  for (int k = size - 1; k >= 0; k--) begin
+    if (pgood_sample_cycle[rail][k] > last) continue;
+    if (pgood_sample_cycle[rail][k] < n) return 1'b0;
+    if (pgood_sample_run[rail][k] > pgood_filter[rail]) return 1'b0;
+    if (pgood_sample_cycle[rail][k] == n) return pgood_sample_run[rail][k] == 0;
+  end
+  return 1'b0;
+endfunction
 
 always @(posedge clk) begin
   if (!rst_n) begin
-    valid_delay = '{default: '0};
-    pgood_before  = '0;
-  end else begin
+    pgood_before = '0;
     for (int r = 0; r < NUM_RAILS; r++) begin
-      automatic bit in_band = valid_delay[1][r] &&
-          int'(error_delay[1][r]) >= -pgood_band[r] && int'(error_delay[1][r]) <= pgood_band[r];
-      if (valid_delay[1][r] && !in_band && pgood[r]) begin
+      pgood_last_accept[r] = -100;
+      pgood_out_run[r] = 0;
+      pgood_sample_cycle[r].delete();
+      pgood_sample_run[r].delete();
+    end
+  end else begin
+    automatic longint now = ended_cycle();
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      // sample of cycle now - 2 against pgood of this cycle
+      if (pgood[r] && pgood_sample_cycle[r].size() != 0 &&
+          pgood_sample_cycle[r][$] == now - 2 && pgood_sample_run[r][$] > pgood_filter[r]) begin
         pgood_errors++;
-        tb_error($sformatf("pgood[%0d] high two cycles after a sample of %0d mV outside %0d mV", r,
-                           error_delay[1][r], pgood_band[r]));
+        tb_error($sformatf("pgood[%0d] high two cycles after %0d samples outside %0d mV, filter %0d",
+                           r, pgood_sample_run[r][$], pgood_band[r], pgood_filter[r]));
       end
-      if (pgood[r] && !pgood_before[r] && !in_band) begin
-        pgood_errors++;
-        tb_error($sformatf("pgood[%0d] rose without a sample in the band two cycles before", r));
+      if (pgood[r] && !pgood_before[r]) begin
+        automatic longint qualifying = now - 2 - 256 * longint'(pgood_delay[r]);
+        if (!pgood_rise_allowed(r, qualifying, now - 2)) begin
+          pgood_errors++;
+          tb_error($sformatf(
+                   "pgood[%0d] rose without an in-band sample at %0d (delay %0d, filter %0d)", r,
+                   qualifying, pgood_delay[r], pgood_filter[r]));
+        end
+      end
+
+      // samples accepted by the front end
+      if (err_valid[r] && now - pgood_last_accept[r] >= 8) begin
+        pgood_last_accept[r] = now;
+        pgood_out_run[r] = pgood_in_band(r, err_data[r]) ? 0 : pgood_out_run[r] + 1;
+        pgood_sample_cycle[r].push_back(now);
+        pgood_sample_run[r].push_back(pgood_out_run[r]);
+        if (pgood_sample_cycle[r].size() > PGOOD_RECORD) begin
+          void'(pgood_sample_cycle[r].pop_front());
+          void'(pgood_sample_run[r].pop_front());
+        end
       end
     end
     if (alert_oe && !faults_expected && alert_seen == 0)
       tb_error("alert_oe asserted in a test that injects no fault");
     if (alert_oe) alert_seen++;
     pgood_before = pgood;
-    valid_delay[1] = valid_delay[0];
-    error_delay[1] = error_delay[0];
-    valid_delay[0] = err_valid;
-    error_delay[0] = err_data;
   end
 end
 

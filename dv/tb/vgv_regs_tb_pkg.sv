@@ -52,6 +52,7 @@ package vgv_regs_tb_pkg;
   localparam logic [11:0] R_PROT_OCP = 12'h60;
   localparam logic [11:0] R_PROT_TOCP = 12'h64;
   localparam logic [11:0] R_PROT_RESP = 12'h68;
+  localparam logic [11:0] R_PROT_PGOOD = 12'h6C;
   localparam logic [11:0] R_BANK0 = 12'h80;  // KI, B0, B1, A1, A2 at steps of 4
   localparam logic [11:0] R_BANK1 = 12'hA0;
   localparam logic [11:0] R_COMP_STAT = 12'hC0;

@@ -204,6 +204,10 @@ package vgv_pkg;
     logic        blank_low;  // low side on while blanked
   } atr_cfg_t;
 
+  // Power-good qualification
+  localparam int unsigned PGOOD_DELAY_W = 12;
+  localparam int unsigned PGOOD_FILTER_W = 12;
+
   // Protection per rail
   typedef struct packed {
     dac_t        ovp_level;  // absolute, 0.5 mV
@@ -216,6 +220,8 @@ package vgv_pkg;
     logic [15:0] hiccup_time;  // units of 256 cycles
     logic        ovp_low;  // OVP safe state is low side on
     logic [7:0]  pgood_band;  // mV
+    logic [PGOOD_DELAY_W-1:0] pgood_delay;  // assertion delay, units of 256 cycles
+    logic [PGOOD_FILTER_W-1:0] pgood_filter;  // out-of-band samples tolerated
   } prot_cfg_t;
 
   // Global protection

@@ -101,6 +101,7 @@ package vgv_regs_pkg;
   localparam reg_addr_t RAIL_PROT_OCP = 12'h060;
   localparam reg_addr_t RAIL_PROT_TOCP = 12'h064;
   localparam reg_addr_t RAIL_PROT_RESP = 12'h068;
+  localparam reg_addr_t RAIL_PROT_PGOOD = 12'h06C;
   localparam reg_addr_t RAIL_BANK0_KI = 12'h080;
   localparam reg_addr_t RAIL_BANK0_B0 = 12'h084;
   localparam reg_addr_t RAIL_BANK0_B1 = 12'h088;
@@ -250,6 +251,8 @@ package vgv_regs_pkg;
   localparam field_t RAIL_PROT_RESP_OVP_LOW = '{lsb: 1, width: 1};
   localparam field_t RAIL_PROT_RESP_RETRIES = '{lsb: 4, width: 4};
   localparam field_t RAIL_PROT_RESP_HICCUP_TIME = '{lsb: 16, width: 16};
+  localparam field_t RAIL_PROT_PGOOD_DELAY = '{lsb: 0, width: 12};
+  localparam field_t RAIL_PROT_PGOOD_FILTER = '{lsb: 16, width: 12};
   localparam field_t RAIL_BANK_COEF = '{lsb: 0, width: 18};
   localparam field_t RAIL_COMP_STAT_DUTY = '{lsb: 0, width: 16};
   localparam field_t RAIL_COMP_STAT_CLAMP_HI = '{lsb: 16, width: 1};
@@ -354,7 +357,9 @@ package vgv_regs_pkg;
       retries: 4'd3,
       hiccup_time: 16'd1250,
       ovp_low: 1'b0,
-      pgood_band: 8'd50
+      pgood_band: 8'd50,
+      pgood_delay: 12'd4,
+      pgood_filter: 12'd400
   };
 
   localparam rail_cfg_t RAIL_CFG_RESET = '{
@@ -466,7 +471,7 @@ package vgv_regs_pkg;
     a[widx(RAIL_TARGET)] = ACC_RW;
     a[widx(RAIL_STATUS)] = ACC_RO;
     a[widx(RAIL_DAC)] = ACC_RO;
-    for (int k = int'(widx(RAIL_PWM_PERIOD)); k <= int'(widx(RAIL_PROT_RESP)); k++) begin
+    for (int k = int'(widx(RAIL_PWM_PERIOD)); k <= int'(widx(RAIL_PROT_PGOOD)); k++) begin
       a[k] = ACC_SH;
     end
     for (int b = 0; b < 2; b++) begin
@@ -619,6 +624,8 @@ package vgv_regs_pkg;
     w[widx(RAIL_PROT_RESP)][RAIL_PROT_RESP_OVP_LOW.lsb+:1] = c.prot.ovp_low;
     w[widx(RAIL_PROT_RESP)][RAIL_PROT_RESP_RETRIES.lsb+:4] = c.prot.retries;
     w[widx(RAIL_PROT_RESP)][RAIL_PROT_RESP_HICCUP_TIME.lsb+:16] = c.prot.hiccup_time;
+    w[widx(RAIL_PROT_PGOOD)][RAIL_PROT_PGOOD_DELAY.lsb+:12] = c.prot.pgood_delay;
+    w[widx(RAIL_PROT_PGOOD)][RAIL_PROT_PGOOD_FILTER.lsb+:12] = c.prot.pgood_filter;
     return w;
   endfunction
 
@@ -678,6 +685,8 @@ package vgv_regs_pkg;
     c.prot.ovp_low = w[widx(RAIL_PROT_RESP)][RAIL_PROT_RESP_OVP_LOW.lsb+:1];
     c.prot.retries = w[widx(RAIL_PROT_RESP)][RAIL_PROT_RESP_RETRIES.lsb+:4];
     c.prot.hiccup_time = w[widx(RAIL_PROT_RESP)][RAIL_PROT_RESP_HICCUP_TIME.lsb+:16];
+    c.prot.pgood_delay = w[widx(RAIL_PROT_PGOOD)][RAIL_PROT_PGOOD_DELAY.lsb+:12];
+    c.prot.pgood_filter = w[widx(RAIL_PROT_PGOOD)][RAIL_PROT_PGOOD_FILTER.lsb+:12];
     return c;
   endfunction
 

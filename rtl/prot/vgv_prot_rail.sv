@@ -43,6 +43,8 @@ module vgv_prot_rail
 
   localparam int unsigned MARGIN_W = DAC_W + 2;
   localparam int unsigned TIMER_W = 24;
+  localparam int unsigned FILTER_W = PGOOD_FILTER_W;
+  localparam int unsigned DELAY_W = PGOOD_DELAY_W + 8;  // 256-cycle units
   localparam err_t ERR_NEG_FULL = err_t'(-256);
 
   typedef logic signed [MARGIN_W-1:0] margin_t;
@@ -233,6 +235,16 @@ module vgv_prot_rail
   // ---------------------------------------------------------------------
   // POWER GOOD
   // ---------------------------------------------------------------------
+  logic                eligible;
+  logic                band_q;  // qualified, in band after the filter
+  logic [FILTER_W-1:0] out_count_q;  // consecutive samples out of the band
+  logic [ DELAY_W-1:0] delay_q;  // cycles left of the assertion delay
+  logic                band_next;
+  logic [FILTER_W-1:0] out_count_next;
+  logic [ DELAY_W-1:0] delay_next;
+  logic                delay_done;
+  logic                filter_full;
+
   assign err_in_band = ($signed(
       {err[ERR_W-1], err}
   ) <= $signed(
@@ -243,15 +255,56 @@ module vgv_prot_rail
       {2'b00, cfg.pgood_band}
   ));
 
+  assign eligible = ss_done && !down && !stale;
+  assign filter_full = out_count_q >= cfg.pgood_filter;
+  assign delay_done = delay_q <= DELAY_W'(1);
+
+  // Qualification and filter
   always_comb begin
-    pgood_next = pgood_q;
-    if (down || !ss_done || stale) pgood_next = 1'b0;
-    else if (sample_valid) pgood_next = err_in_band;
+    band_next      = band_q;
+    out_count_next = out_count_q;
+    delay_next     = (delay_q != '0) ? delay_q - 1'b1 : '0;
+    pgood_next     = band_q && delay_done;
+
+    if (sample_valid && err_in_band) begin
+      out_count_next = '0;
+      if (!band_q) begin
+        band_next  = 1'b1;
+        delay_next = {cfg.pgood_delay, 8'h00};
+        pgood_next = (cfg.pgood_delay == '0);
+      end
+    end else if (sample_valid && band_q) begin
+      if (filter_full) begin
+        band_next      = 1'b0;
+        out_count_next = '0;
+        delay_next     = '0;
+        pgood_next     = 1'b0;
+      end else begin
+        out_count_next = out_count_q + 1'b1;
+      end
+    end
+
+    // Shutdown, lost sense and the end of regulation act at once.
+    if (!eligible) begin
+      band_next      = 1'b0;
+      out_count_next = '0;
+      delay_next     = '0;
+      pgood_next     = 1'b0;
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) pgood_q <= 1'b0;
-    else pgood_q <= pgood_next;
+    if (!rst_n) begin
+      band_q      <= 1'b0;
+      out_count_q <= '0;
+      delay_q     <= '0;
+      pgood_q     <= 1'b0;
+    end else begin
+      band_q      <= band_next;
+      out_count_q <= out_count_next;
+      delay_q     <= delay_next;
+      pgood_q     <= pgood_next;
+    end
   end
 
   // STATUS

@@ -125,6 +125,9 @@ module tb_dpwm #(
   longint trail_at[NUM_PHASES];
   fine_t trail_fine[NUM_PHASES];
   logic armed[NUM_PHASES];
+  logic mid_due[NUM_PHASES];  // trigger due by compare or trailing edge, before the cut
+  logic in_pulse[NUM_PHASES];
+  logic trigger_cut[NUM_PHASES];  // pulse cut before its trigger
   int unsigned mid_count[NUM_PHASES];
   logic de_pending[NUM_PHASES];
   longint de_tri_at[NUM_PHASES];
@@ -162,6 +165,7 @@ module tb_dpwm #(
   int unsigned min_edge_hits = 0;
   int unsigned turn_ons = 0;
   int unsigned cut_refused = 0;  // forced edges met by a cut phase
+  int unsigned cut_triggers = 0;  // pulses cut before their trigger
   int unsigned cut_shed_ends = 0;  // cuts of shed phases ended by the pulse
 
   function automatic int rand_range(int low, int high);
@@ -273,6 +277,9 @@ module tb_dpwm #(
       trail_at[k] = NEVER;
       trail_fine[k] = '0;
       armed[k] = 1'b0;
+      mid_due[k] = 1'b0;
+      in_pulse[k] = 1'b0;
+      trigger_cut[k] = 1'b0;
       mid_count[k] = 0;
       de_pending[k] = 1'b0;
       forced_pulse[k] = 1'b0;
@@ -305,6 +312,7 @@ module tb_dpwm #(
       // sampled only once every input of the cycle is driven.
       #1;
       check_handshake();
+      check_triggers();
       take_snapshot();
       @(negedge clk);
       check_cycle();
@@ -389,6 +397,42 @@ module tb_dpwm #(
       check_scheduler(k);
       check_gate(k);
       check_pins(k);
+    end
+  endtask
+
+  // MID-ON TRIGGER
+  // A pulse is cut by a safe or cut request in any cycle from its leading edge to
+  // its trigger, or by a forced leading edge on a phase that holds a stage-flag cut,
+  // and a cut pulse gives no trigger at all. The safe request of the cycle acts
+  // at once, so the strobe is judged once the inputs of the cycle are driven.
+  task automatic check_triggers();
+    if (!rst_n || !prev.rst_n) return;
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      logic expected;
+      if (in_pulse[k] && armed[k] && (safe_if.safe[k] || safe_if.cut[k])) trigger_cut[k] = 1'b1;
+      expected = mid_due[k] && !trigger_cut[k];
+      if (pwm_if.mid_on[k] !== expected)
+        fail($sformatf(
+             "phase %0d mid-on %0b, model %0b at local count %0d, edge %0d, cut %0b",
+             k,
+             pwm_if.mid_on[k],
+             expected,
+             cycle - lead_at[k],
+             u_dpwm.edge_q[k],
+             trigger_cut[k]
+             ));
+      if (pwm_if.mid_on[k]) mid_count[k]++;
+      if (expected || trigger_cut[k]) armed[k] = 1'b0;
+      if (pwm_if.trail[k]) begin
+        if (mid_count[k] != (trigger_cut[k] ? 0 : 1))
+          fail($sformatf(
+               "phase %0d pulse with %0d mid-on triggers, cut %0b", k, mid_count[k], trigger_cut[k]
+               ));
+        if (trigger_cut[k]) cut_triggers++;
+        in_pulse[k] = 1'b0;
+        trigger_cut[k] = 1'b0;
+      end
+      mid_due[k] = 1'b0;
     end
   endtask
 
@@ -547,39 +591,27 @@ module tb_dpwm #(
       end
     end
 
-    // Mid-on trigger: once per pulse, by the half-edge compare or at the trailing edge
+    // Mid-on trigger, judged in check_triggers once the safe input of the cycle is driven
     if (pwm_if.lead[k]) begin
       lead_at[k] = cycle;
       armed[k] = 1'b1;
+      in_pulse[k] = 1'b1;
       mid_count[k] = 0;
       pulses++;
       forced_pulse[k] = prev.force_on[r];
       de_pending[k] = 1'b0;
       first_pulse_done[k] = 1'b1;
+      trigger_cut[k] = pwm_if.forced[k] && gate_cut[k];
     end
-    if (high_now || pwm_if.trail[k]) begin
-      logic due;
-      due = armed[k] && (mid_on_due(int'(cycle - lead_at[k]), u_dpwm.edge_q[k]) || pwm_if.trail[k]);
-      if (pwm_if.mid_on[k] !== due)
-        fail($sformatf(
-             "phase %0d mid-on %0b at local count %0d, edge %0d",
-             k,
-             pwm_if.mid_on[k],
-             cycle - lead_at[k],
-             u_dpwm.edge_q[k]
-             ));
-      if (pwm_if.mid_on[k]) begin
-        armed[k] = 1'b0;
-        mid_count[k]++;
-        if (pwm_if.trail[k] && !mid_on_due(int'(cycle - lead_at[k]), u_dpwm.edge_q[k]))
-          mid_by_trail++;
-        else mid_by_half++;
-      end
-    end else if (pwm_if.mid_on[k]) begin
-      fail($sformatf("phase %0d mid-on outside a pulse", k));
-    end
-    if (pwm_if.trail[k] && mid_count[k] != 1)
-      fail($sformatf("phase %0d pulse with %0d mid-on triggers", k, mid_count[k]));
+    mid_due[k] = 1'b0;
+    if (in_pulse[k] && armed[k])
+      mid_due[k] = pwm_if.trail[k] || (high_now && mid_on_due(
+          int'(cycle - lead_at[k]), u_dpwm.edge_q[k], prev.pwm[r].dead_rise
+      ));
+    if (mid_due[k] && pwm_if.trail[k] &&
+        !(high_now && mid_on_due(int'(cycle - lead_at[k]), u_dpwm.edge_q[k], prev.pwm[r].dead_rise)))
+      mid_by_trail++;
+    else if (mid_due[k]) mid_by_half++;
 
     // Off state after the trailing edge, and the diode-emulation return to TRI
     if (pwm_if.trail[k]) begin
@@ -1147,12 +1179,13 @@ module tb_dpwm #(
     $display("applies %0d, reloads checked %0d, DE returns %0d, safe %0d, forced %0d, blanked %0d",
              applies, reloads_checked, de_returns, safe_events, forced, blanked);
     $display("edges at max on %0d, at min %0d, turn-ons %0d", max_on_hits, min_edge_hits, turn_ons);
-    $display("forced edges refused to a cut phase %0d, shed cuts ended %0d", cut_refused,
-             cut_shed_ends);
+    $display("forced edges refused to a cut phase %0d, shed cuts ended %0d, pulses cut before the trigger %0d",
+             cut_refused, cut_shed_ends, cut_triggers);
     if (ATR_EN && (cut_refused == 0 || cut_shed_ends == 0))
       fail("no forced edge met a cut phase, or no shed cut ended");
     if (pulses == 0 || skips == 0 || passed_edges == 0 || mid_by_half == 0 ||
-        mid_by_trail == 0 || reloads_checked == 0 || de_returns == 0 || safe_events == 0 ||
+        mid_by_trail == 0 || cut_triggers == 0 || reloads_checked == 0 || de_returns == 0 ||
+        safe_events == 0 ||
         max_on_hits == 0 || min_edge_hits == 0)
       fail("a required case was not reached");
 

@@ -120,6 +120,7 @@ package host_ref_pkg;
       add("PROT_OCP", 'h60, r, 0, SH, ALWAYS, '{0, 12, 480, 16, 8, 4});
       add("PROT_TOCP", 'h64, r, 0, SH, ALWAYS, '{0, 16, 6400, 16, 8, 50});
       add("PROT_RESP", 'h68, r, 0, SH, ALWAYS, '{0, 1, 0, 1, 1, 0, 4, 4, 3, 16, 16, 1250});
+      add("PROT_PGOOD", 'h6C, r, 0, SH, ALWAYS, '{0, 12, 4, 16, 12, 400});
       for (int b = 0; b < 2; b++) begin
         for (int c = 0; c < 5; c++) begin
           add($sformatf("BANK%0d_%0d", b, c), 'h80 + 'h20 * b + 4 * c, r, 0, BK, ALWAYS,

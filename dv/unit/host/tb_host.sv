@@ -540,6 +540,9 @@ module tb_host
       expect_eq(cfg.prot[k].ovp_low, bits(w, 1, 1), "prot.ovp_low");
       expect_eq(cfg.prot[k].retries, bits(w, 4, 4), "prot.retries");
       expect_eq(cfg.prot[k].hiccup_time, bits(w, 16, 16), "prot.hiccup_time");
+      w = m_act[rail_addr(k, 'h6C)];
+      expect_eq(cfg.prot[k].pgood_delay, bits(w, 0, 12), "prot.pgood_delay");
+      expect_eq(cfg.prot[k].pgood_filter, bits(w, 16, 12), "prot.pgood_filter");
 
       for (int b = 0; b < 2; b++) begin
         expect_eq($unsigned(cfg.bank[k][b].ki), bits(m_val[rail_addr(k, 'h80+'h20*b)], 0, 18),

@@ -80,6 +80,9 @@ module tb_prot
   int unsigned pops = 0;
   int unsigned low_safe = 0;
   int unsigned pgood_rises = 0;
+  int unsigned config_draws = 0;
+  int unsigned pgood_holds = 0;  // samples outside the band that the filter absorbed
+  int unsigned pgood_filter_drops = 0;
   int unsigned resets_in_traffic = 0;
   int unsigned flag_cuts = 0;
   int unsigned stop_full_scale = 0;
@@ -101,7 +104,12 @@ module tb_prot
       in.prot[r].hiccup_time = 16'($urandom_range(0, 2));
       in.prot[r].ovp_low = $urandom_range(0, 1);
       in.prot[r].pgood_band = 8'($urandom_range(10, 60));
+      // Power-good settings step through their values without drawing from the
+      // random stream, so that the traffic of each seed stays as it was.
+      in.prot[r].pgood_delay = 12'((config_draws % 4 == 3) ? 1 + r : 0);
+      in.prot[r].pgood_filter = 12'((config_draws + 4 * r) % 9);
     end
+    config_draws++;
     in.glb.otp_level = vt_t'($urandom_range(900, 1000));
     in.glb.otp_clear = vt_t'($urandom_range(700, 850));
     in.glb.uvlo_on = vt_t'($urandom_range(1000, 1050));
@@ -312,6 +320,10 @@ module tb_prot
       if (next.latched[r] && !model.latched[r]) latches++;
       if (model.timer[r] == 1) hiccup_ends++;
       if (next.pgood[r] && !model.pgood[r]) pgood_rises++;
+      if (model.pgood[r] && next.pgood[r] && next.out_count[r] > model.out_count[r]) pgood_holds++;
+      if (model.pgood[r] && !next.pgood[r] && model.out_count[r] != 0 && next.out_count[r] == 0 &&
+          in.ss_done[r] && !in.stale[r] && !expected.shutdown[r])
+        pgood_filter_drops++;
     end
     if (next.log_dropped != model.log_dropped) drops++;
     if (in.log_pop && model.log_count != 0) pops++;
@@ -401,7 +413,8 @@ module tb_prot
     for (int k = 1; k < 9; k++) $display("shutdowns with cause %0d: %0d", k, starts_by_cause[k]);
     $display("latches %0d, hiccup ends %0d, log drops %0d, pops %0d, low-side safe %0d cycles",
              latches, hiccup_ends, drops, pops, low_safe);
-    $display("pgood rises %0d, cycles with a cut by a flag %0d", pgood_rises, flag_cuts);
+    $display("pgood rises %0d, held samples %0d, drops by the filter %0d, cycles with a cut by a flag %0d",
+             pgood_rises, pgood_holds, pgood_filter_drops, flag_cuts);
     $display("cycles with an enabled rail in the Vin wait %0d", vin_waits);
     for (int k = 1; k < 9; k++) if (starts_by_cause[k] == 0) missing = {missing, $sformatf(" cause %0d", k)};
     if (latches == 0) missing = {missing, " latch"};

@@ -55,7 +55,8 @@ unless the known issues say otherwise:
 - Error-sample capture with offset trim, drop of early samples and stale detection,
   current-ADC sequencing at mid on-time with channel tags and backpressure, current
   trim and rail sums, diode-emulation current scaling, late results counted and
-  not used, Vin and temperature polling (`afe_smoke`, `top_afe_late`).
+  not used, Vin and temperature polling (`afe_smoke`, `top_afe_late`,
+  `top_cover_accept_age`, `top_cover_iadc_full`).
 - Reference with slew-limited ramps, soft start with an exponential end, pre-bias
   tracking, the falling-ramp pause, load line and rail ordering after power good,
   checked every cycle against the reference model (`ref_smoke`, `top_vid`,
@@ -99,7 +100,8 @@ unless the known issues say otherwise:
   `top_bal_target`, `top_bal_derate`, `top_bal_weight`, `top_phm_balance`,
   `top_bal_hold_drop`).
 - Protection: cycle-by-cycle and averaged OCP, total OCP, OVP, UVP, OTP, UVLO and
-  sense fault, latch-off and hiccup, a 16-entry fault log, power good and alert.
+  sense fault, latch-off and hiccup, a 16-entry fault log, power good with an
+  assertion delay and a filter of short excursions, and alert.
   A phase cut by its own stage flag is not forced on again before its next
   scheduled leading edge, an enabled rail waits for the first Vin reading, and
   the currents of a stopped rail read 0 (`prot_unit`, `prot_unit_b`,
@@ -109,7 +111,8 @@ unless the known issues say otherwise:
   `top_prot_stage_cut`, `top_prot_cbc_latch`, `top_prot_hiccup`, `top_prot_global`,
   `top_prot_each_fault`, `top_prot_fault_each`, `top_prot_log_overflow`,
   `top_prot_during`, `top_restart_charged`, `top_ovp_high_side_short`,
-  `top_vid_down_light`).
+  `top_vid_down_light`, `top_pgood_delay`, `top_pgood_step`, `top_pgood_filter`,
+  `top_pgood_fault`).
 - Telemetry: averaged Vout, Iout and Pout with programmable windows, peaks,
   valleys and a saturating energy count (`top_tlm_average`, `top_tlm_peak`,
   `top_tlm_energy`, `tlm_energy_unit`).
@@ -321,12 +324,14 @@ Weaknesses:
   current ADC converts one cycle before the accepting edge, so in simulation every
   phase reads about 0.35 A lower still (Sense, reference and phase table, Residual
   bias).
+- The telemetry bounds come from the sampling and trim rules and the plant (test
+  plan, Telemetry tolerances). Their sample-position term allows a one-cycle wait
+  of every phase when the triggers of both rails meet, so the Iout bound is about
+  4 to 5 A each way on eight phases.
 - Under current-ADC backpressure a phase current can be sampled after its pulse has
   ended. Such a result is counted and not used for balance, OCP or the load line.
 - Blanking can leave a one-cycle pulse when a scheduled leading edge falls one
   cycle before the blank.
-- Power good has no deglitch, and the 50 mV default band is narrower than the load
-  step peaks of about 72 mV.
 - Tracking is limited to 50 mV/us, so a restart after a fast fall begins above the
   output.
 - The gate-level run covers one rail, phases 0 to 7, APB and the stage-flag cut
