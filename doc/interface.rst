@@ -698,9 +698,10 @@ power-good band once soft start has ended. It stays high through excursions of u
 to a programmed number of consecutive samples outside the band, and falls at n+2
 of the sample after them. A shutdown, a stale error sample and the end of
 regulation take it low in the next cycle, whatever the filter. The exact timing is
-given in Protection (Power good and alert). ``alert_oe`` pulls the host alert wire low from the cycle in which
-protection logs a fault until the fault flags are cleared. Both are driven by
-protection.
+given in Protection (Power good and alert).
+
+``alert_oe`` pulls the host alert wire low from the cycle in which protection logs
+a fault until the fault flags are cleared. Both outputs are driven by protection.
 
 Reset
 =====

@@ -465,12 +465,13 @@ The reset values are DELAY = 4 (1024 cycles, 3.2 us) and FILTER = 400 samples
 (10 us at one sample every 8 cycles), with PGOOD_BAND at 50 mV. We keep the band
 at 50 mV, because a wider band would also hide a slow drift of the output, and let
 the filter carry the load steps instead. The rated load steps of the testbench
-(150 A and 200 A on rail 0, 100 A on rail 1) peak at about 72 mV, and the filter
-is set to hold ``pgood`` through their excursions past 50 mV. A real loss of
-regulation is still caught by UVP and OVP, which are not filtered, so the filter
-only delays the report of a slow one. The delay covers the settling at the end of
-soft start, when the load-line term steps in at once (Sense, reference and phase
-table, Sequencing).
+(150 A and 200 A on rail 0, 100 A on rail 1) peak at about 72 mV. Their longest
+run outside 50 mV is about 220 samples (5.5 us), on rail 0 in both builds
+(``top_pgood_step``), so a filter of 400 holds ``pgood`` through them with a
+margin of more than 1.8. A real loss of regulation is still caught by UVP and OVP,
+which are not filtered, so the filter only delays the report of a slow one. The
+delay covers the settling at the end of soft start, when the load-line term steps
+in at once (Sense, reference and phase table, Sequencing).
 
 ``alert_oe`` is 1 while any flag of either rail is set. It rises at d+1 together
 with the flag, and falls in the cycle after ``fault_clear`` has cleared the last
