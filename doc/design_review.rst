@@ -220,3 +220,110 @@ fails today, the README lists it with its reason.
        below min on plus dead time is skipped.
      - ``dpwm_unit`` (min on at the pins) and ``top_atr_short_force`` (events of
        one cycle, min on checked at the pins).
+
+Review of the start preload, power good, current sampling and serial recovery
+------------------------------------------------------------------------------
+
+Four later changes altered the plan: the start preload of Vout / Vin with the
+shaped end of soft start, the power-good delay and filter, the current trigger
+ahead of mid on-time, and the I2C bus timeout with the fast-VID glitch filter.
+Their specification was reviewed in the same way, from the requirements and the
+specification alone, before the changes were merged. Findings still open are in
+the known issues of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 32 30 24
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-18
+     - high
+     - At the reset values the power-good filter (400 samples) outlasts the
+       assertion delay (1,024 cycles). After one in-band sample and then samples
+       at -60 mV, ``pgood`` rose 1,026 cycles later on an output that had been
+       out of band for 127 samples, and the retry count was cleared.
+     - The filter applies only once ``pgood`` is high. During the delay an
+       out-of-band sample ends the qualification at once.
+     - The power-good checker (an out-of-band sample in the delay ends the
+       qualification) and ``top_pgood_delay``.
+   * - DR-19
+     - medium
+     - During the 12.8 us integrator hold after the regulate preload only the
+       PD path acts, with a loop gain of about 3 on the eight-phase set. A
+       load-line step of 60 mV leaves about 15 mV of error, and a +200 mV
+       fast-VID step at power good leaves 49 mV, above the insertion level.
+     - Open. The hold should end on a target write or once the error is inside
+       the levels, and the regulate preload should be formed after the
+       load-line term.
+     - No test yet.
+   * - DR-20
+     - medium
+     - A start no more than 16 codes below the boot target gets no soft-start
+       preload and runs from duty 0 until regulate, which is 6.4 to 25.7 us
+       with the taper. A 20 A load with the shortest off time falls in this
+       window.
+     - Open. The note now gives the time to the regulate preload.
+     - No test yet (``top_restart_loaded`` runs 0, 60 and 120 A).
+   * - DR-21
+     - medium
+     - The sag bound of a loaded restart gave no off time. At the reset off time
+       of 1 ms a 60 A load drains the output to 0 V, and the bound cannot fail.
+     - The bound is stated for ``hiccup_time`` 4 (3.2 us).
+     - ``top_restart_loaded``.
+   * - DR-22
+     - medium
+     - A pulse cut before its trigger gives no current sample, so a rail whose
+       every pulse is cut keeps its last reading. A soft start into a short with
+       ``cbc_count`` 0 leaves averaged and total OCP blind for the whole soft
+       start.
+     - Open. A cut pulse should give a reading of its own, or the phase current
+       should go to full scale.
+     - No test yet.
+   * - DR-23
+     - low
+     - A bus timeout in the acknowledge of the PEC byte leaves the write made while
+       the master sees no acknowledge, so a repeated one-shot write acts twice.
+     - The interface specification states the outcome and tells software to read
+       back before it repeats such a write.
+     - ``top_host_i2c_timeout`` (a hang in the acknowledge of the PEC byte keeps
+       the write).
+   * - DR-24
+     - low
+     - A transient event within 26 cycles of regulate entry keeps the start preload
+       pending, and its DUTY frame after the event clears the PD history that the
+       handback relies on.
+     - Open.
+     - No test yet.
+   * - DR-25
+     - low
+     - The soft-start request flag ``M < boot_target - 16`` wraps for a boot
+       target below 16 if read as a 12-bit difference.
+     - The note writes it as ``M + 16 < boot_target`` without wrap, as the design
+       compares it.
+     - No test sets a boot target below 16.
+   * - DR-26
+     - low
+     - With edge plus dead time exactly 96 fine steps the sample lands 16 fine
+       steps after the centre, outside the stated window, and a dead-time commit
+       at a wrap moves the centre of a pulse that spans it.
+     - The modulator note says "at most 96". The commit case is open.
+     - ``vgv_sample_checker`` in every top-level test (pulses it cannot judge are
+       left out).
+   * - DR-27
+     - low
+     - A test-plan row still checked power good against the samples two cycles
+       earlier, and the checker text left the rise cycle ambiguous.
+     - Row and text give the rise at n + 2 + 256 x DELAY.
+     - ``top_pgood_delay``.
+   * - DR-28
+     - low
+     - At 25 MHz and 40% duty a 6.25 ns fast-VID glitch in a 16 ns half period is
+       rejected only within 0.375 ns of an edge, and the filter test places its
+       glitches in 30 ns halves only.
+     - Open. The interface specification says a glitch must leave 9.4 ns of level
+       on one side.
+     - ``top_host_fvid_filter`` (30 ns halves only).

@@ -289,7 +289,7 @@ rising edge that ends cycle X + 2, at S = (X + 3) * 32. The first count that
 meets the compare gives -16 <= S - M < 16, so the sample is within half a
 cycle of the centre. Two cases fall outside this:
 
-- A pulse with edge_q + dead_rise below 96 fine steps (``min_on`` of 0 with
+- A pulse with edge_q + dead_rise of at most 96 fine steps (``min_on`` of 0 with
   short dead times) meets the compare in the leading-edge cycle and is
   sampled up to 32 fine steps after M.
 - A forced pulse (Transient inputs) turns on when the gate allows and ends

@@ -1210,8 +1210,9 @@ it, and says what is left unchecked where a test covers a case only in part.
        ignores a pop.
    * - Power good and alert
      - Every top-level test, ``top_prot_ovp``
-     - ``pgood`` against the samples two cycles earlier, and no alert in a test
-       without faults.
+     - ``pgood`` against the power-good rule (rise at n + 2 + 256 x DELAY after
+       the qualifying sample, the filter once high, the immediate drops), and no
+       alert in a test without faults.
    * - Rail ordering end to end
      - ``top_prot_sequence``, ``top_prot_global_order``
      - Start after rail 0 power good and the delay, and stop before rail 0.
