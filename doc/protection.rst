@@ -387,11 +387,14 @@ port in cycle n), the sample acts as follows, and the result shows at v+1 = n+2:
 
 - An in-band sample clears the out count. If the rail is not qualified it becomes
   qualified and the delay timer is loaded with DELAY x 256.
-- An out-of-band sample of a qualified rail whose out count is below FILTER adds
-  one to the count. ``pgood`` and the timer carry on.
-- An out-of-band sample of a qualified rail whose out count is at or above FILTER
-  ends the qualification. The qualified state, the count, the timer and ``pgood``
-  are 0 at n+2.
+- An out-of-band sample of a qualified rail with ``pgood`` at 0 in cycle v (the
+  delay is still running) ends the qualification at once. The qualified state,
+  the count and the timer are 0 at n+2, and ``pgood`` stays 0.
+- An out-of-band sample of a rail with ``pgood`` at 1 in cycle v whose out count
+  is below FILTER adds one to the count. ``pgood`` carries on.
+- An out-of-band sample of a rail with ``pgood`` at 1 in cycle v whose out count
+  is at or above FILTER ends the qualification. The qualified state, the count,
+  the timer and ``pgood`` are 0 at n+2.
 - An out-of-band sample of a rail that is not qualified changes nothing.
 
 The delay timer counts down by one in every cycle in which the rail is qualified
@@ -404,9 +407,9 @@ n+2, with the qualified state.
 
 An excursion of FILTER consecutive out-of-band samples leaves ``pgood`` high, and
 one of FILTER + 1 samples takes it low at n+2 of the last of them. Any in-band
-sample in between starts the count again. The filter acts in the same way during
-the delay, so up to FILTER consecutive samples out of the band do not stop the
-timer, and the sample after them ends the qualification. A rail that has lost its
+sample in between starts the count again. Note that an out-of-band sample in the
+cycle in which the timer reaches 0 still finds ``pgood`` at 0, so it ends the
+qualification and ``pgood`` does not rise. A rail that has lost its
 qualification needs a new in-band sample and the whole delay again.
 
 With DELAY and FILTER at 0 ``pgood`` follows every sample, rising and falling at
@@ -588,9 +591,9 @@ vgv_prot_pgood_checker) assert that:
   cycle with ``ss_done``, and a latched rail is down,
 - ``pgood`` is low in the cycle after one in which the rail is not eligible,
   rises exactly 256 x DELAY cycles after the cycle that follows its qualifying
-  sample, stays high through FILTER consecutive out-of-band samples and falls
-  after the next one (vgv_prot_pgood_checker, which keeps its own count of the
-  samples),
+  sample and never after an out-of-band sample during the delay, stays high
+  through FILTER consecutive out-of-band samples and falls after the next one
+  (vgv_prot_pgood_checker, which keeps its own count of the samples),
 - ``alert_oe`` equals the OR of the flags of both rails,
 - the log never holds more than 16 entries, its fill level matches its pointers,
   a pop of an empty log and a write to a full log move no pointer, and a new

@@ -509,6 +509,8 @@ Tests
        at n + 2 + 1024, where n is the first accepted sample inside the band
        with n + 1 at or after the end of soft start. The end of soft start is
        the cycle before the DAC code reaches the boot target, with no load line.
+       A sample outside the band up to n + 1024 ends the qualification, and n
+       is then the next sample inside the band.
    * - ``top_pgood_step``
      - both
      - The load profile of ``top_load_step`` (150 A and 200 A on rail 0, 100 A
@@ -521,7 +523,11 @@ Tests
        read 20 mV past the band for 7, 8 and 9 consecutive samples, each bounded
        by samples inside the band. After 7 and 8 ``pgood`` must stay high.
        After 9 it must fall exactly at n + 2 of the ninth and rise exactly at
-       n' + 2 + 256 for the first sample n' inside the band.
+       n' + 2 + 256 for the first sample n' inside the band. Two more
+       excursions of 9 are each followed by a single sample outside the band
+       during the delay, at n' + 32 and at n' + 256 (in the cycle in which the
+       timer reaches 0). ``pgood`` must not rise at n' + 2 + 256, and must rise
+       exactly once, at n'' + 2 + 256 for the next sample n'' inside the band.
    * - ``top_pgood_fault``
      - both
      - Two lost samples of each rail: ``pgood`` must fall exactly 14 cycles
@@ -556,10 +562,16 @@ The power-good and cover-point tests gave, in the same run:
        band, which fails the test's own demand that every rail leaves it
        (known failures)
    * - ``top_pgood_filter``
-     - pass
+     - fail
      - pass
      - held through 7 and 8 samples, fell at n + 2 of the ninth, rose again at
-       n' + 2 + 256
+       n' + 2 + 256, and after a sample out in the delay only at n'' + 2 + 256.
+       Default build: rail 0 passed every case, and the sample-position
+       assertion of the current trigger stopped the run at 143.6 us, in
+       regulation on rail 1 between excursions, with phase 14 sampled 64 fine
+       steps from the centre of its pulse (known failures). Against the
+       previous rule both delay cases failed on rail 0, in the test and in the
+       power-good check of the bench
    * - ``top_pgood_fault``
      - pass
      - pass
@@ -831,10 +843,11 @@ It also runs the protection monitor and a power-good and alert check:
   alert), counted from the samples that the front end accepts. A sample that
   makes the run of samples outside the band longer than FILTER must leave
   ``pgood`` low two cycles later, and ``pgood`` may rise at t only if the
-  sample of cycle t - 2 - 256 DELAY was inside the band and no run longer than
-  FILTER followed it. The bench takes DELAY and FILTER as the test programmed
-  them, and the reset values (4 and 400) otherwise. ``alert_oe`` must stay low
-  in a test that injects no fault.
+  sample of cycle t - 2 - 256 DELAY and every sample after it up to t - 2 were
+  inside the band, because the filter does not act while ``pgood`` is low.
+  The bench takes DELAY and FILTER as the test programmed them, and the reset
+  values (4 and 400) otherwise. ``alert_oe`` must stay low in a test that
+  injects no fault.
 
 Telemetry tolerances
 --------------------

@@ -18,6 +18,7 @@ module vgv_prot_pgood_checker
   logic                     eligible;
   logic                     in_band;
   logic                     excursion_end;
+  logic                     delay_over;
   logic                     qualified_q;
   logic [ PGOOD_FILTER_W:0] run_q;  // out-of-band samples in a row
   logic [      SINCE_W-1:0] since_q;  // cycles since the qualifying sample
@@ -26,9 +27,12 @@ module vgv_prot_pgood_checker
 
   assign eligible = ss_done && !down && !stale;
   assign in_band = (int'(err) <= int'(cfg.pgood_band)) && (int'(err) >= -int'(cfg.pgood_band));
-  assign excursion_end = qualified_q && sample_valid && !in_band &&
-      (run_q >= {1'b0, cfg.pgood_filter});
   assign due = {delay_q, 8'h00};
+  assign delay_over = since_q >= due;
+
+  // The filter holds only a high pgood, so during the delay one sample ends it.
+  assign excursion_end = qualified_q && sample_valid && !in_band &&
+      (!delay_over || (run_q >= {1'b0, cfg.pgood_filter}));
 
   // OWN QUALIFICATION
   always_ff @(posedge clk) begin

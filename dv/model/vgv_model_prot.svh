@@ -323,7 +323,9 @@
       end
       n.flags[r] = n.flags[r] | s.decided[r] | global_bits(s);
 
-      // Power good: deassertion filter, then assertion delay
+      // Power good: assertion delay, then deassertion filter
+      // While the delay runs pgood is still 0, and the first sample outside the band ends
+      // the qualification. The filter only counts once pgood is high.
       if (!in.ss_done[r] || down[r] || in.stale[r]) begin
         n.qualified[r] = 1'b0;
         n.out_count[r] = 0;
@@ -337,7 +339,8 @@
             n.pgood_timer[r] = int'(in.prot[r].pgood_delay) * 256;
           end
         end else if (in.sample_valid[r] && s.qualified[r]) begin
-          if (s.out_count[r] < int'(in.prot[r].pgood_filter)) n.out_count[r] = s.out_count[r] + 1;
+          if (s.pgood[r] && s.out_count[r] < int'(in.prot[r].pgood_filter))
+            n.out_count[r] = s.out_count[r] + 1;
           else begin
             n.qualified[r] = 1'b0;
             n.out_count[r] = 0;

@@ -66,6 +66,21 @@ function automatic longint pg_first_in_band(int rail, longint from);
   return -1;
 endfunction
 
+// Port cycle at which pgood must rise, from the samples at or after a port cycle. The
+// first in-band sample qualifies the rail, and an out-of-band sample up to 256 DELAY
+// cycles after it ends the qualification, because pgood is still low. -1 if the record
+// holds no qualifying sample.
+function automatic longint pg_expected_rise(int rail, longint from, int delay);
+  longint qualifying = -1;
+  foreach (pg_samples[rail][k]) begin
+    if (pg_samples[rail][k] < from) continue;
+    if (qualifying >= 0 && pg_samples[rail][k] > qualifying + 256 * longint'(delay)) break;
+    if (!pg_in_band[rail][k]) qualifying = -1;
+    else if (qualifying < 0) qualifying = pg_samples[rail][k];
+  end
+  return (qualifying < 0) ? -1 : qualifying + 2 + 256 * longint'(delay);
+endfunction
+
 task automatic wait_pgood_high(int rail, real timeout_us, string what);
   longint limit = ended_cycle() + longint'(timeout_us * CYCLES_PER_US);
   while (!pgood[rail] && ended_cycle() < limit) @(posedge clk);
@@ -79,7 +94,9 @@ endtask
 // Soft start ends in the cycle in which the reference reaches the boot target, which the
 // DAC port shows one cycle later with no load line. From that cycle the rail is eligible,
 // so the first accepted in-band sample n with n + 1 at or after it qualifies the rail, and
-// pgood must rise exactly at n + 2 + 256 DELAY, with the reset value DELAY = 4.
+// pgood must rise exactly at n + 2 + 256 DELAY, with the reset value DELAY = 4. A sample
+// outside the band before the rise ends the qualification, and the next in-band sample
+// starts the delay again.
 task automatic test_pgood_delay();
   pg_watch = 1'b1;
   bring_up();
@@ -91,9 +108,11 @@ task automatic test_pgood_delay();
     if (!rail_used[r]) continue;
     regulate = pg_dac_target[r] - 1;
     qualifying = pg_first_in_band(r, regulate - 1);
-    expected = qualifying + 2 + 256 * longint'(pgood_delay[r]);
+    expected = pg_expected_rise(r, regulate - 1, pgood_delay[r]);
     $display("rail %0d: soft start ends at %0d, first sample in the band at %0d, pgood rises at %0d, expected %0d",
              r, regulate, qualifying, (pg_rises[r].size() != 0) ? pg_rises[r][0] : -1, expected);
+    if (expected != qualifying + 2 + 256 * longint'(pgood_delay[r]))
+      $display("rail %0d: a sample outside the band during the delay moved the rise", r);
     if (pg_dac_target[r] < 0 || qualifying < 0)
       tb_error($sformatf("rail %0d: no end of soft start or no sample in the band", r));
     else if (pg_rises[r].size() != 1 || pg_rises[r][0] != expected)
@@ -164,13 +183,74 @@ endtask
 // DEASSERTION FILTER
 // With FILTER = 8 and DELAY = 1, excursions of 7 and 8 samples at -70 mV must leave pgood
 // high. One of 9 samples must take it low at n + 2 of the ninth and not before, and the
-// first in-band sample n' after it must bring it back at n' + 2 + 256.
+// first in-band sample n' after it must bring it back at n' + 2 + 256. The filter does
+// not act while pgood is low, so a single sample out after n', in the middle of the delay
+// or at n' + 256 where it meets the end of the timer, must keep pgood low at n' + 2 + 256,
+// and the next in-band sample n'' must bring it up at n'' + 2 + 256.
 localparam int PG_FILTER = 8;
 localparam int PG_DELAY = 1;
 
-task automatic test_pgood_filter();
+// Takes pgood low with FILTER + 1 samples out, lets the next sample qualify the rail and
+// moves the sample of port cycle qualifying + offset out of the band
+task automatic pg_delay_break(int rail, longint offset, string what);
   longint last;
   longint qualifying;
+  longint outside;
+  longint expected;
+  int index = -1;
+  run_us(10.0);
+  if (!pgood[rail]) tb_error($sformatf("%s: pgood low before the excursion", what));
+  pg_restart_record();
+  pg_watch = 1'b1;
+  pg_excursion(rail, -real'(pgood_band[rail] + 20), PG_FILTER + 1, last);
+
+  // qualifying sample, then the one moved out
+  @(posedge clk iff err_valid[rail]);
+  qualifying = ended_cycle();
+  while (ended_cycle() + SAMPLE_DIV < qualifying + offset) @(posedge clk iff err_valid[rail]);
+  cycles(2);
+  err_adc.offset_mv[rail] = -real'(pgood_band[rail] + 20);
+  @(posedge clk iff err_valid[rail]);
+  outside = ended_cycle();
+  cycles(2);
+  err_adc.offset_mv[rail] = 0.0;
+  cycles(4 * SAMPLE_DIV + 256 * PG_DELAY + 16);
+  pg_watch = 1'b0;
+
+  expected = pg_first_in_band(rail, outside + 1) + 2 + 256 * PG_DELAY;
+  $display("%s: pgood falls %p, qualifying sample %0d, sample out %0d, rises %p, expected %0d",
+           what, pg_falls[rail], qualifying, outside, pg_rises[rail], expected);
+
+  // stimulus as intended
+  foreach (pg_samples[rail][k]) if (pg_samples[rail][k] == outside) index = k;
+  if (outside != qualifying + offset)
+    tb_error($sformatf("%s: sample out at %0d, intended at %0d", what, outside,
+                       qualifying + offset));
+  if (index < 0 || pg_in_band[rail][index])
+    tb_error($sformatf("%s: sample at %0d not recorded out of the band", what, outside));
+  foreach (pg_samples[rail][k])
+  if (pg_samples[rail][k] > last && pg_samples[rail][k] < outside && !pg_in_band[rail][k])
+    tb_error($sformatf("%s: sample at %0d out of the band before the intended one", what,
+                       pg_samples[rail][k]));
+  if (pg_expected_rise(rail, last + 1, PG_DELAY) != expected)
+    tb_error($sformatf("%s: the samples after the intended one leave the band", what));
+
+  // fall, no rise from the first qualification, rise from the next one
+  if (pg_falls[rail].size() != 1 || pg_falls[rail][0] != last + 2)
+    tb_error($sformatf("%s: pgood fell at %p, expected once at %0d", what, pg_falls[rail],
+                       last + 2));
+  foreach (pg_rises[rail][k])
+  if (pg_rises[rail][k] == qualifying + 2 + 256 * PG_DELAY)
+    tb_error($sformatf("%s: pgood rose at %0d after a sample out during the delay", what,
+                       pg_rises[rail][k]));
+  if (pg_rises[rail].size() != 1 || pg_rises[rail][0] != expected)
+    tb_error($sformatf("%s: pgood rose at %p, expected once at %0d", what, pg_rises[rail],
+                       expected));
+endtask
+
+task automatic test_pgood_filter();
+  longint last;
+  longint expected;
   int excursions[3] = '{PG_FILTER - 1, PG_FILTER, PG_FILTER + 1};
   bring_up();
   for (int r = 0; r < NUM_RAILS; r++)
@@ -196,15 +276,20 @@ task automatic test_pgood_filter();
         if (pg_falls[r].size() != 0)
           tb_error($sformatf("%s: pgood fell at %0d within the filter", what, pg_falls[r][0]));
       end else begin
-        qualifying = pg_first_in_band(r, last + 1);
+        expected = pg_expected_rise(r, last + 1, PG_DELAY);
         if (pg_falls[r].size() != 1 || pg_falls[r][0] != last + 2)
           tb_error($sformatf("%s: pgood fell at %p, expected once at %0d", what, pg_falls[r],
                              last + 2));
-        if (pg_rises[r].size() != 1 || pg_rises[r][0] != qualifying + 2 + 256 * PG_DELAY)
+        if (pg_rises[r].size() != 1 || pg_rises[r][0] != expected)
           tb_error($sformatf("%s: pgood rose at %p, expected once at %0d", what, pg_rises[r],
-                             qualifying + 2 + 256 * PG_DELAY));
+                             expected));
       end
     end
+
+    // out of the band during the delay, in its middle and in the cycle the timer ends
+    pg_delay_break(r, 4 * SAMPLE_DIV, $sformatf("rail %0d, one sample out in the delay", r));
+    pg_delay_break(r, 256 * PG_DELAY,
+                   $sformatf("rail %0d, one sample out at the end of the delay", r));
   end
 endtask
 
@@ -215,7 +300,7 @@ endtask
 // within the 3 cycles of the protection bound. Each time the rail must come back.
 task automatic test_pgood_fault();
   longint last;
-  longint qualifying;
+  longint expected;
   int window = 12;
   faults_expected = 1'b1;
   for (int r = 0; r < NUM_RAILS; r++) prot_setup[r].hiccup_time = 4;
@@ -232,15 +317,15 @@ task automatic test_pgood_fault();
     err_adc.drop_samples[r] = 2;
     cycles(3 * SAMPLE_DIV + 256 * pgood_delay[r] + 64);
     pg_watch = 1'b0;
-    qualifying = pg_first_in_band(r, last + 1);
-    $display("rail %0d stale: last sample %0d, pgood falls %p, rises %p, next in band %0d", r,
-             last, pg_falls[r], pg_rises[r], qualifying);
+    expected = pg_expected_rise(r, last + 1, pgood_delay[r]);
+    $display("rail %0d stale: last sample %0d, pgood falls %p, rises %p, expected %0d", r,
+             last, pg_falls[r], pg_rises[r], expected);
     if (pg_falls[r].size() != 1 || pg_falls[r][0] != last + window + 2)
       tb_error($sformatf("rail %0d: pgood fell at %p after the lost samples, expected at %0d", r,
                          pg_falls[r], last + window + 2));
-    if (pg_rises[r].size() != 1 || pg_rises[r][0] != qualifying + 2 + 256 * pgood_delay[r])
+    if (pg_rises[r].size() != 1 || pg_rises[r][0] != expected)
       tb_error($sformatf("rail %0d: pgood rose at %p after the lost samples, expected at %0d", r,
-                         pg_rises[r], qualifying + 2 + 256 * pgood_delay[r]));
+                         pg_rises[r], expected));
     run_us(10.0);
 
     // over-voltage, with the edge checker, loop timing and pulse lengths of the rail off

@@ -65,9 +65,10 @@ endtask
 // Each accepted sample reaches the power-good state at n+2. A sample that makes the run of
 // consecutive samples outside the band longer than FILTER must leave pgood low at n+2,
 // whatever else happened to the rail, because only an in-band sample starts a new
-// qualification. pgood may rise at t only if the accepted sample of cycle
-// t - 2 - 256 DELAY was in the band and no run longer than FILTER followed it. The bench
-// counts runs from the port, so a rail taken down in between only lowers the design's count.
+// qualification. The filter does not act while pgood is low, so pgood may rise at t only
+// if the accepted sample of cycle t - 2 - 256 DELAY and every accepted sample after it up
+// to t - 2 were in the band. The bench counts runs from the port, so a rail taken down in
+// between only lowers the design's count.
 localparam int PGOOD_RECORD = 4096;  // accepted samples kept per rail
 
 int pgood_delay[NUM_RAILS] = '{default: 4};
@@ -83,14 +84,14 @@ function automatic bit pgood_in_band(int rail, err_t err);
   return int'(err) >= -pgood_band[rail] && int'(err) <= pgood_band[rail];
 endfunction
 
-// The accepted sample of port cycle n, in the band, with no run past FILTER after it
+// Accepted samples of port cycles n to last, all in the band
 function automatic bit pgood_rise_allowed(int rail, longint n, longint last);
   int size = pgood_sample_cycle[rail].size();
   for (int k = size - 1; k >= 0; k--) begin
     if (pgood_sample_cycle[rail][k] > last) continue;
     if (pgood_sample_cycle[rail][k] < n) return 1'b0;
-    if (pgood_sample_run[rail][k] > pgood_filter[rail]) return 1'b0;
-    if (pgood_sample_cycle[rail][k] == n) return pgood_sample_run[rail][k] == 0;
+    if (pgood_sample_run[rail][k] != 0) return 1'b0;
+    if (pgood_sample_cycle[rail][k] == n) return 1'b1;
   end
   return 1'b0;
 endfunction
@@ -119,8 +120,8 @@ always @(posedge clk) begin
         if (!pgood_rise_allowed(r, qualifying, now - 2)) begin
           pgood_errors++;
           tb_error($sformatf(
-                   "pgood[%0d] rose without an in-band sample at %0d (delay %0d, filter %0d)", r,
-                   qualifying, pgood_delay[r], pgood_filter[r]));
+                   "pgood[%0d] rose without in-band samples from %0d to %0d (delay %0d)", r,
+                   qualifying, now - 2, pgood_delay[r]));
         end
       end
 

@@ -274,7 +274,7 @@ module vgv_prot_rail
         pgood_next = (cfg.pgood_delay == '0);
       end
     end else if (sample_valid && band_q) begin
-      if (filter_full) begin
+      if (filter_full || !pgood_q) begin
         band_next      = 1'b0;
         out_count_next = '0;
         delay_next     = '0;
