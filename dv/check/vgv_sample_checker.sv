@@ -84,7 +84,7 @@ module vgv_sample_checker
         if (mid_on[p]) begin
           trigger_at[p]   <= cycle;
           trigger_edge[p] <= edge_q[p];
-          if (!lead[p] && edge_q[p] != edge_before[p]) plain[p] <= 1'b0;
+          if (!lead[p] && edge_q[p] < edge_before[p]) plain[p] <= 1'b0;
         end
         edge_before[p] <= edge_q[p];
 

@@ -266,6 +266,10 @@ without failing it:
 - `top_restart_loaded` (reduced build): not rerun since the preload at the end of
   soft start and the integrator hold. Before them the no-load restart fell 17 to
   21 mV below V0.
+- `top_pgood_step` (default build): the 100 A step of rail 1 never leaves the
+  50 mV band, and the test requires every rail to use the filter. Power good
+  holds on both rails, and rail 0 has 477 samples out of the band with a longest
+  run of 208 against the filter of 400.
 
 The reduced build of `top_prot_ovp`, `top_prot_random`, `top_prot_atr_event`,
 `top_prot_global_order` and the other top tests was not run on this design. In
