@@ -71,12 +71,12 @@ def unit_figures(pnr_dir, unit):
     if body is None:
         raise ReportError("6_finish.rpt has no report_worst_slack section")
     body = [l for l in body if l.strip()]
-    if len(body) != 2:
-        raise ReportError(f"6_finish.rpt: report_worst_slack has {len(body)} lines, not 2")
-    overall = {
-        "setup": number(body[0], r"worst slack max (-?\d+(?:\.\d+)?)", "finish setup slack"),
-        "hold": number(body[1], r"worst slack min (-?\d+(?:\.\d+)?)", "finish hold slack"),
-    }
+    # This flow prints the setup line always and the hold line only in some versions.
+    if len(body) not in (1, 2):
+        raise ReportError(f"6_finish.rpt: report_worst_slack has {len(body)} lines, not 1 or 2")
+    overall = {"setup": number(body[0], r"worst slack max (-?\d+(?:\.\d+)?)", "finish setup slack")}
+    if len(body) == 2:
+        overall["hold"] = number(body[1], r"worst slack min (-?\d+(?:\.\d+)?)", "finish hold slack")
     for kind, value in overall.items():
         worst = min(figures[f"{c} {kind}"] for c in CORNERS)
         if abs(worst - value) > 1.0:
