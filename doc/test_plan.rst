@@ -603,6 +603,11 @@ four cycles after its result at the port. The first sample whose port cycle
 is s + 17 or later runs a DUTY frame with that duty. The protection tests take
 the checker off a rail before a fault, so only ``top_restart_loaded`` checks
 a hiccup restart this way, by starting the checker again in the off time.
+The checker holds the integrator after a start request only when the rail is
+in regulate in the request cycle, as the compensator note states. In the
+reduced build of ``top_cover_softstart_stop`` rail 0 enters stop within 8
+cycles of its first regulate entry, so that request comes in stop and its
+preload is taken without the hold.
 
 Transient engine, phase manager and balance
 -------------------------------------------

@@ -202,13 +202,13 @@ module vgv_edge_checker
   // request. The first frame from the request cycle on takes it. The frame of a
   // port sample starts a cycle after the port, and a request while run is low is
   // lost. A request made in regulate holds the integrator in the frames of the
-  // following 4096 cycles.
+  // following 4096 cycles. A regulate entry followed by a stop within those 18
+  // cycles requests in stop, so its preload comes without the hold.
   localparam int START_MARGIN = 16;
   localparam int START_HOLD = 4096;
   bit     start_due    [NUM_RAILS] = '{default: 1'b0};  // an entry waits for its request cycle
   longint start_due_at [NUM_RAILS];
   duty_t  start_due_value[NUM_RAILS];
-  bit     start_due_hold[NUM_RAILS];
   longint hold_first   [NUM_RAILS] = '{default: -1};  // port cycles whose frames hold
   longint hold_last    [NUM_RAILS] = '{default: -2};
   rail_state_e state_seen[NUM_RAILS] = '{default: RAIL_OFF};
@@ -473,7 +473,6 @@ module vgv_edge_checker
         start_due_at[r] = cycle + longint'(START_DELAY);
         start_due_value[r] = start_duty(entry_regulate ? vref[r] : measured[r][1],
                                         vin_before);
-        start_due_hold[r] = entry_regulate;
       end
       if (start_due[r] && cycle == start_due_at[r]) begin
         start_due[r] = 1'b0;
@@ -482,7 +481,7 @@ module vgv_edge_checker
           start_from[r] = cycle - 1;
           start_until[r] = longint'(1) <<< 62;
           start_value[r] = start_due_value[r];
-          if (start_due_hold[r]) begin
+          if (state[r] == RAIL_REGULATE) begin
             hold_first[r] = cycle;
             hold_last[r] = cycle + longint'(START_HOLD) - 1;
           end
