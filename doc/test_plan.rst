@@ -644,13 +644,19 @@ Events are placed on a chosen port cycle by moving one sample with the
 converter offset of the error-ADC model, which is how the bank-swap,
 lost-sample, soft-start and short-force tests time their entries.
 
-The pin checker learns the firing set and the period of a rail from the
-rounds it sees at the pins when a test lets the count change. A round starts
-at each return to a lower phase index, and it must start at the lowest member
-of the rail unless pulses may be skipped (light load). Spacing is checked once
-two whole rounds agree on the set and the length, which is the "Settled
-spacing" rule of the phase manager note. The order check pauses for one
-period after each predicted event, because forced pulses are not in order.
+The pin checker learns the firing set and the period of a rail from the rounds
+it sees at the pins when a test lets the count change. A round starts at each
+return to a lower phase index, and it must start at the lowest member of the
+rail. A round may start higher only when the pulses of the members below were
+skipped (an on-time below min_edge, in any mode) or held off by protection.
+Those members must have fired in the round before, unless that round was the
+first one seen, and every member of that round from the start phase up must
+fire before the next round begins, so a reordered or lost phase still fails. A
+test that runs light load may turn the start check off, because a phase can
+skip many periods in a row there. Spacing is checked once two whole rounds
+agree on the set and the length, which is the "Settled spacing" rule of the
+phase manager note. The order check pauses for one period after each predicted
+event, because forced pulses are not in order.
 
 The phase-count checks compare PHM_STAT.COUNT with the counts at which the
 model of the add and drop rule neither adds nor drops for the plant load,

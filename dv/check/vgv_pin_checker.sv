@@ -81,6 +81,12 @@ module vgv_pin_checker
   } round_t;
   round_t round_log[NUM_RAILS][$];
 
+  // A round that starts above the lowest member after a skipped pulse
+  phase_mask_t late_owed[NUM_RAILS];  // members the late round must still fire
+  bit late_open[NUM_RAILS];
+  bit round_whole[NUM_RAILS];  // the open round began at a wrap
+  longint late_rounds[NUM_RAILS];
+
   function automatic void flag(string rule, string message);
     if (!violations.exists(rule)) violations[rule] = 0;
     violations[rule]++;
@@ -131,6 +137,9 @@ module vgv_pin_checker
     round_start[rail] = 0;
     round_length[rail] = 0;
     stable_rounds[rail] = 0;
+    late_open[rail] = 1'b0;
+    late_owed[rail] = '0;
+    round_whole[rail] = 1'b0;
   endfunction
 
   // Transient events fire every phase at once; the order restarts after them.
@@ -161,6 +170,7 @@ module vgv_pin_checker
       set_changes[r] = 0;
       checked_spacings[r] = 0;
       held_edges[r] = 0;
+      late_rounds[r] = 0;
     end
     clear();
   end
@@ -268,14 +278,33 @@ module vgv_pin_checker
       round_edges[rail] = 0;
     end else if (wrapped) begin
       automatic longint length = at - round_start[rail];
-      if (order_enable[rail] && !allow_skips[rail] && phase != lowest(order_mask[rail]))
+      automatic phase_mask_t below = (phase_mask_t'(1) << phase) - phase_mask_t'(1);
+      if (late_open[rail] && (round_set[rail] & late_owed[rail]) != late_owed[rail])
         flag("PHASE-ORDER", $sformatf(
-             "rail %0d round starts at phase %0d after phase %0d, lowest is %0d",
+             "rail %0d round from phase %0d lacks phases %04x of the round before",
              rail,
-             phase,
-             last_leader[rail],
-             lowest(order_mask[rail])
+             round_phases[rail][0],
+             late_owed[rail] & ~round_set[rail]
              ));
+      late_open[rail] = 1'b0;
+
+      // A round may start late only because the pulses of the members below
+      // it were skipped, so those members fired in the round before, unless
+      // that round was cut short by the start of learning, and every member
+      // above the start must still fire before the next round.
+      if (order_enable[rail] && !allow_skips[rail] && phase != lowest(order_mask[rail])) begin
+        if (round_whole[rail] && (round_set[rail] & below) == '0)
+          flag("PHASE-ORDER", $sformatf(
+               "rail %0d round starts at phase %0d after phase %0d, lowest is %0d",
+               rail,
+               phase,
+               last_leader[rail],
+               lowest(order_mask[rail])
+               ));
+        late_open[rail] = 1'b1;
+        late_owed[rail] = round_set[rail] & ~below;
+        late_rounds[rail]++;
+      end
       if (round_set[rail] == live_mask[rail] && length >= round_length[rail] - 32 &&
           length <= round_length[rail] + 32)
         stable_rounds[rail]++;
@@ -291,6 +320,7 @@ module vgv_pin_checker
       round_set[rail] = '0;
       round_start[rail] = at;
       round_edges[rail] = 0;
+      round_whole[rail] = 1'b1;
     end
     if (round_edges[rail] < NUM_PHASES) begin
       round_times[rail][round_edges[rail]]  = at;
@@ -428,8 +458,9 @@ module vgv_pin_checker
              skipped_slots[1]);
     for (int r = 0; r < NUM_RAILS; r++)
     if (learn[r])
-      $display("pin checker: rail %0d learned %0d phases, %0d set changes, %0d spacings checked",
-               r, live_count(r), set_changes[r], checked_spacings[r]);
+      $display(
+          "pin checker: rail %0d learned %0d phases, %0d set changes, %0d spacings checked, %0d late rounds",
+          r, live_count(r), set_changes[r], checked_spacings[r], late_rounds[r]);
     for (int r = 0; r < NUM_RAILS; r++)
     if (held_edges[r] > 0)
       $display("pin checker: rail %0d %0d leading edges inside transient holds", r, held_edges[r]);

@@ -154,6 +154,19 @@ We use Verilator 5.052 with verilator_coverage, slang, Yosys with its built-in
 for synthesis. The floating-point compensator model needs
 NumPy and SciPy, which the CI script installs from PyPI with pip.
 
+## Release status
+
+This landing is not release 1.0. Every feature of the requirements is built and
+wired into `vgv_top`, but the block is not signed off:
+
+| Item | State on this landing |
+| --- | --- |
+| Lint, test, coverage, elaboration, formal and mutants, both builds | run by `.ci/run` on this landing (figures below), with the failing tests of the known issues |
+| Layout unit by unit (`make pnr`) | `vgv_bal` laid out and passing at both corners. The other ten units were not run, because one unit took about two and a half hours on the shared machine |
+| Full-size synthesis (`make synth`) | run on the RTL before this landing's changes (186,321 cells, +620 ps), not on this RTL |
+| Gate-level run from X (`make gls`) | passed on the netlist of that synthesis, not on this RTL |
+| Design review of the later changes | done (DR-18 to DR-28 of the design review), six findings open |
+
 ## Sign-off
 
 Synthesis, the gate-level run and layout run outside CI, because each takes
