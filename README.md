@@ -352,6 +352,12 @@ Weaknesses:
   plan, Telemetry tolerances). Their sample-position term allows a one-cycle wait
   of every phase when the triggers of both rails meet, so the Iout bound is about
   4 to 5 A each way on eight phases.
+- The pin-level sample-position check leaves out every request that waited for
+  the port, instead of allowing one cycle per cycle waited, and it leaves out a
+  trigger whose cycle moves the edge earlier, as the trigger rule allows.
+- The phase-order check of the pin checker accepts a round that starts above the
+  lowest member after a skipped pulse. It can flag a pulse skipped in the first
+  period after a drop, or two skips of one phase in a row, as a reorder.
 - Under current-ADC backpressure a phase current can be sampled after its pulse has
   ended. Such a result is counted and not used for balance, OCP or the load line.
 - Blanking can leave a one-cycle pulse when a scheduled leading edge falls one
