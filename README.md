@@ -229,7 +229,7 @@ in both builds.
 | Compensator against the floating-point model | at most 2 LSB | 0.5 LSB over 71,116 on-times | `make test-comp_float` |
 | Line coverage of the RTL, both builds merged | at least 90% | 99.7% | `make coverage` |
 | Branch coverage of the RTL, both builds merged | at least 90% | 98.2% | `make coverage` |
-| Formal proofs | every proof closes | 7 of 7 full proofs, 28 of 28 deliberate faults caught | `make formal`, `make formal-faults` |
+| Formal proofs | every proof closes | 7 of 7 full proofs, 32 of 32 deliberate faults caught | `make formal`, `make formal-faults` |
 | Timing after synthesis, slow corner, default build | 320 MHz, no negative setup slack | +620 ps worst slack | `make synth` |
 | Cells after synthesis, default build | 50,000 to 70,000 expected by the architecture | 186,321 | `make synth` |
 | Synthesized netlist started from X in Icarus, control outputs from the first cycle after reset | every one known | every one known in each of 25,838 cycles | `make gls` |
