@@ -551,10 +551,14 @@ and the balance target runs keep their own gains (``gain_shift`` 4 or 7,
      - pass, 0.88%
    * - ``top_phm_balance``
      - default, min
-     - pass, 1.37%
-   * - ``top_phm_balance_derate``, ``top_phm_balance_weight``
+     - fail, 4.54% at 400 us, because the trims swing slowly and the period
+       measured falls in a trough (known issue)
+   * - ``top_phm_balance_derate``
      - default
-     - pass
+     - fail, 4.54%, as ``top_phm_balance``
+   * - ``top_phm_balance_weight``
+     - default
+     - pass, 1.60%
    * - ``top_bal_hold_drop``
      - default, min
      - pass

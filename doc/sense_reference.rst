@@ -184,18 +184,17 @@ request waited in either run.
 - The plant delays both edges of a phase by its stage delay, which the block
   cannot see (0 to 8 fine steps in the top testbench). The centre moves later
   by that much, so a phase reads up to 0.09 A low, 0.04 A on average.
-- The current-ADC model of the testbench converts the plant current as it was
-  before the plant's step at the accepting edge, which is one cycle ahead of
-  the sample point that Interface (Current-ADC port) specifies. Its results read
-  0.35 A below the plant current at the accepting edge on average in both runs,
-  which is one cycle of on-time slope. This offset belongs to the testbench,
-  not to the block.
+- The current-ADC model of the testbench converts the plant current at the
+  accepting edge. The plant steps its currents at that same rising edge, so the
+  model forms its code at the falling edge that follows, after the step.
 
-Against the average current of each switching period, the converted results
-read 0.07 A (``top_tlm_average``) and 0.16 A (``top_closed_loop``) low per
-phase on average. These figures include diode-emulation periods, whose mid-on
-sample lies above the period average before the front end scales it, so a
-figure for continuous conduction alone was not obtained.
+The two runs above used a model that converted the current before that step,
+one cycle ahead of the sample point. Its results read 0.35 A below the plant
+current at the accepting edge, and 0.07 A (``top_tlm_average``) and 0.16 A
+(``top_closed_loop``) below the average current of each switching period. These
+figures include diode-emulation periods, whose mid-on sample lies above the
+period average before the front end scales it. We have not repeated the
+comparison with the present model, which reads about 0.35 A higher.
 
 Accepted requests enter a 16-entry tag queue. A result at the port in cycle n
 is compared at n+1 with the oldest outstanding request. On a match the result

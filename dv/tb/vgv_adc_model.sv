@@ -33,6 +33,7 @@ module vgv_adc_model
   longint pending_due[DEPTH];
   longint pending_order[DEPTH];
   bit pending_used[DEPTH] = '{default: 1'b0};
+  bit pending_new[DEPTH] = '{default: 1'b0};  // accepted, not yet converted
   int pending_count = 0;
   longint next_order = 0;
 
@@ -47,6 +48,7 @@ module vgv_adc_model
   int hold_violations = 0;  // request withdrawn or changed before ready
   logic held_valid = 1'b0;
   logic [CHAN_W-1:0] held_chan = '0;
+  int answer_slot = -1;
 
   initial begin
     req_ready = 1'b0;
@@ -115,7 +117,7 @@ module vgv_adc_model
       else begin
         pending_used[slot] = 1'b1;
         pending_chan[slot] = req_chan;
-        pending_code[slot] = convert(int'(req_chan));
+        pending_new[slot] = 1'b1;
         pending_due[slot] = cycle + longint'(latency_min) +
             longint'($urandom_range(0, latency_max - latency_min)) - 1;
         pending_order[slot] = next_order++;
@@ -129,24 +131,39 @@ module vgv_adc_model
     held_chan = req_chan;
 
     // Response side
-    slot = pick_response();
-    if (slot >= 0) begin
-      rsp_valid <= 1'b1;
-      rsp_chan  <= pending_chan[slot];
-      rsp_data  <= CODE_W'(pending_code[slot]);
-      pending_used[slot] = 1'b0;
+    answer_slot = pick_response();
+    if (answer_slot >= 0) begin
+      pending_used[answer_slot] = 1'b0;
       pending_count--;
-      answered[pending_chan[slot]]++;
+      answered[pending_chan[answer_slot]]++;
       answered_total++;
-    end else begin
-      rsp_valid <= 1'b0;
-      rsp_chan  <= CHAN_W'($urandom);
-      rsp_data  <= CODE_W'($urandom);
     end
 
     // Backpressure for the next cycle
     req_ready <= (pending_count < DEPTH - 1) && ($urandom_range(0, 99) < ready_percent);
     cycle++;
+  end
+
+  // The value that drives a converter is stepped at the same rising edge, in
+  // an order the simulator is free to choose. Convert at the falling edge that
+  // follows, which sees the value at the accepting edge, and drive the
+  // response from there so that a latency of one cycle still holds.
+  always @(negedge clk) begin
+    for (int d = 0; d < DEPTH; d++) begin
+      if (pending_new[d]) begin
+        pending_code[d] = convert(int'(pending_chan[d]));
+        pending_new[d]  = 1'b0;
+      end
+    end
+    if (answer_slot >= 0) begin
+      rsp_valid <= 1'b1;
+      rsp_chan  <= pending_chan[answer_slot];
+      rsp_data  <= CODE_W'(pending_code[answer_slot]);
+    end else begin
+      rsp_valid <= 1'b0;
+      rsp_chan  <= CHAN_W'($urandom);
+      rsp_data  <= CODE_W'($urandom);
+    end
   end
 
 endmodule

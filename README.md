@@ -283,6 +283,12 @@ without failing it:
   samples against the filter of 400. The test also requires every rail to leave
   the band so that the filter is exercised on it, and the 100 A step of rail 1
   stays inside 50 mV.
+- `top_phm_balance` (both builds) and `top_phm_balance_derate` (default build):
+  phase 9 is 4.54% below its share in the period at 400 us, against 4%. The
+  balance trims swing slowly (about 160 us, phases 8 and 9 between about 5 and
+  37 fine steps) in these runs, and the measurement falls in a trough. The cause of the swing is not found yet. These runs passed while the
+  testbench ADC model read one cycle early, which only moved the swing, and
+  `top_phm_balance_weight` failed at 4.17% instead.
 
 Missed targets:
 
