@@ -280,9 +280,15 @@ the known issues of the README.
        every pulse is cut keeps its last reading. A soft start into a short with
        ``cbc_count`` 0 leaves averaged and total OCP blind for the whole soft
        start.
-     - Open. A cut pulse should give a reading of its own, or the phase current
-       should go to full scale.
-     - No test yet.
+     - A pulse cut by its stage flag fires its current trigger at the cut, and a
+       request that meets the flag is kept until the ADC accepts it. The reading
+       is the stage current 2 cycles after the turn-off, at or near the stage's
+       limit, so averaged and total OCP act on it. Telemetry and balance read the
+       same true sample, high by at most half the ripple in a flagged period.
+     - ``dpwm_unit`` (trigger at the flag), ``afe_smoke`` (kept requests and
+       their readings), the bound checkers of vgv_dpwm and vgv_afe in every
+       test, and the proofs ``dpwm_phase`` and ``afe_iadc``. No top-level test
+       of a soft start into a short yet.
    * - DR-23
      - low
      - A bus timeout in the acknowledge of the PEC byte leaves the write made while
@@ -310,9 +316,15 @@ the known issues of the README.
      - With edge plus dead time exactly 96 fine steps the sample lands 16 fine
        steps after the centre, outside the stated window, and a dead-time commit
        at a wrap moves the centre of a pulse that spans it.
-     - The modulator note says "at most 96". The commit case is open.
-     - ``vgv_sample_checker`` in every top-level test (pulses it cannot judge are
-       left out).
+     - The modulator note says "at most 96". Each phase keeps the turn-on delay
+       of its pulse by the gate's rule once the gate has turned it on, so a
+       commit inside a pulse leaves its trigger on the centre. A commit between
+       the trigger and the turn-on of a short pulse with a long dead time still
+       moves the centre.
+     - ``dpwm_unit`` (dead-time commits a few cycles after leading edges) and
+       ``vgv_sample_checker`` in every top-level test, which judges a pulse
+       that spans a commit and leaves out only the case above. No top-level
+       test commits a dead time while the rail runs.
    * - DR-27
      - low
      - A test-plan row still checked power good against the samples two cycles

@@ -295,9 +295,21 @@ The modulator fires the trigger that far ahead of the centre of the high interva
 at the stage, rounded to the nearest rising edge, so the sample of a phase whose
 request finds the port free is within half a cycle (16 fine steps) of the centre.
 A request that waits, for ``iadc_req_ready`` or behind other requests, keeps its
-place and is sampled later by the cycles it waited. No request is made for a pulse
-that protection cut before its trigger, and the result of a request that is not
-accepted before the pulse ends or is cut is discarded.
+place and is sampled later by the cycles it waited.
+
+A pulse cut by the stage flag of its phase (``stage_fault``) is sampled at the
+cut instead. When the pin is high in cycle n and the pulse has not yet fired its
+trigger, the trigger fires at n+2, the high side is off at the pins at n+3 and,
+with the port free, ``iadc_req_valid`` is high for the phase at n+4 and the
+sample is taken at the rising edge that ends n+4. A pulse whose leading edge
+comes while the flag is already high fires its trigger in the cycle of the
+leading edge, with the same latency from there. A request that meets the flag
+of its phase at any time before it is accepted is kept and its result is used,
+whether the pulse has ended or not. Otherwise no request is made for a pulse
+that protection holds off before its trigger (a rail that is down), and the
+result of a request that is not accepted before its pulse ends or is held off is
+discarded. A result of a cut pulse is trimmed and reaches protection,
+telemetry, balance and the load line as any other (Protection, Cut pulses).
 
 The order in which pending requests are issued, the number of requests that may be
 outstanding, when a request is dropped, and the trim of the raw code are given in

@@ -262,34 +262,45 @@ Mid-on trigger
 
 The trigger asks the front end for the current sample of a pulse. The high
 side of a pulse with leading edge in cycle L is on at the stage from
-(L + 1) * 32 + ``dead_rise`` to (L + 1) * 32 + edge_q (Output stage), so the
-centre of its on-time is
+(L + 1) * 32 + R to (L + 1) * 32 + edge_q (Output stage), where R is the
+turn-on delay of the pulse, so the centre of its on-time is
 
-``M = (L + 1) * 32 + (edge_q + dead_rise) / 2``
+``M = (L + 1) * 32 + (edge_q + R) / 2``
+
+The gate turns the high side on in the first cycle X of the pulse with local
+count c >= 1 and ``dead_rise`` < 32 * (c + 1), using ``dead_rise`` of cycle X,
+and then R = max(``dead_rise``, 32 * c). With a steady ``dead_rise`` this is
+R = ``dead_rise``. The modulator applies the same rule to each phase and keeps R
+from cycle X + 1 to the end of the pulse. A dead-time commit inside a pulse
+therefore leaves the trigger of that pulse on the centre that the stage sees,
+and a commit between the leading edge and the turn-on moves R as it moves the
+turn-on.
 
 The request path takes a fixed time from the trigger to the conversion
 (Sense, reference and phase table, Current-ADC sequencing), and the trigger
 fires that much ahead of M.
 
 The trigger is armed at each leading edge. In cycle X of the pulse, with local
-count c, ``mid_on[k]`` is high when the trigger is armed, the pulse is not cut
-(see below), and either
+count c, ``mid_on[k]`` is high when the trigger is armed and either
 
-- the state is HIGH and c * 64 + 160 >= edge_q + dead_rise, or
-- ``trail[k]`` is high, because the pulse ended first.
+- ``safe_if.cut[k]`` is high (see Cut pulses below), or
+- the pulse is not held off and the state is HIGH with
+  c * 64 + 160 >= edge_q + R, or
+- the pulse is not held off and ``trail[k]`` is high, because the pulse ended
+  first.
 
-edge_q is the edge register of cycle X, and dead_rise is the rail's
-``dead_rise`` registered one cycle after the configuration, like min_edge.
-The trigger then disarms until the next leading edge. It therefore fires at
-most once per pulse however the edge moves, and exactly once for a pulse that
-is not cut.
+edge_q is the edge register of cycle X. R in the compare of cycle X is the kept
+turn-on delay once the gate has turned the pulse on, and before that
+``dead_rise`` of cycle X - 1. The trigger then disarms until the next leading
+edge. It therefore fires at most once per pulse however the edge moves, and
+exactly once for a pulse that is not held off.
 
 With the request port free, a trigger in cycle X starts the conversion at the
 rising edge that ends cycle X + 2, at S = (X + 3) * 32. The first count that
 meets the compare gives -16 <= S - M < 16, so the sample is within half a
-cycle of the centre. Two cases fall outside this:
+cycle of the centre. These cases fall outside this:
 
-- A pulse with edge_q + dead_rise of at most 96 fine steps (``min_on`` of 0 with
+- A pulse with edge_q + R of at most 96 fine steps (``min_on`` of 0 with
   short dead times) meets the compare in the leading-edge cycle and is
   sampled up to 32 fine steps after M.
 - A forced pulse (Transient inputs) turns on when the gate allows and ends
@@ -299,24 +310,39 @@ cycle of the centre. Two cases fall outside this:
   the point behind the local count. The trigger then fires in the cycle of
   the update, late by up to half the move, and an update after the trigger
   moves the centre away from a sample already requested.
+- A short pulse with a long dead time can meet the compare up to 2 cycles
+  before the gate turns it on. A dead-time commit in those cycles moves the
+  turn-on, and with it the centre, after the sample has been requested.
 
 Because edge_q is at least min_edge, which includes dead_rise, the compare is
-met no later than the cycle in which a pulse ends by its edge register, so a pulse ends before its
-trigger only by blank, by ``run`` or by a disable. The front end drops a
-trigger that comes with ``trail``.
+met no later than the cycle in which a pulse ends by its edge register. A pulse
+therefore ends before its trigger only by blank, by ``run``, by a disable, or
+after a dead-time commit that has made R more than 34 fine steps longer than
+the edge register allows for. The front end drops a trigger that comes with
+``trail``.
 
-A pulse is cut when ``safe_if.safe[k]`` or ``safe_if.cut[k]`` is high in any
-cycle from the cycle of its ``lead`` strobe to the cycle in which the trigger
-would fire, or when its leading edge is forced while the phase holds
-a cut from its own stage flag (Output stage, Enables and protection, item
-Cut). The gate then holds the high side off or turns it off, and a sample
-would read a current that no longer rises. A cut disarms the trigger, so a cut
-pulse gives no ``mid_on``, not even at its trailing edge. The modulator keeps
-its own copy of the gate's cut flag, formed by the gate's rule from
-``safe_if.cut[k]`` and the ``lead``, ``forced``, ``skipped``, ``active`` and
-``state`` it drives itself, so the two flags always agree. A cut after the
-trigger is handled by the front end, which drops the request or discards the
-result.
+Cut pulses
+~~~~~~~~~~
+
+The gate holds the high side off, or turns it off, while ``safe_if.safe[k]``
+or ``safe_if.cut[k]`` is high and while the phase keeps a cut from its own
+stage flag (Output stage, Enables and protection, item Cut). For the trigger
+two cases are told apart:
+
+- Cut. ``safe_if.cut[k]`` is high in a cycle from the cycle of the ``lead``
+  strobe to the cycle in which the trigger would fire. The trigger fires in
+  that cycle, in place of the compare, and disarms. The stage flag means the
+  phase current has reached the stage's limit, so the sample reads the current
+  just after the turn-off, which protection needs (Protection, Cut pulses).
+- Held off. ``safe_if.safe[k]`` without ``safe_if.cut[k]`` (a rail that is
+  down), or a forced leading edge while the phase keeps a stage-flag cut, comes
+  first. The trigger disarms with no ``mid_on``, not even at the trailing edge.
+
+The modulator keeps its own copy of the gate's cut flag, formed by the gate's
+rule from ``safe_if.cut[k]`` and the ``lead``, ``forced``, ``skipped``,
+``active`` and ``state`` it drives itself, so the two flags always agree. A
+cut after the trigger is handled by the front end, which keeps the request
+(Sense, reference and phase table, Current-ADC sequencing).
 
 Off states
 ~~~~~~~~~~
@@ -459,8 +485,8 @@ When ``rail_if.run[r]`` is low, every phase of the rail goes to TRI in the next
 cycle with fine code 0 (a HIGH phase is cut, with ``trail``), its pending
 leading edge is cleared and it fires nothing. A phase that is disabled
 (``cfg.phase[k].enable`` low) is treated the same way. Protection reaches the
-pins through vgv_gate. The modulator reads it only to withhold the trigger of
-a cut pulse (Mid-on trigger).
+pins through vgv_gate. The modulator reads it only for the trigger of a pulse
+that protection cuts or holds off (Cut pulses).
 
 Period change
 -------------
@@ -604,7 +630,8 @@ The bound checkers vgv_dpwm_checker and vgv_gate_checker assert:
   enabled, once ``dead_rise`` allows it,
 - the safe state in the cycle after ``safe``,
 - at most one ``mid_on`` per pulse, between ``lead`` and ``trail``, exactly
-  one for a pulse that is not cut, and none for a cut pulse,
+  one for a pulse that is not held off, none for a pulse held off, and one in
+  the cycle of the stage flag for a cut pulse,
 - every edge register written lies between min_edge and max_on of the write
   cycle,
 - ``ack`` and ``apply`` only in a wrap cycle with ``req`` and ``ready``.

@@ -208,6 +208,56 @@ it does not run and by its ``fault_clear``. A ``fault_clear`` in a cycle with a
 leading edge clears the count, but the decision from that leading edge is still
 taken.
 
+Cut pulses
+~~~~~~~~~~
+
+A pulse cut by its stage flag gives a current sample of its own, taken 2 cycles
+after the turn-off (Interface, Current-ADC port). Averaged and total OCP therefore
+see a phase whose every pulse is cut, whatever ``cbc_count`` is. Without that
+sample a rail with ``cbc_count`` 0 kept its last reading for as long as the flags
+came, and a soft start into a short ran with both limits blind.
+
+The flag rises when the stage current passes the stage's limit. The current keeps
+rising for the 3 cycles to the turn-off and falls slowly after it, so the reading
+is close to the peak of the period and above its mean. It falls below the limit
+only by the fall over the cycles that the request waits for the port. We set
+``ocp_level`` below the reading of the stage's limit, so averaged OCP acts on the
+first cut pulse of the phase.
+
+For the flag of phase p high at the pin in cycle n, with the port free and the ADC
+result at the port in cycle m (m >= n+5):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Event
+     - Cycle
+     - Pins safe
+   * - cut trigger and ``safe.cut[p]``
+     - n+2
+     - n+3 (phase p)
+   * - request accepted, sample taken
+     - end of n+4
+     -
+   * - ``phase_cur[p]`` written
+     - m+4
+     -
+   * - OCP decision, ``phase_cur[p]`` > ``ocp_level``
+     - m+5
+     - m+6 (rail)
+   * - total OCP decision, ``rail_cur`` > ``tocp_level``
+     - m+7
+     - m+8 (rail)
+
+Telemetry, balance, the load line and the phase manager read the same
+``phase_cur`` and ``rail_cur``. A cut reading is a true sample of the phase
+current, taken after the turn-off instead of at mid on-time, so in a period in
+which the flag rose it reads the phase high by at most half its ripple. Balance
+then sees the flagged phase above its share and trims it down, which is the
+direction it needs, and telemetry sees the same small excess in its average. We
+accept both, because a phase is cut only while its stage is at its limit.
+
 UVP masking
 ~~~~~~~~~~~
 
@@ -655,6 +705,14 @@ build with every option at 0.
        keeps rail 0 in regulation until rail 1 is off.
      - pass
      - pass
+
+The sample of a cut pulse is checked at unit level. ``dpwm_unit`` checks the
+trigger in the cycle of every stage flag against the rule of the modulator note,
+and ``afe_smoke`` checks that a request triggered at the flag, or meeting it while
+it waits, is issued after its pulse has ended and gives its trimmed reading,
+while a safe request alone still drops or discards it. Both pass. The top-level
+case of a soft start into a short with ``cbc_count`` 0 is left to the top-level
+tests.
 
 The separate top-level test ``top_prot_each_fault`` raises averaged OCP on every
 active phase, and total OCP and UVP on each rail, one at a time on a rail in

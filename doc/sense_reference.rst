@@ -123,11 +123,19 @@ follows:
   phase after the last issued one is taken, wrapping from 15 to 0 (round
   robin, the pointer starts at phase 0 after reset).
 - ``trail[p]`` or ``safe.safe[p]`` in cycle n drops a request of phase p that
-  is pending and not loaded in cycle n.
+  is pending and not loaded in cycle n, unless the request is kept (below).
 - A ``mid_on[p]`` strobe in the same cycle as ``trail[p]`` or ``safe.safe[p]``
-  is dropped at once, because the pulse has ended or been cut.
+  is dropped at once, because the pulse has ended or been held off, unless
+  ``safe.cut[p]`` is high in that cycle.
 - A ``mid_on[p]`` strobe that finds a request of phase p still pending (and
   not loaded in that cycle) is dropped, and the older request keeps its place.
+
+A request is kept when ``safe.cut[p]`` is high in the cycle of its trigger or
+in any later cycle before the ADC accepts it. A kept request is never dropped
+by ``trail[p]`` or ``safe.safe[p]``, and its result is never late, even when it
+was marked late before the flag came. It waits for its turn like any other.
+The stage flag holds the phase current near the stage's limit, so a sample
+after the turn-off still reads it (Protection, Cut pulses).
 
 Every dropped request increments ``req_drop``, at most one per phase per
 cycle. Each trigger therefore ends in exactly one issue or one drop.
@@ -163,10 +171,30 @@ waits in the pending set while the request register holds another request that
 is not accepted, while another pending phase comes first in round robin, or
 while 16 requests are outstanding, and in the request register while
 ``iadc_req_ready`` is low. The order of the samples is kept and nothing is
-dropped for a wait alone. A request that is still pending at its trailing edge
-or at a safe request of its phase is dropped, and one that is loaded but not
-yet accepted by then gives a late result, which is discarded (Phase manager, light load and current balance,
-Late current results).
+dropped for a wait alone. A request that is not kept and is still pending at
+its trailing edge or at a safe request of its phase is dropped, and one that is
+loaded but not yet accepted by then gives a late result, which is discarded
+(Phase manager, light load and current balance, Late current results).
+
+The trigger of a pulse cut by its stage flag before the compare is met comes
+in the cycle in which ``safe.cut[p]`` is first high (Modulator and output stage, Cut pulses). For a
+stage-fault pin high in cycle n and a free port:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - n+2
+     - ``safe.cut[p]`` and ``mid_on[p]``
+   * - n+3
+     - request register loaded, high side off at the pins
+   * - n+4
+     - ``iadc_req_valid`` high with ``iadc_req_chan`` = p
+   * - end of n+4
+     - request accepted with ``iadc_req_ready``, conversion starts
+
+The sample is therefore taken 2 cycles after the turn-off.
 
 Residual bias
 ~~~~~~~~~~~~~
@@ -699,7 +727,8 @@ belongs to the verification tests.
      - sample trim, drops, stale windows and sense fault against a model of
        the rules above, current requests under backpressure with tag errors
        and repeated triggers, trim and rail sums, Vin and temperature, reset
-       with requests outstanding
+       with requests outstanding, requests of cut pulses kept past the end of
+       their pulse and read, a safe request alone dropping or discarding them
      - pass
    * - ``ref_smoke``
      - default, min

@@ -1337,8 +1337,8 @@ The coverage run will collect these points, and every one must be hit:
   pattern;
 - table apply with a period change, with a count change, and with both;
 - a new on-time that moves an edge not yet passed, and one that has already passed;
-- the mid-on trigger fired by its compare, by the trailing edge, and withheld for a
-  cut pulse;
+- the mid-on trigger fired by its compare, by the trailing edge and by a stage
+  flag, and withheld for a pulse held off;
 - current-ADC backpressure with 16 requests outstanding, a tag mismatch and a
   dropped request;
 - every fault cause, both safe states, hiccup with retries and latch-off;
@@ -1394,8 +1394,8 @@ followed by the label. The corner cases of the requirements have a point each.
        ``c_apply_period_add`` (a new period in the table of a phase add)
    * - ``vgv_dpwm_phase_cover``
      - ``c_edge_move_ahead``, ``c_edge_move_passed``, ``c_mid_on_half``,
-       ``c_mid_on_trail``, and ``c_mid_on_cut`` (a trigger withheld for a cut
-       pulse)
+       ``c_mid_on_trail``, ``c_mid_on_cut`` (a trigger withheld for a pulse held
+       off) and ``c_mid_on_flag`` (a trigger at a stage flag)
    * - ``vgv_sample_checker``
      - ``c_sample_centred``, a pulse whose current sample is checked against
        the centre of its high interval at the pins
@@ -1704,8 +1704,8 @@ following input rules:
 The queue and order properties follow one entry, chosen by a free input when it
 is pushed or accepted, and check that it leaves at the position its
 predecessors give it. Any entry may be chosen, so the check covers every entry.
-The ``afe_iadc`` job also proves six invariants of the credit count and the tag
-queue, read through the hierarchy, which let its induction close in three steps.
+The ``afe_iadc`` job also proves ten invariants of the credit count, the tag
+queue and the kept requests, read through the hierarchy, which let its induction close in three steps.
 The ``prot_gate`` job joins ``vgv_prot`` and ``vgv_gate`` with all 16 phases and
 every other input free, so the 3-cycle bound holds whatever else the protection
 unit decides in the same cycles. Its harness takes the error samples at the input
@@ -1784,11 +1784,14 @@ of ``vgv_afe`` in front of it is not part of the job.
      - k-induction, depth 3
      - ``a_result_in_order``
    * - ``afe_iadc``
-     - ``p_cut_dropped``, ``p_cut_late``
-     - No request is issued after a safe request of its phase since its trigger,
-       and a request held past a safe request of its phase gives a late result.
+     - ``p_cut_dropped``, ``p_cut_late``, ``p_flag_kept``, ``p_flag_not_late``
+     - Unless the stage flag of its phase has been seen since its trigger, no
+       request is issued after a safe request of its phase, and a request held
+       past such a safe request gives a late result. A request that has met the
+       flag is never dropped and never gives a late result.
      - k-induction, depth 3
-     - ``a_cut_dropped``, ``a_cut_late``
+     - ``a_cut_dropped``, ``a_cut_late``, ``a_flag_not_late``,
+       ``a_kept_after_cut``
    * - ``dpwm_phase``
      - ``p_lead_per_crossing``
      - Every leading edge not forced by the transient engine uses up a crossing
@@ -1802,11 +1805,13 @@ of ``vgv_afe`` in front of it is not part of the job.
      - pdr
      - ``a_mid_once``, ``a_lead_from_off``
    * - ``dpwm_phase``
-     - ``p_cut_quiet``, ``p_sample_by_trail``
-     - A pulse cut by protection, or held by the gate's cut flag, gives no
-       mid-on trigger, and every other pulse gives one by its trailing edge.
+     - ``p_cut_quiet``, ``p_cut_sample``, ``p_sample_by_trail``
+     - A pulse held off by a safe request without its stage flag, or by the
+       gate's cut flag, gives no mid-on trigger. A pulse cut by its stage flag
+       gives its trigger in the cycle of the flag, and every other pulse gives
+       one by its trailing edge.
      - pdr
-     - ``a_mid_not_cut``, ``a_mid_by_trail``
+     - ``a_mid_not_held``, ``a_mid_at_cut``, ``a_mid_by_trail``
    * - ``host_apb``
      - ``p_no_ready_in_reset``, ``p_one_wait``
      - PREADY is low in reset. A transfer whose setup phase came outside reset
@@ -1890,7 +1895,7 @@ Deliberate faults in the proofs
 ``dv/formal/`` and runs the row's job on the copy. A row counts as caught only
 when the job fails with a counterexample of the row's property. The copies check
 a base case of 24 steps, so that a fault which a short induction would leave
-undecided shows a trace. The ``afe_iadc`` copies leave out the six helper
+undecided shows a trace. The ``afe_iadc`` copies leave out the ten helper
 invariants, so that a fault shows on the property itself. Row F11 needs 17
 outstanding requests, which takes smtbmc longer than the 300 s limit, so it runs
 with abc pdr. The product is never changed. Every row was caught in the run on
@@ -2018,6 +2023,30 @@ this landing. To see that the checker assertions fire as well, we ran F12 with
      - ``vgv_gate_phase``
      - The cut register no longer holds the phase off.
      - ``p_cut_hold``
+   * - F29
+     - ``vgv_dpwm_phase``
+     - The modulator's copy of the cut flag no longer holds the trigger.
+     - ``p_cut_quiet``
+   * - F30
+     - ``vgv_dpwm_phase``
+     - The trailing edge no longer fires a trigger that is still due.
+     - ``p_sample_by_trail``
+   * - F31
+     - ``vgv_afe_iadc``
+     - Only the trailing edge drops a pending request.
+     - ``p_cut_dropped``
+   * - F32
+     - ``vgv_afe_iadc``
+     - Only the trailing edge marks a presented request late.
+     - ``p_cut_late``
+   * - F33
+     - ``vgv_dpwm_phase``
+     - A stage flag holds the trigger instead of firing it.
+     - ``p_cut_sample``
+   * - F34
+     - ``vgv_afe_iadc``
+     - A pending request keeps the flag only in the cycle it comes.
+     - ``p_flag_kept``
 
 Mutants
 -------

@@ -7,6 +7,7 @@ module vgv_afe_checker
     input phase_mask_t                   mid_on,
     input phase_mask_t                   trail,
     input phase_mask_t                   safe,
+    input phase_mask_t                   cut,
     input phase_mask_t                   req_drop,
     input logic                          iadc_req_valid,
     input logic                          iadc_req_ready,
@@ -61,10 +62,19 @@ module vgv_afe_checker
   phase_mask_t mid_on_q;
   phase_mask_t trail_q;
   phase_mask_t safe_q;
+  phase_mask_t cut_q;
+  phase_mask_t kept_q;  // the open request has met the stage flag
   phase_mask_t drop_q;
-  int          open_q      [NUM_PHASES];
+  int          open_q                                             [NUM_PHASES];
+  int          open_next                                          [NUM_PHASES];
 
   assign issue = (iadc_req_valid && !presented_q) ? (phase_mask_t'(1) << iadc_req_chan) : '0;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      open_next[p] = open_q[p] + int'(mid_on_q[p]) - int'(issue[p]) - int'(drop_q[p]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -72,6 +82,8 @@ module vgv_afe_checker
       mid_on_q    <= '0;
       trail_q     <= '0;
       safe_q      <= '0;
+      cut_q       <= '0;
+      kept_q      <= '0;
       drop_q      <= '0;
       for (int p = 0; p < NUM_PHASES; p++) open_q[p] <= 0;
     end else begin
@@ -79,9 +91,11 @@ module vgv_afe_checker
       mid_on_q    <= mid_on;
       trail_q     <= trail;
       safe_q      <= safe;
+      cut_q       <= cut;
       drop_q      <= req_drop;
       for (int p = 0; p < NUM_PHASES; p++) begin
-        open_q[p] <= open_q[p] + int'(mid_on_q[p]) - int'(issue[p]) - int'(drop_q[p]);
+        open_q[p] <= open_next[p];
+        kept_q[p] <= (open_next[p] != 0) && (kept_q[p] || cut_q[p]);
       end
     end
   end
@@ -91,13 +105,21 @@ module vgv_afe_checker
     assert property (@(posedge clk) disable iff (!rst_n) open_q[p] inside {0, 1})
     else $error("phase %0d: %0d triggers not resolved by issue or drop", p, open_q[p]);
 
+    // A request that has met the stage flag of its phase waits for its turn.
     a_closed_after_trail :
-    assert property (@(posedge clk) disable iff (!rst_n) trail_q[p] |=> open_q[p] == 0)
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trail_q[p] && !kept_q[p] && !cut_q[p] |=> open_q[p] == 0)
     else $error("phase %0d: request still open after its trailing edge", p);
 
-    a_closed_after_cut :
-    assert property (@(posedge clk) disable iff (!rst_n) safe_q[p] |=> open_q[p] == 0)
+    a_closed_after_safe :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        safe_q[p] && !kept_q[p] && !cut_q[p] |=> open_q[p] == 0)
     else $error("phase %0d: request still open after a safe request", p);
+
+    a_kept_after_cut :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (kept_q[p] || cut_q[p]) && !mid_on_q[p] |-> !drop_q[p])
+    else $error("phase %0d: request dropped after the stage flag of its pulse", p);
   end
 
   // OUTSTANDING REQUESTS
@@ -165,6 +187,7 @@ bind vgv_afe vgv_afe_checker u_afe_checker (
     .mid_on        (pwm.mid_on),
     .trail         (pwm.trail),
     .safe          (safe.safe),
+    .cut           (safe.cut),
     .req_drop      (req_drop),
     .iadc_req_valid(iadc_req_valid),
     .iadc_req_ready(iadc_req_ready),

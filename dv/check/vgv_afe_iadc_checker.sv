@@ -12,6 +12,8 @@ module vgv_afe_iadc_checker
     input logic        mismatch,
     input phase_mask_t mid_on,
     input phase_mask_t safe,
+    input phase_mask_t cut,
+    input phase_mask_t keep,
     input logic        load,
     input phase_idx_t  pick,
     input logic        req_late_q
@@ -39,21 +41,41 @@ module vgv_afe_iadc_checker
   else $error("more requests open and presented than the 16 tags");
 
   // CUT PULSES
-  phase_mask_t cut_q;  // safe seen since the phase's last trigger
+  // A safe request drops the request of its phase unless the stage flag of the
+  // phase has been seen since the trigger, which keeps it.
+  phase_mask_t fresh;  // trigger that opens a request
+  phase_mask_t flag_q;  // stage flag seen since the phase's last trigger
+  phase_mask_t down_q;  // safe seen since that trigger, and no flag
+  logic        req_flag_q;  // the presented request has met the flag
+
+  assign fresh = mid_on & ~keep;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) cut_q <= '0;
-    else cut_q <= (cut_q & ~mid_on) | safe;
+    if (!rst_n) begin
+      flag_q     <= '0;
+      down_q     <= '0;
+      req_flag_q <= 1'b0;
+    end else begin
+      flag_q <= (flag_q & ~fresh) | cut;
+      down_q <= ((down_q & ~fresh) | safe) & ~((flag_q & ~fresh) | cut);
+      if (load) req_flag_q <= flag_q[pick] || cut[pick];
+      else if (req_valid && cut[req_chan]) req_flag_q <= 1'b1;
+    end
   end
 
   a_cut_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n) load |-> !cut_q[pick])
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> !down_q[pick])
   else $error("request of phase %0d issued after a safe request of its pulse", pick);
 
   a_cut_late :
   assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid && !req_ready && safe[req_chan] |=> req_late_q)
+      req_valid && !req_ready && safe[req_chan] && !cut[req_chan] && !req_flag_q |=> req_late_q)
   else $error("request of phase %0d held past a safe request and not marked late", req_chan);
+
+  a_flag_not_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && req_ready && req_flag_q |-> !req_late_q)
+  else $error("request of phase %0d marked late after the stage flag of its pulse", req_chan);
 
   a_result_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_seen_q |-> mismatch == !rsp_due_q)
@@ -72,6 +94,8 @@ bind vgv_afe_iadc vgv_afe_iadc_checker u_order_checker (
     .mismatch  (mismatch),
     .mid_on    (mid_on),
     .safe      (safe),
+    .cut       (cut),
+    .keep      (keep),
     .load      (load),
     .pick      (pick),
     .req_late_q(req_late_q)

@@ -48,6 +48,8 @@ module vgv_dpwm_checker
     logic  cut_now;
     logic  pulse_cut_q;
     logic  pulse_cut;  // cut in some cycle from the leading edge to this one
+    logic  killed_before;  // held off in an earlier cycle of the pulse
+    logic  open_q;  // trigger of the pulse still due
     logic  written_q;
     logic  ordered_q;
     time_t low_limit_q;
@@ -81,24 +83,27 @@ module vgv_dpwm_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         written_q && ordered_q |-> edge_q[k] <= high_limit_q);
 
-    // MID-ON ONCE PER PULSE THAT IS NOT CUT
+    // MID-ON ONCE PER PULSE, AT THE STAGE FLAG FOR A CUT PULSE
     always_ff @(posedge clk) begin
       if (!rst_n) mid_seen_q <= 1'b0;
       else if (lead[k]) mid_seen_q <= mid_on[k];
       else if (mid_on[k]) mid_seen_q <= 1'b1;
     end
 
-    assign cut_now   = safe[k] || cut[k] || (gate_cut_q && !(lead[k] && !forced[k]));
+    assign cut_now = safe[k] || cut[k] || (gate_cut_q && !(lead[k] && !forced[k]));
     assign pulse_cut = (pulse_cut_q && !lead[k]) || cut_now;
+    assign killed_before = pulse_cut_q && !lead[k];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         gate_cut_q  <= 1'b0;
         pulse_cut_q <= 1'b0;
+        open_q      <= 1'b0;
       end else begin
         gate_cut_q <= cut[k] || (gate_cut_q && !(lead[k] && !forced[k]) && !skipped[k]
             && (active[k] || (state[k] == PWM_HIGH)));
         pulse_cut_q <= pulse_cut;
+        open_q <= (lead[k] || open_q) && !mid_on[k] && !cut_now && !trail[k];
       end
     end
 
@@ -107,9 +112,14 @@ module vgv_dpwm_checker
     a_mid_inside :
     assert property (@(posedge clk) disable iff (!rst_n)
         mid_on[k] |-> (state[k] == PWM_HIGH) || trail[k]);
-    a_mid_not_cut :
-    assert property (@(posedge clk) disable iff (!rst_n) mid_on[k] |-> !pulse_cut)
-    else $error("phase %0d: current trigger for a pulse that protection cut", k);
+    a_mid_not_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mid_on[k] |-> !killed_before && (cut[k] || !cut_now))
+    else $error("phase %0d: current trigger for a pulse that protection holds off", k);
+    a_mid_at_cut :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (lead[k] || open_q) && cut[k] && !killed_before |-> mid_on[k])
+    else $error("phase %0d: no current trigger at the stage flag of its pulse", k);
     a_mid_by_trail :
     assert property (@(posedge clk) disable iff (!rst_n)
         trail[k] |-> mid_seen_q || mid_on[k] || pulse_cut)

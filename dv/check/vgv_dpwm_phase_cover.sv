@@ -34,7 +34,9 @@ module vgv_dpwm_phase_cover
   c_mid_on_trail :
   cover property (@(posedge clk) disable iff (!rst_n) mid_on && trail_q);
   c_mid_on_cut :
-  cover property (@(posedge clk) disable iff (!rst_n) armed_q && killed);
+  cover property (@(posedge clk) disable iff (!rst_n) armed_q && killed && !mid_on);
+  c_mid_on_flag :
+  cover property (@(posedge clk) disable iff (!rst_n) armed_q && killed && mid_on);
 
 endmodule
 

@@ -14,7 +14,9 @@ module vgv_sample_checker
     input phase_mask_t                   trail,
     input phase_mask_t                   mid_on,
     input phase_mask_t                   safe,
-    input time_t       [ NUM_PHASES-1:0] edge_q
+    input time_t       [ NUM_PHASES-1:0] edge_q,
+    input phase_cfg_t  [ NUM_PHASES-1:0] phase_cfg,
+    input pwm_cfg_t    [  NUM_RAILS-1:0] pwm_cfg
 );
 
   localparam longint Never = -1;
@@ -28,6 +30,8 @@ module vgv_sample_checker
   longint on_at[NUM_PHASES];  // fine steps, high side on at the pins
   time_t trigger_edge[NUM_PHASES];
   time_t edge_before[NUM_PHASES];  // edge register of the previous cycle
+  dead_t dead_before[NUM_PHASES];  // dead_rise of the previous cycle
+  logic [NUM_PHASES-1:0] on_seen;  // high side on at the pins since the leading edge
   logic [NUM_PHASES-1:0] plain;  // unforced, uncut, edge unmoved, request not held
   pwm_cmd_e last_cmd[NUM_PHASES];
   logic presented_q;
@@ -42,6 +46,7 @@ module vgv_sample_checker
       cycle       <= 0;
       presented_q <= 1'b0;
       plain       <= '0;
+      on_seen     <= '0;
       checked     <= '0;
       centred     <= '0;
       for (int p = 0; p < NUM_PHASES; p++) begin
@@ -51,6 +56,7 @@ module vgv_sample_checker
         on_at[p]        <= Never;
         trigger_edge[p] <= '0;
         edge_before[p]  <= '0;
+        dead_before[p]  <= '0;
         last_cmd[p]     <= PWM_TRI;
         offset[p]       <= 0;
       end
@@ -64,12 +70,14 @@ module vgv_sample_checker
         automatic longint pin_time = cycle * 32 + longint'(pwm_fine[p]);
         automatic longint span;
         automatic longint twice;
+        automatic dead_t  dead = pwm_cfg[phase_cfg[p].rail].dead_rise;
 
         // modulator events
         if (lead[p]) begin
           lead_at[p]    <= cycle;
           trigger_at[p] <= Never;
           sample_at[p]  <= Never;
+          on_seen[p]    <= 1'b0;
           plain[p]      <= !forced[p] && !safe[p];
         end else begin
           if (safe[p]) plain[p] <= 1'b0;
@@ -87,6 +95,15 @@ module vgv_sample_checker
           if (!lead[p] && edge_q[p] < edge_before[p]) plain[p] <= 1'b0;
         end
         edge_before[p] <= edge_q[p];
+
+        // The modulator keeps the turn-on delay of a pulse once the gate has
+        // turned it on, so a dead-time commit later in the pulse is judged like
+        // any other. A commit between a trigger and the turn-on cannot be met.
+        if ((mid_on[p] || (trigger_at[p] != Never && !lead[p])) && !on_seen[p] &&
+            pwm_cmd[p] != PWM_HIGH && dead != dead_before[p])
+          plain[p] <= 1'b0;
+        dead_before[p] <= dead;
+        if (pwm_cmd[p] == PWM_HIGH) on_seen[p] <= 1'b1;
 
         // request of the pulse, timed from its trigger
         if (iadc_req_valid && !presented_q && int'(iadc_req_chan) == p && trigger_at[p] != Never)
@@ -138,5 +155,7 @@ bind vgv_top vgv_sample_checker u_sample_checker (
     .trail         (pwm_if.trail),
     .mid_on        (pwm_if.mid_on),
     .safe          (safe_if.safe),
-    .edge_q        (u_dpwm.edge_q)
+    .edge_q        (u_dpwm.edge_q),
+    .phase_cfg     (cfg_if.phase),
+    .pwm_cfg       (cfg_if.pwm)
 );

@@ -8,6 +8,7 @@ module vgv_afe_iadc_formal
     input phase_mask_t                  trail,
     input phase_mask_t                  skipped,
     input phase_mask_t                  safe,
+    input phase_mask_t                  cut,
     input logic        [ NUM_RAILS-1:0] rail_light,
     input scale_t      [ NUM_RAILS-1:0] rail_scale,
     input phase_mask_t                  enter,
@@ -47,7 +48,11 @@ module vgv_afe_iadc_formal
   logic                         tracked_rsp;
   logic                         tracked_rsp_q;
   phase_mask_t                  safe_q;
-  phase_mask_t                  cut_q;  // safe seen since the phase's last trigger
+  logic                         cut_chan_q;  // stage flag of the presented channel
+  phase_mask_t                  fresh;  // trigger that opens a request
+  phase_mask_t                  flag_q;  // stage flag seen since the phase's last trigger
+  phase_mask_t                  down_q;  // safe seen since that trigger, and no flag
+  logic                         req_flag_q;  // the presented request has met the flag
 
   vgv_afe_iadc u_dut (
       .clk        (clk),
@@ -56,6 +61,7 @@ module vgv_afe_iadc_formal
       .trail      (trail),
       .skipped    (skipped),
       .safe       (safe),
+      .cut        (cut),
       .rail_light (rail_light),
       .rail_scale (rail_scale),
       .enter      (enter),
@@ -90,7 +96,10 @@ module vgv_afe_iadc_formal
     if (!started_q) assume (!rst_n);
     if (open_q == '0) assume (!rsp_valid);
     if (tracked_rsp) assume (rsp_chan == tracked_chan_q);
+    assume ((cut & ~safe) == '0);
   end
+
+  assign fresh = mid_on & ~u_dut.keep;
 
   // REFERENCE COUNT AND ONE FOLLOWED REQUEST
   always_ff @(posedge clk) begin
@@ -105,7 +114,10 @@ module vgv_afe_iadc_formal
       ahead_q        <= '0;
       tracked_rsp_q  <= 1'b0;
       safe_q         <= '0;
-      cut_q          <= '0;
+      cut_chan_q     <= 1'b0;
+      flag_q         <= '0;
+      down_q         <= '0;
+      req_flag_q     <= 1'b0;
     end else begin
       req_valid_q   <= req_valid;
       req_ready_q   <= req_ready;
@@ -113,7 +125,11 @@ module vgv_afe_iadc_formal
       open_q        <= open_q + OPEN_W'(accept) - OPEN_W'(rsp_valid);
       tracked_rsp_q <= tracked_rsp;
       safe_q        <= safe;
-      cut_q         <= (cut_q & ~mid_on) | safe;
+      cut_chan_q    <= cut[req_chan];
+      flag_q        <= (flag_q & ~fresh) | cut;
+      down_q        <= ((down_q & ~fresh) | safe) & ~((flag_q & ~fresh) | cut);
+      if (u_dut.load) req_flag_q <= flag_q[u_dut.pick] || cut[u_dut.pick];
+      else if (req_valid && cut[req_chan]) req_flag_q <= 1'b1;
       if (tracked_rsp) begin
         tracked_q <= 1'b0;
       end else if (tracked_q) begin
@@ -151,7 +167,11 @@ module vgv_afe_iadc_formal
       p_tracked_slot :
       assert (!tracked_q
           || (u_dut.u_tags.store_q[tracked_slot][PHASE_IDX_W-1:0] == tracked_chan_q));
-      p_cut_pending : assert ((u_dut.pending_q & cut_q) == '0);
+      p_cut_pending : assert ((u_dut.pending_q & down_q) == '0);
+      p_flag_pending : assert ((u_dut.pend_cut_q & ~u_dut.pending_q) == '0);
+      p_flag_model : assert ((u_dut.pending_q & (u_dut.pend_cut_q ^ flag_q)) == '0);
+      p_flag_request : assert (!req_valid || (u_dut.req_cut_q == req_flag_q));
+      p_flag_late_state : assert (!(req_valid && u_dut.req_cut_q && u_dut.req_late_q));
       p_tracked_head :
       assert (!tracked_rsp_q || (u_dut.rsp_chan_q == tracked_chan_q
           && u_dut.u_tags.store_q[head_slot][PHASE_IDX_W-1:0] == tracked_chan_q
@@ -166,9 +186,12 @@ module vgv_afe_iadc_formal
       p_hold : assert (!(req_valid_q && !req_ready_q) || (req_valid && (req_chan == req_chan_q)));
       p_credit : assert ((open_q + OPEN_W'(req_valid)) <= OPEN_W'(QUEUE_DEPTH));
       p_matched : assert (!tracked_rsp_q || !mismatch);
-      p_cut_dropped : assert (!u_dut.load || !cut_q[u_dut.pick]);
+      p_cut_dropped : assert (!u_dut.load || !down_q[u_dut.pick]);
       p_cut_late :
-      assert (!(req_valid_q && !req_ready_q && safe_q[req_chan_q]) || u_dut.req_late_q);
+      assert (!(req_valid_q && !req_ready_q && safe_q[req_chan_q] && !cut_chan_q && !req_flag_q)
+          || u_dut.req_late_q);
+      p_flag_kept : assert ((drop & ~mid_on & (flag_q | cut)) == '0);
+      p_flag_not_late : assert (!(req_valid && req_ready && req_flag_q) || !u_dut.req_late_q);
     end
   end
 

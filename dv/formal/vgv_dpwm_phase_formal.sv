@@ -2,26 +2,25 @@
 module vgv_dpwm_phase_formal
   import vgv_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 run,
-    input logic                 enabled,
-    input logic                 active,
-    input logic                 crossing,
-    input logic                 skip,
-    input logic                 force_on,
-    input logic                 blank,
-    input logic                 blank_low,
-    input logic                 de_mode,
-    input time_t                edge_time,
-    input dead_t                dead_rise,
-    input logic        [   7:0] de_ratio,
-    input logic        [  13:0] off_need,
-    input logic        [   8:0] de_base,
-    input logic signed [DT_W:0] mid_offset,
-    input logic                 in_mask,
-    input logic                 safe,
-    input logic                 cut
+    input logic         clk,
+    input logic         rst_n,
+    input logic         run,
+    input logic         enabled,
+    input logic         active,
+    input logic         crossing,
+    input logic         skip,
+    input logic         force_on,
+    input logic         blank,
+    input logic         blank_low,
+    input logic         de_mode,
+    input time_t        edge_time,
+    input dead_t        dead_rise,
+    input logic  [ 7:0] de_ratio,
+    input logic  [13:0] off_need,
+    input logic  [ 8:0] de_base,
+    input logic         in_mask,
+    input logic         safe,
+    input logic         cut
 );
 
   pwm_cmd_e state_q;
@@ -42,35 +41,36 @@ module vgv_dpwm_phase_formal
   logic     cut_now;
   logic     pulse_cut_q;  // the pulse has been cut before this cycle
   logic     pulse_cut;
+  logic     killed_before;  // held off in an earlier cycle of the pulse
+  logic     open_q;  // a leading edge whose trigger is still due
 
   vgv_dpwm_phase u_dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .run       (run),
-      .enabled   (enabled),
-      .active    (active),
-      .crossing  (crossing),
-      .skip      (skip),
-      .force_on  (force_on),
-      .blank     (blank),
-      .blank_low (blank_low),
-      .de_mode   (de_mode),
-      .edge_time (edge_time),
-      .dead_rise (dead_rise),
-      .de_ratio  (de_ratio),
-      .off_need  (off_need),
-      .de_base   (de_base),
-      .mid_offset(mid_offset),
-      .in_mask   (in_mask),
-      .safe      (safe),
-      .cut       (cut),
-      .state_q   (state_q),
-      .fine_q    (fine_q),
-      .lead_q    (lead_q),
-      .forced_q  (forced_q),
-      .trail_q   (trail_q),
-      .mid_on    (mid_on),
-      .skipped_q (skipped_q)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .run      (run),
+      .enabled  (enabled),
+      .active   (active),
+      .crossing (crossing),
+      .skip     (skip),
+      .force_on (force_on),
+      .blank    (blank),
+      .blank_low(blank_low),
+      .de_mode  (de_mode),
+      .edge_time(edge_time),
+      .dead_rise(dead_rise),
+      .de_ratio (de_ratio),
+      .off_need (off_need),
+      .de_base  (de_base),
+      .in_mask  (in_mask),
+      .safe     (safe),
+      .cut      (cut),
+      .state_q  (state_q),
+      .fine_q   (fine_q),
+      .lead_q   (lead_q),
+      .forced_q (forced_q),
+      .trail_q  (trail_q),
+      .mid_on   (mid_on),
+      .skipped_q(skipped_q)
   );
 
   // ENVIRONMENT
@@ -86,6 +86,7 @@ module vgv_dpwm_phase_formal
   assign unforced_lead = lead_q && !forced_q;
   assign cut_now = safe || cut || (gate_cut_q && !unforced_lead);
   assign pulse_cut = (pulse_cut_q && !lead_q) || cut_now;
+  assign killed_before = pulse_cut_q && !lead_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -95,6 +96,7 @@ module vgv_dpwm_phase_formal
       sampled_q    <= 1'b0;
       gate_cut_q   <= 1'b0;
       pulse_cut_q  <= 1'b0;
+      open_q       <= 1'b0;
     end else begin
       crossing_q <= crossing;
       token_q <= !unforced_lead && (token_q || crossing_q);
@@ -102,6 +104,7 @@ module vgv_dpwm_phase_formal
       gate_cut_q <= cut || (gate_cut_q && !unforced_lead && !skipped_q
           && (in_mask || (state_q == PWM_HIGH)));
       pulse_cut_q <= pulse_cut;
+      open_q <= (lead_q || open_q) && !mid_on && !cut_now && !trail_q;
     end
   end
 
@@ -110,7 +113,8 @@ module vgv_dpwm_phase_formal
     if (reset_seen_q && rst_n) begin
       p_lead_per_crossing : assert (!unforced_lead || token_q || crossing_q);
       p_one_sample : assert (!mid_on || lead_q || !sampled_q);
-      p_cut_quiet : assert (!mid_on || !pulse_cut);
+      p_cut_quiet : assert (!mid_on || (!killed_before && (cut || !cut_now)));
+      p_cut_sample : assert (!((lead_q || open_q) && cut && !killed_before) || mid_on);
       p_sample_by_trail : assert (!trail_q || sampled_q || mid_on || pulse_cut);
       p_lead_state : assert (!lead_q || (state_q == PWM_HIGH));
     end

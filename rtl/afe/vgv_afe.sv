@@ -106,6 +106,7 @@ module vgv_afe
       .trail      (pwm.trail),
       .skipped    (pwm.skipped),
       .safe       (safe.safe),
+      .cut        (safe.cut),
       .rail_light (rail_light),
       .rail_scale (rail_scale),
       .enter      (enter),

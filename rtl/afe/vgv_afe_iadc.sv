@@ -10,6 +10,7 @@ module vgv_afe_iadc
     input phase_mask_t trail,
     input phase_mask_t skipped,
     input phase_mask_t safe,     // protection holds the phase off
+    input phase_mask_t cut,      // stage flag of the phase, always with safe
 
     // LIGHT LOAD AND TABLE CHANGES
     input logic        [NUM_RAILS-1:0] rail_light,
@@ -80,7 +81,12 @@ module vgv_afe_iadc
   phase_mask_t keep;
   logic retire;
   logic req_late_q;
+  logic req_cut_q;  // request of a pulse cut by its stage flag
+  phase_mask_t pend_cut_q;
+  phase_mask_t held;  // pending request kept to the end of its wait
   phase_mask_t ended;  // pulse over, by its trailing edge or protection
+  phase_mask_t lost;  // pending request dropped by the end of its pulse
+  phase_mask_t refused;  // trigger dropped on arrival
 
   assign upper_mask = pending_q & ~((phase_mask_t'(1) << rr_q) - phase_mask_t'(1));
   assign pick_upper = first_set(upper_mask);
@@ -96,7 +102,14 @@ module vgv_afe_iadc
   assign keep = pending_q & ~load_mask;
   assign ended = trail | safe;
 
-  assign drop = (keep & ended) | (mid_on & (ended | keep));
+  // A request that meets the stage flag of its phase, at its trigger or while it
+  // waits, is kept to the end of its wait and is never late. The current stays
+  // near the stage's limit after the cut, and protection needs the reading.
+  assign held = cut | pend_cut_q;
+  assign lost = keep & ended & ~held;
+  assign refused = mid_on & ((ended & ~cut) | keep);
+
+  assign drop = lost | refused;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -105,17 +118,24 @@ module vgv_afe_iadc
       req_valid  <= 1'b0;
       req_chan   <= '0;
       req_late_q <= 1'b0;
+      req_cut_q  <= 1'b0;
+      pend_cut_q <= '0;
       credit_q   <= CREDIT_W'(QUEUE_DEPTH);
     end else begin
-      pending_q <= ~ended & (keep | mid_on);
+      pending_q  <= (keep & ~lost) | (mid_on & ~refused);
+      pend_cut_q <= (keep & held) | (mid_on & cut & ~keep);
       if (load) begin
         req_valid  <= 1'b1;
         req_chan   <= pick;
-        req_late_q <= ended[pick];
+        req_late_q <= ended[pick] && !held[pick];
+        req_cut_q  <= held[pick];
         rr_q       <= pick + 1'b1;
       end else if (req_ready) begin
         req_valid <= 1'b0;
-      end else if (req_valid && ended[req_chan]) begin
+      end else if (req_valid && cut[req_chan]) begin
+        req_cut_q  <= 1'b1;
+        req_late_q <= 1'b0;
+      end else if (req_valid && ended[req_chan] && !req_cut_q) begin
         req_late_q <= 1'b1;
       end
       credit_q <= credit_q - CREDIT_W'(load) + CREDIT_W'(retire);

@@ -17,40 +17,34 @@ module vgv_dpwm
 
   localparam int unsigned SumW = TIME_W + 2;  // on-time plus signed trim
 
-  // The trigger leads the centre of the on-time by the three cycles to the
-  // conversion. Counted twice over: 2 * 96 less 2 * 32 from the leading edge
-  // to the turn-on at the gate, plus 32 to round to the nearest clock edge.
-  localparam logic signed [DT_W:0] MidLead = 160;
-
   // RAIL STATE
-  coarse_t     [ NUM_RAILS-1:0]         period_q;
-  coarse_t     [ NUM_RAILS-1:0]         count_next;
-  logic        [ NUM_RAILS-1:0]         last_q;
-  logic        [ NUM_RAILS-1:0]         apply;
-  phase_mask_t [ NUM_RAILS-1:0]         mask_q;
-  logic        [ NUM_RAILS-1:0]         light_q;
-  logic        [ NUM_RAILS-1:0]         skip_q;
-  logic        [ NUM_RAILS-1:0]         de_mode;
+  coarse_t     [ NUM_RAILS-1:0]       period_q;
+  coarse_t     [ NUM_RAILS-1:0]       count_next;
+  logic        [ NUM_RAILS-1:0]       last_q;
+  logic        [ NUM_RAILS-1:0]       apply;
+  phase_mask_t [ NUM_RAILS-1:0]       mask_q;
+  logic        [ NUM_RAILS-1:0]       light_q;
+  logic        [ NUM_RAILS-1:0]       skip_q;
+  logic        [ NUM_RAILS-1:0]       de_mode;
 
   // RAIL LIMITS
-  time_t       [ NUM_RAILS-1:0]         min_edge_q;  // min_on * 32 + dead_rise
-  time_t       [ NUM_RAILS-1:0]         max_on_q;
-  time_t       [ NUM_RAILS-1:0]         max_on_next_q;  // for the offered table
-  logic        [ NUM_RAILS-1:0][  13:0] off_need_q;
-  logic        [ NUM_RAILS-1:0][   8:0] de_base_q;
-  logic        [ NUM_RAILS-1:0][DT_W:0] mid_offset_q;  // signed, MidLead - dead_rise
+  time_t       [ NUM_RAILS-1:0]       min_edge_q;  // min_on * 32 + dead_rise
+  time_t       [ NUM_RAILS-1:0]       max_on_q;
+  time_t       [ NUM_RAILS-1:0]       max_on_next_q;  // for the offered table
+  logic        [ NUM_RAILS-1:0][13:0] off_need_q;
+  logic        [ NUM_RAILS-1:0][ 8:0] de_base_q;
 
   // EDGE OPERANDS OF THE NEXT LOAD
-  time_t       [ NUM_RAILS-1:0]         load_ontime;
-  time_t       [ NUM_RAILS-1:0]         load_max_on;
-  logic        [ NUM_RAILS-1:0]         load_crossed;  // max on below min edge
+  time_t       [ NUM_RAILS-1:0]       load_ontime;
+  time_t       [ NUM_RAILS-1:0]       load_max_on;
+  logic        [ NUM_RAILS-1:0]       load_crossed;  // max on below min edge
 
   // PHASE STATE
-  time_t       [NUM_PHASES-1:0]         edge_q;
-  coarse_t     [NUM_PHASES-1:0]         offset_q;
-  coarse_t     [NUM_PHASES-1:0]         offset_next;
-  logic        [NUM_PHASES-1:0]         active_next;
-  logic        [NUM_PHASES-1:0]         crossing;
+  time_t       [NUM_PHASES-1:0]       edge_q;
+  coarse_t     [NUM_PHASES-1:0]       offset_q;
+  coarse_t     [NUM_PHASES-1:0]       offset_next;
+  logic        [NUM_PHASES-1:0]       active_next;
+  logic        [NUM_PHASES-1:0]       crossing;
 
   // ---------------------------------------------------------------------
   // PER RAIL
@@ -91,7 +85,6 @@ module vgv_dpwm
         max_on_next_q[r] <= '0;
         off_need_q[r]    <= '0;
         de_base_q[r]     <= '0;
-        mid_offset_q[r]  <= '0;
       end else begin
         min_edge_q[r] <= TIME_W'({cfg_if.pwm[r].min_on, {FINE_W{1'b0}}})
             + TIME_W'(cfg_if.pwm[r].dead_rise);
@@ -100,7 +93,6 @@ module vgv_dpwm
         off_need_q[r] <= {1'b0, cfg_if.pwm[r].min_off, {FINE_W{1'b0}}}
             + 14'(cfg_if.pwm[r].dead_fall) + 14'd31;
         de_base_q[r] <= 9'(cfg_if.pwm[r].dead_fall) + 9'd63;
-        mid_offset_q[r] <= MidLead - $signed({1'b0, cfg_if.pwm[r].dead_rise});
 
         if (apply[r]) begin
           mask_q[r]  <= table_if.mask[r];
@@ -183,33 +175,32 @@ module vgv_dpwm
     assign pwm_if.active[k] = mask_q[rail][k];
 
     vgv_dpwm_phase u_phase (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .run       (rail_if.run[rail]),
-        .enabled   (enabled),
-        .active    (active_next[k]),
-        .crossing  (crossing[k]),
-        .skip      (skip_q[rail]),
-        .force_on  (atr_if.force_on[rail]),
-        .blank     (atr_if.blank[rail]),
-        .blank_low (atr_if.blank_low[rail]),
-        .de_mode   (de_mode[rail]),
-        .edge_time (edge_q[k]),
-        .dead_rise (cfg_if.pwm[rail].dead_rise),
-        .de_ratio  (cfg_if.phm[rail].de_ratio),
-        .off_need  (off_need_q[rail]),
-        .de_base   (de_base_q[rail]),
-        .mid_offset(mid_offset_q[rail]),
-        .in_mask   (pwm_if.active[k]),
-        .safe      (safe_if.safe[k]),
-        .cut       (safe_if.cut[k]),
-        .state_q   (pwm_if.state[k]),
-        .fine_q    (pwm_if.fine[k]),
-        .lead_q    (pwm_if.lead[k]),
-        .forced_q  (pwm_if.forced[k]),
-        .trail_q   (pwm_if.trail[k]),
-        .mid_on    (pwm_if.mid_on[k]),
-        .skipped_q (pwm_if.skipped[k])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .run      (rail_if.run[rail]),
+        .enabled  (enabled),
+        .active   (active_next[k]),
+        .crossing (crossing[k]),
+        .skip     (skip_q[rail]),
+        .force_on (atr_if.force_on[rail]),
+        .blank    (atr_if.blank[rail]),
+        .blank_low(atr_if.blank_low[rail]),
+        .de_mode  (de_mode[rail]),
+        .edge_time(edge_q[k]),
+        .dead_rise(cfg_if.pwm[rail].dead_rise),
+        .de_ratio (cfg_if.phm[rail].de_ratio),
+        .off_need (off_need_q[rail]),
+        .de_base  (de_base_q[rail]),
+        .in_mask  (pwm_if.active[k]),
+        .safe     (safe_if.safe[k]),
+        .cut      (safe_if.cut[k]),
+        .state_q  (pwm_if.state[k]),
+        .fine_q   (pwm_if.fine[k]),
+        .lead_q   (pwm_if.lead[k]),
+        .forced_q (pwm_if.forced[k]),
+        .trail_q  (pwm_if.trail[k]),
+        .mid_on   (pwm_if.mid_on[k]),
+        .skipped_q(pwm_if.skipped[k])
     );
   end
 

@@ -6,21 +6,20 @@ module vgv_dpwm_phase
     input logic rst_n,
 
     // RAIL AND PHASE CONTROL
-    input logic                 run,
-    input logic                 enabled,
-    input logic                 active,     // in the mask of the next cycle
-    input logic                 crossing,   // next cycle is the phase's offset
-    input logic                 skip,
-    input logic                 force_on,
-    input logic                 blank,
-    input logic                 blank_low,
-    input logic                 de_mode,    // soft start or light load
-    input time_t                edge_time,
-    input dead_t                dead_rise,
-    input logic        [   7:0] de_ratio,
-    input logic        [  13:0] off_need,   // min_off * 32 + dead_fall + 31
-    input logic        [   8:0] de_base,    // dead_fall + 63
-    input logic signed [DT_W:0] mid_offset, // 160 - dead_rise
+    input logic         run,
+    input logic         enabled,
+    input logic         active,     // in the mask of the next cycle
+    input logic         crossing,   // next cycle is the phase's offset
+    input logic         skip,
+    input logic         force_on,
+    input logic         blank,
+    input logic         blank_low,
+    input logic         de_mode,    // soft start or light load
+    input time_t        edge_time,
+    input dead_t        dead_rise,
+    input logic  [ 7:0] de_ratio,
+    input logic  [13:0] off_need,   // min_off * 32 + dead_fall + 31
+    input logic  [ 8:0] de_base,    // dead_fall + 63
 
     // PROTECTION SEEN AT THE GATE
     input logic in_mask,  // mask bit of this cycle, as the gate sees it
@@ -41,43 +40,52 @@ module vgv_dpwm_phase
   localparam int unsigned DeCountW = 16;
   localparam int unsigned MidW = TIME_W + 3;  // local * 64 + offset - edge, signed
 
-  coarse_t                 local_q;  // cycles since the leading edge
-  logic                    pend_q;  // leading edge waiting to fire
-  logic                    armed_q;  // mid-on trigger armed
-  logic                    cut_q;  // copy of the gate's cut flag
-  logic                    blank_q;
-  logic     [   WaitW-1:0] off_wait_q;  // cycles until min off has passed
-  time_t                   on_q;  // edge less dead_rise, for diode emulation
-  logic                    de_run_q;
-  logic     [DeCountW-1:0] de_count_q;  // cycles since the trailing edge
-  logic     [DeCountW-1:0] de_limit_q;
-  logic     [         3:0] de_min_q;
+  // The trigger leads the centre of the on-time by the three cycles to the
+  // conversion. Counted twice over: 2 * 96 less 2 * 32 from the leading edge
+  // to the turn-on at the gate, plus 32 to round to the nearest clock edge.
+  localparam logic signed [DT_W:0] MidLead = 160;
 
-  pwm_cmd_e                state_next;
-  fine_t                   fine_next;
-  logic                    high;
-  logic                    can_lead;
-  logic                    pend_any;
-  logic                    lead_next;
-  logic                    skip_event;
-  logic                    trail_next;
-  logic                    reach;
-  logic                    exact;
-  logic                    edge_end;
-  logic                    de_start;
-  logic                    de_end;
-  logic                    blank_fall;
-  logic     [  COARSE_W:0] local_inc;
-  logic     [        13:0] off_exact;
-  logic     [         8:0] de_min_exact;
-  logic     [  DeCountW:0] de_count_inc;
-  logic     [DeCountW-1:0] de_limit_next;
-  pwm_cmd_e                rest_state;
-  pwm_cmd_e                blank_state;
-  logic     [    MidW-1:0] mid_sum;
-  logic                    mid_reach;
-  logic                    scheduled;
-  logic                    killed;
+  coarse_t                    local_q;  // cycles since the leading edge
+  logic                       pend_q;  // leading edge waiting to fire
+  logic                       armed_q;  // mid-on trigger armed
+  logic                       rise_wait_q;  // high side not yet on at the gate
+  logic signed [      DT_W:0] mid_offset_q;  // MidLead less the turn-on delay of the pulse
+  logic                       cut_q;  // copy of the gate's cut flag
+  logic                       blank_q;
+  logic        [   WaitW-1:0] off_wait_q;  // cycles until min off has passed
+  time_t                      on_q;  // edge less dead_rise, for diode emulation
+  logic                       de_run_q;
+  logic        [DeCountW-1:0] de_count_q;  // cycles since the trailing edge
+  logic        [DeCountW-1:0] de_limit_q;
+  logic        [         3:0] de_min_q;
+
+  pwm_cmd_e                   state_next;
+  fine_t                      fine_next;
+  logic                       high;
+  logic                       can_lead;
+  logic                       pend_any;
+  logic                       lead_next;
+  logic                       skip_event;
+  logic                       trail_next;
+  logic                       reach;
+  logic                       exact;
+  logic                       edge_end;
+  logic                       de_start;
+  logic                       de_end;
+  logic                       blank_fall;
+  logic        [  COARSE_W:0] local_inc;
+  logic        [        13:0] off_exact;
+  logic        [         8:0] de_min_exact;
+  logic        [  DeCountW:0] de_count_inc;
+  logic        [DeCountW-1:0] de_limit_next;
+  pwm_cmd_e                   rest_state;
+  pwm_cmd_e                   blank_state;
+  logic        [    MidW-1:0] mid_sum;
+  logic                       mid_reach;
+  logic                       scheduled;
+  logic                       killed;
+  logic                       rise_turn;
+  dead_t                      rise_next;
 
   // EDGE COMPARES
   assign high = (state_q == PWM_HIGH);
@@ -85,22 +93,34 @@ module vgv_dpwm_phase
   assign reach = ({1'b0, edge_time[TIME_W-1:FINE_W]} <= local_inc);
   assign exact = ({1'b0, edge_time[TIME_W-1:FINE_W]} == local_inc);
 
+  // TURN-ON AT THE GATE
+  // The gate turns the high side on max(dead_rise, 32 * local) after the cycle
+  // that follows the leading edge, in the first cycle with local >= 1 and
+  // dead_rise < 32 * (local + 1), using dead_rise of that cycle. The delay is
+  // frozen there, so a dead-time commit later in the pulse leaves its trigger
+  // on the centre that the stage sees.
+  assign rise_turn = rise_wait_q && high && (local_q != '0)
+      && (COARSE_W'(dead_rise[DT_W-1:FINE_W]) <= local_q);
+  assign rise_next = (rise_turn && (COARSE_W'(dead_rise[DT_W-1:FINE_W]) < local_q))
+      ? {local_q[DT_W-FINE_W-1:0], {FINE_W{1'b0}}} : dead_rise;
+
   // MID-ON TRIGGER
   // Fires three cycles ahead of the centre of the high interval at the stage,
   // which is the latency from the trigger to the conversion in the front end.
   assign mid_sum = $signed(
       {2'b00, local_q, {(FINE_W + 1) {1'b0}}}
-  ) + MidW'(mid_offset) - $signed(
+  ) + MidW'(mid_offset_q) - $signed(
       {3'b000, edge_time}
   );
   assign mid_reach = high && !mid_sum[MidW-1];
 
   // The gate holds a pulse off while safe, cut or its cut flag is set, and a
-  // scheduled leading edge clears the flag. A sample of such a pulse would read
-  // a current that no longer rises, so the trigger is withheld.
+  // scheduled leading edge clears the flag. A pulse cut by its own stage flag is
+  // sampled in the cycle of the flag instead, because the flag means the current
+  // is at the stage's limit. A pulse held for any other reason gives no trigger.
   assign scheduled = lead_q && !forced_q;
   assign killed = safe || cut || (cut_q && !scheduled);
-  assign mid_on = armed_q && !killed && (mid_reach || trail_q);
+  assign mid_on = armed_q && (cut || (!killed && (mid_reach || trail_q)));
 
   // LEADING EDGE
   assign pend_any = pend_q || crossing;
@@ -151,23 +171,25 @@ module vgv_dpwm_phase
   // REGISTERS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q    <= PWM_TRI;
-      fine_q     <= '0;
-      lead_q     <= 1'b0;
-      forced_q   <= 1'b0;
-      trail_q    <= 1'b0;
-      skipped_q  <= 1'b0;
-      local_q    <= '0;
-      pend_q     <= 1'b0;
-      armed_q    <= 1'b0;
-      cut_q      <= 1'b0;
-      blank_q    <= 1'b0;
-      off_wait_q <= '0;
-      on_q       <= '0;
-      de_run_q   <= 1'b0;
-      de_count_q <= '0;
-      de_limit_q <= '0;
-      de_min_q   <= '0;
+      state_q      <= PWM_TRI;
+      fine_q       <= '0;
+      lead_q       <= 1'b0;
+      forced_q     <= 1'b0;
+      trail_q      <= 1'b0;
+      skipped_q    <= 1'b0;
+      local_q      <= '0;
+      pend_q       <= 1'b0;
+      armed_q      <= 1'b0;
+      rise_wait_q  <= 1'b0;
+      mid_offset_q <= '0;
+      cut_q        <= 1'b0;
+      blank_q      <= 1'b0;
+      off_wait_q   <= '0;
+      on_q         <= '0;
+      de_run_q     <= 1'b0;
+      de_count_q   <= '0;
+      de_limit_q   <= '0;
+      de_min_q     <= '0;
     end else begin
       state_q   <= state_next;
       fine_q    <= (state_next != state_q) ? fine_next : '0;
@@ -180,8 +202,10 @@ module vgv_dpwm_phase
       // at their own offsets after an event instead of firing together.
       pend_q    <= run && enabled && active && pend_any && !can_lead && !force_on && !blank;
       armed_q   <= lead_next || (armed_q && !mid_on && !killed);
-      cut_q     <= cut || (cut_q && !scheduled && !skipped_q && (in_mask || high));
-      on_q      <= (edge_time > TIME_W'(dead_rise)) ? edge_time - TIME_W'(dead_rise) : '0;
+      rise_wait_q <= lead_next || (rise_wait_q && high && !rise_turn);
+      if (lead_next || rise_wait_q) mid_offset_q <= MidLead - $signed({1'b0, rise_next});
+      cut_q <= cut || (cut_q && !scheduled && !skipped_q && (in_mask || high));
+      on_q  <= (edge_time > TIME_W'(dead_rise)) ? edge_time - TIME_W'(dead_rise) : '0;
 
       // local count
       if (lead_next) local_q <= '0;

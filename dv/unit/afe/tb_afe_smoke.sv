@@ -152,6 +152,8 @@ module tb_afe_smoke
     pwm.lead = '0;
     pwm.skipped = '0;
     rail.run = '1;
+    safe.safe = '0;
+    safe.cut = '0;
     safe.shutdown = '0;
     tbl.req = '0;
     tbl.ack = '0;
@@ -527,6 +529,131 @@ module tb_afe_smoke
     end
   endtask
 
+  // CUT PULSES
+  // A trigger at a stage flag, and requests that meet the flag while pending or
+  // presented, are issued and give a reading even when the pulse ends first. A
+  // safe request without the flag still drops a trigger or marks a request late.
+  int cut_code[NUM_PHASES];
+  int cut_chan[$];
+
+  task automatic cut_step(input int cycles = 1);
+    repeat (cycles) begin
+      if (iadc_req_valid && iadc_req_ready) cut_chan.push_back(int'(iadc_req_chan));
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic cut_reply();
+    while (cut_chan.size() > 0) begin
+      int chan = cut_chan.pop_front();
+      iadc_rsp_valid = 1'b1;
+      iadc_rsp_chan  = PHASE_IDX_W'(chan);
+      iadc_rsp_data  = iadc_t'(cut_code[chan]);
+      @(negedge clk);
+      iadc_rsp_valid = 1'b0;
+    end
+    repeat (6) @(negedge clk);
+  endtask
+
+  task automatic cut_requests();
+    int drops;
+    int lates;
+    int held_cur;
+    model_on = 0;
+    pwm.mid_on = '0;
+    pwm.trail = '0;
+    iadc_req_ready = 1'b0;
+    iadc_rsp_valid = 1'b0;
+    vt_rsp_valid = 1'b0;
+    cfg.afe.vt_interval = '0;
+    for (int p = 0; p < NUM_PHASES; p++) cut_code[p] = $urandom_range(300, 900);
+    repeat (4) @(negedge clk);
+    if (iadc_req_valid) fail("request presented before the cut cases");
+    drops = int'(stat.afe.req_drop);
+    lates = int'(stat.afe.late_count);
+
+    // Phase 1 triggers at its flag, phase 2 normally, and both pulses end while
+    // the requests wait. The flag of phase 2 comes after its trigger.
+    pwm.mid_on[1] = 1'b1;
+    pwm.mid_on[2] = 1'b1;
+    safe.safe[1] = 1'b1;
+    safe.cut[1] = 1'b1;
+    cut_step();
+    pwm.mid_on   = '0;
+    pwm.trail[1] = 1'b1;
+    safe.safe[2] = 1'b1;
+    safe.cut[2]  = 1'b1;
+    cut_step();
+    pwm.trail = '0;
+    pwm.trail[2] = 1'b1;
+    safe.safe = '0;
+    safe.cut = '0;
+    cut_step();
+    pwm.trail = '0;
+    cut_step(5);
+    iadc_req_ready = 1'b1;
+    cut_step(4);
+    iadc_req_ready = 1'b0;
+    if (cut_chan.size() != 2) fail($sformatf("%0d requests for two cut pulses", cut_chan.size()));
+    cut_reply();
+    for (int p = 1; p <= 2; p++) begin
+      if (int'(meas.phase_cur[p]) != trim_cur(p, cut_code[p]))
+        fail($sformatf(
+             "phase %0d cut reading %0d, expected %0d",
+             p,
+             meas.phase_cur[p],
+             trim_cur(
+                 p, cut_code[p]
+             )
+             ));
+    end
+
+    // Phase 8 is presented and marked late by its trailing edge, then meets its
+    // flag before the ADC accepts it, which keeps the result.
+    pwm.mid_on[8] = 1'b1;
+    cut_step();
+    pwm.mid_on = '0;
+    cut_step();
+    pwm.trail[8] = 1'b1;
+    cut_step();
+    pwm.trail = '0;
+    safe.safe[8] = 1'b1;
+    safe.cut[8] = 1'b1;
+    cut_step();
+    safe.safe = '0;
+    safe.cut = '0;
+    iadc_req_ready = 1'b1;
+    cut_step(2);
+    iadc_req_ready = 1'b0;
+    cut_reply();
+    if (int'(meas.phase_cur[8]) != trim_cur(8, cut_code[8]))
+      fail($sformatf("phase 8 reading %0d after a late mark and a flag", meas.phase_cur[8]));
+    if (int'(stat.afe.req_drop) != drops || int'(stat.afe.late_count) != lates)
+      fail("a request that met a stage flag was dropped or discarded as late");
+
+    // A safe request alone drops the trigger of phase 6 and makes phase 7 late.
+    held_cur = int'(meas.phase_cur[7]);
+    pwm.mid_on[6] = 1'b1;
+    pwm.mid_on[7] = 1'b1;
+    safe.safe[6] = 1'b1;
+    cut_step();
+    pwm.mid_on = '0;
+    safe.safe = '0;
+    safe.safe[7] = 1'b1;
+    cut_step();
+    safe.safe = '0;
+    iadc_req_ready = 1'b1;
+    cut_step(3);
+    iadc_req_ready = 1'b0;
+    cut_reply();
+    if (int'(stat.afe.req_drop) != drops + 1)
+      fail($sformatf("%0d requests dropped for one safe trigger", int'(stat.afe.req_drop) - drops));
+    if (int'(stat.afe.late_count) != lates + 1 || int'(meas.phase_cur[7]) != held_cur)
+      fail("request held past a safe request not discarded as late");
+    $display("MEASURE afe_cut_readings phase 1 %0d phase 2 %0d phase 8 %0d",
+             int'(meas.phase_cur[1]), int'(meas.phase_cur[2]), int'(meas.phase_cur[8]));
+  endtask
+
   // RESET IN TRAFFIC
   // Requests pending, presented and outstanding when reset comes; then a
   // sample, a trigger and a stale result in the first cycle after it.
@@ -612,6 +739,7 @@ module tb_afe_smoke
       fail("stimulus did not reach drops, mismatches, late results, stale windows or polls");
     $display("MEASURE afe_triggers %0d issued %0d dropped %0d mismatches %0d late %0d polls %0d",
              triggers, issued, stat.afe.req_drop, exp_mismatch, exp_late, vt_polls);
+    cut_requests();
     reset_in_traffic();
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -127,7 +127,9 @@ module tb_dpwm #(
   logic armed[NUM_PHASES];
   logic mid_due[NUM_PHASES];  // trigger due by compare or trailing edge, before the cut
   logic in_pulse[NUM_PHASES];
-  logic trigger_cut[NUM_PHASES];  // pulse cut before its trigger
+  logic trigger_cut[NUM_PHASES];  // pulse held off before its trigger
+  logic rise_known[NUM_PHASES];  // the gate has decided the turn-on of the pulse
+  int unsigned rise_delay[NUM_PHASES];  // turn-on delay after (L + 1) * 32
   int unsigned mid_count[NUM_PHASES];
   logic de_pending[NUM_PHASES];
   longint de_tri_at[NUM_PHASES];
@@ -145,6 +147,7 @@ module tb_dpwm #(
   pwm_cmd_e pin_prev[NUM_PHASES];
   longint pin_last_off[NUM_PHASES];
   logic pin_cut[NUM_PHASES];  // interval touched by safe, blank, force or run
+  phase_mask_t pin_rose = '0;  // turn-on at the pins in this cycle
   longint run_fell_at[NUM_RAILS];
   logic first_pulse_done[NUM_PHASES];
 
@@ -165,7 +168,10 @@ module tb_dpwm #(
   int unsigned min_edge_hits = 0;
   int unsigned turn_ons = 0;
   int unsigned cut_refused = 0;  // forced edges met by a cut phase
-  int unsigned cut_triggers = 0;  // pulses cut before their trigger
+  int unsigned cut_triggers = 0;  // pulses held off before their trigger
+  int unsigned flag_triggers = 0;  // triggers at a stage flag
+  int unsigned dead_moves = 0;  // triggers whose delay differs from the dead time of the cycle
+  int unsigned dead_commits = 0;
   int unsigned cut_shed_ends = 0;  // cuts of shed phases ended by the pulse
 
   function automatic int rand_range(int low, int high);
@@ -280,6 +286,8 @@ module tb_dpwm #(
       mid_due[k] = 1'b0;
       in_pulse[k] = 1'b0;
       trigger_cut[k] = 1'b0;
+      rise_known[k] = 1'b0;
+      rise_delay[k] = 0;
       mid_count[k] = 0;
       de_pending[k] = 1'b0;
       forced_pulse[k] = 1'b0;
@@ -401,16 +409,20 @@ module tb_dpwm #(
   endtask
 
   // MID-ON TRIGGER
-  // A pulse is cut by a safe or cut request in any cycle from its leading edge to
-  // its trigger, or by a forced leading edge on a phase that holds a stage-flag cut,
-  // and a cut pulse gives no trigger at all. The safe request of the cycle acts
-  // at once, so the strobe is judged once the inputs of the cycle are driven.
+  // A stage flag in any cycle from the leading edge to the trigger fires the
+  // trigger in that cycle. A safe request alone, or a forced leading edge on a
+  // phase that holds a stage-flag cut, holds the pulse off with no trigger. The
+  // inputs of the cycle act at once, so the strobe is judged once they are driven.
   task automatic check_triggers();
     if (!rst_n || !prev.rst_n) return;
     for (int k = 0; k < NUM_PHASES; k++) begin
       logic expected;
-      if (in_pulse[k] && armed[k] && (safe_if.safe[k] || safe_if.cut[k])) trigger_cut[k] = 1'b1;
-      expected = mid_due[k] && !trigger_cut[k];
+      logic at_flag;
+      at_flag = in_pulse[k] && armed[k] && safe_if.cut[k];
+      if (at_flag) trigger_cut[k] = 1'b0;
+      else if (in_pulse[k] && armed[k] && safe_if.safe[k]) trigger_cut[k] = 1'b1;
+      expected = at_flag || (mid_due[k] && !trigger_cut[k]);
+      if (at_flag && pwm_if.mid_on[k]) flag_triggers++;
       if (pwm_if.mid_on[k] !== expected)
         fail($sformatf(
              "phase %0d mid-on %0b, model %0b at local count %0d, edge %0d, cut %0b",
@@ -602,16 +614,9 @@ module tb_dpwm #(
       de_pending[k] = 1'b0;
       first_pulse_done[k] = 1'b1;
       trigger_cut[k] = pwm_if.forced[k] && gate_cut[k];
+      rise_known[k] = 1'b0;
     end
-    mid_due[k] = 1'b0;
-    if (in_pulse[k] && armed[k])
-      mid_due[k] = pwm_if.trail[k] || (high_now && mid_on_due(
-          int'(cycle - lead_at[k]), u_dpwm.edge_q[k], prev.pwm[r].dead_rise
-      ));
-    if (mid_due[k] && pwm_if.trail[k] &&
-        !(high_now && mid_on_due(int'(cycle - lead_at[k]), u_dpwm.edge_q[k], prev.pwm[r].dead_rise)))
-      mid_by_trail++;
-    else if (mid_due[k]) mid_by_half++;
+    mid_trigger_due(k, high_before, high_now);
 
     // Off state after the trailing edge, and the diode-emulation return to TRI
     if (pwm_if.trail[k]) begin
@@ -662,6 +667,36 @@ module tb_dpwm #(
             cfg_if.pwm[r], trail_fine[k]
         ))
       fail($sformatf("phase %0d not forced on", k));
+  endtask
+
+  // The compare of cycle X uses dead_rise of X - 1 until the gate's turn-on rule
+  // has been met in the pulse. The rule is met in the first cycle with local
+  // count c >= 1 and dead_rise < 32 * (c + 1), and the delay max(dead_rise, 32 * c)
+  // then holds for the rest of the pulse.
+  task automatic mid_trigger_due(int k, logic high_before, logic high_now);
+    int     r;
+    longint local_before;
+    int     dead;
+    int     rise;
+    logic   by_half;
+    r = rail_of(k);
+    dead = int'(prev.pwm[r].dead_rise);
+    local_before = cycle - 1 - lead_at[k];
+    if (pwm_if.lead[k]) rise_known[k] = 1'b0;
+    else if (in_pulse[k] && high_before && !rise_known[k] && local_before >= 1 &&
+             dead < 32 * (local_before + 1)) begin
+      rise_known[k] = 1'b1;
+      rise_delay[k] = dead > 32 * local_before ? dead : 32 * int'(local_before);
+    end
+    rise = rise_known[k] ? int'(rise_delay[k]) : dead;
+
+    mid_due[k] = 1'b0;
+    if (!in_pulse[k] || !armed[k]) return;
+    by_half = high_now && mid_on_due(int'(cycle - lead_at[k]), u_dpwm.edge_q[k], dead_t'(rise));
+    mid_due[k] = pwm_if.trail[k] || by_half;
+    if (mid_due[k] && !by_half) mid_by_trail++;
+    else if (mid_due[k]) mid_by_half++;
+    if (by_half && rise != dead) dead_moves++;
   endtask
 
   // Gate model: the command of cycle X from the request and inputs of X - 1
@@ -826,6 +861,7 @@ module tb_dpwm #(
         fail($sformatf("phase %0d low for %0d fine steps, below min off", k, length));
       pin_last_off[k] = at;
     end
+    pin_rose[k] = was == PWM_TRI && now != PWM_TRI;
     if (was == PWM_TRI && now != PWM_TRI) begin
       pin_on_time[k] = at;
       pin_cut[k] = 1'b0;
@@ -900,6 +936,27 @@ module tb_dpwm #(
     cfg_if.pwm[r].max_duty = 8'(max_duty);
     steps(4);
     set_run(r, 1'b1);
+  endtask
+
+  // Dead-time commits while the rail runs, each a few cycles after a leading
+  // edge of the rail, so that some land before the turn-on and most inside a pulse.
+  // The gate checker times a turn-on against the dead time of the cycle in which it
+  // shows at the pins, so a longer dead time is not written in such a cycle.
+  task automatic dead_time_commits(int r, int count);
+    phase_mask_t phases;
+    int          dead;
+    phases = rail_phases(r);
+    repeat (count) begin
+      while ((pwm_if.lead & phases) == '0) step();
+      steps(rand_range(0, 8));
+      dead = rand_range(32, 255);
+      while (dead > int'(cfg_if.pwm[r].dead_rise) && (pin_rose & phases) != '0) step();
+      cfg_if.pwm[r].dead_rise = dead_t'(dead);
+      dead_commits++;
+      steps(rand_range(1, 120));
+    end
+    cfg_if.pwm[r].dead_rise = dead_t'(32);
+    quiet_until[r] = cycle + 4;
   endtask
 
   task automatic safe_pulses(int cycles);
@@ -1007,6 +1064,7 @@ module tb_dpwm #(
     OP_SAFE,
     OP_TRANSIENT,
     OP_CUT,
+    OP_DEAD,
     OP_RESET
   } op_e;
 
@@ -1026,6 +1084,7 @@ module tb_dpwm #(
         OP_SAFE: safe_pulses(op_args[0]);
         OP_TRANSIENT: transient(op_args[0], op_args[1][0], op_args[2]);
         OP_CUT: cut_transients(op_args[0], op_args[1]);
+        OP_DEAD: dead_time_commits(op_args[0], op_args[1]);
         default: reset_dut(op_args[0]);
       endcase
       op_busy = 1'b0;
@@ -1117,6 +1176,12 @@ module tb_dpwm #(
     run(OP_TIMING, 0, 4, 4, 32, 32, 192);
     dither = 16;
 
+    begin_phase("dead-time commits in pulses");
+    base_ontime[0] = 2400;
+    run(OP_DEAD, 0, 80);
+    base_ontime[0] = 2000;
+    run(OP_PERIODS, 2);
+
     begin_phase("period change");
     table_for(0, 11'd160, rail_phases(0));
     run(OP_PERIODS, 8);
@@ -1179,12 +1244,15 @@ module tb_dpwm #(
     $display("applies %0d, reloads checked %0d, DE returns %0d, safe %0d, forced %0d, blanked %0d",
              applies, reloads_checked, de_returns, safe_events, forced, blanked);
     $display("edges at max on %0d, at min %0d, turn-ons %0d", max_on_hits, min_edge_hits, turn_ons);
-    $display("forced edges refused to a cut phase %0d, shed cuts ended %0d, pulses cut before the trigger %0d",
+    $display("forced edges refused to a cut phase %0d, shed cuts ended %0d, pulses held before the trigger %0d",
              cut_refused, cut_shed_ends, cut_triggers);
+    $display("triggers at a stage flag %0d, dead-time commits %0d, triggers on a kept turn-on delay %0d",
+             flag_triggers, dead_commits, dead_moves);
     if (ATR_EN && (cut_refused == 0 || cut_shed_ends == 0))
       fail("no forced edge met a cut phase, or no shed cut ended");
     if (pulses == 0 || skips == 0 || passed_edges == 0 || mid_by_half == 0 ||
-        mid_by_trail == 0 || cut_triggers == 0 || reloads_checked == 0 || de_returns == 0 ||
+        mid_by_trail == 0 || cut_triggers == 0 || flag_triggers == 0 || dead_moves == 0 ||
+        reloads_checked == 0 || de_returns == 0 ||
         safe_events == 0 ||
         max_on_hits == 0 || min_edge_hits == 0)
       fail("a required case was not reached");

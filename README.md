@@ -229,7 +229,7 @@ in both builds.
 | Compensator against the floating-point model | at most 2 LSB | 0.5 LSB over 71,116 on-times | `make test-comp_float` |
 | Line coverage of the RTL, both builds merged | at least 90% | 99.7% | `make coverage` |
 | Branch coverage of the RTL, both builds merged | at least 90% | 98.2% | `make coverage` |
-| Formal proofs | every proof closes | 7 of 7 full proofs, 32 of 32 deliberate faults caught | `make formal`, `make formal-faults` |
+| Formal proofs | every proof closes | 7 of 7 full proofs, 34 of 34 deliberate faults caught | `make formal`, `make formal-faults` |
 | Timing after synthesis, slow corner, default build | 320 MHz, no negative setup slack | +620 ps worst slack | `make synth` |
 | Cells after synthesis, default build | 50,000 to 70,000 expected by the architecture | 186,321 | `make synth` |
 | Synthesized netlist started from X in Icarus, control outputs from the first cycle after reset | every one known | every one known in each of 25,838 cycles | `make gls` |
@@ -317,15 +317,18 @@ Weaknesses:
     path acts, so a load-line step or a fast-VID step in that time leaves an
     error of about a quarter of the step, enough for a large fast-VID step to
     fire the transient engine (DR-19).
-  - A pulse cut by protection before its trigger gives no current sample, so a
-    rail whose every pulse is cut keeps its last current reading, and averaged
-    and total OCP stay blind in a soft start into a short with `CBC_COUNT` 0
-    (DR-22).
+  - A pulse cut by its stage flag is now sampled 2 cycles after the turn-off, so
+    averaged and total OCP see a rail whose every pulse is cut. The unit tests
+    cover it, but no top-level test runs a soft start into a short with
+    `CBC_COUNT` 0 yet (DR-22).
   - A transient event within 26 cycles of regulate entry keeps the start preload
     pending, and its frame after the event clears the PD history of the
     handback (DR-24).
-  - A dead-time commit at a wrap moves the centre of a pulse that spans it, and
-    the sample-position check does not leave such a pulse out (DR-26).
+  - A dead-time commit between the trigger and the turn-on of a short pulse with
+    a long dead time moves the centre after the sample has been requested, and
+    the sample-position check leaves such a pulse out. A commit later in a pulse
+    keeps its trigger on the centre, but no top-level test commits a dead time
+    while the rail runs (DR-26).
   - The fast-VID glitch test places its glitches in 30 ns half periods only, not
     in the 16 ns halves of a 25 MHz clock at 40% duty (DR-28).
 - The preload at the end of soft start is the duty of the target in forced CCM.
