@@ -345,7 +345,9 @@ because the stage turns off no earlier than the edge that accepts it. Its tag
 carries a late bit. A matched result with the late bit set does not change
 ``phase_cur``, raises no ``phase_valid`` and therefore reaches neither
 balance, averaged OCP nor the load line. It increments the 16-bit
-``late_count`` in the front-end status.
+``late_count`` in the front-end status. A request that has met the stage flag
+of its phase is never late (Sense, reference and phase table, Current-ADC
+sequencing).
 
 Current balance
 ---------------

@@ -220,12 +220,13 @@ came, and a soft start into a short ran with both limits blind.
 The flag rises when the stage current passes the stage's limit. The current keeps
 rising for the 3 cycles to the turn-off and falls slowly after it, so the reading
 is close to the peak of the period and above its mean. It falls below the limit
-only by the fall over the cycles that the request waits for the port. We set
-``ocp_level`` below the reading of the stage's limit, so averaged OCP acts on the
-first cut pulse of the phase.
+only by the fall over the cycles that the request waits for the port.
+``ocp_level`` must be set below the reading of the stage's limit for averaged OCP
+to act on the first cut pulse of a phase.
 
-For the flag of phase p high at the pin in cycle n, with the port free and the ADC
-result at the port in cycle m (m >= n+5):
+For the flag of phase p high at the pin in cycle n, in a pulse whose trigger has
+not fired yet, with the port free and the ADC result at the port in cycle m
+(m >= n+5):
 
 .. list-table::
    :header-rows: 1

@@ -177,8 +177,8 @@ loaded but not yet accepted by then gives a late result, which is discarded
 (Phase manager, light load and current balance, Late current results).
 
 The trigger of a pulse cut by its stage flag before the compare is met comes
-in the cycle in which ``safe.cut[p]`` is first high (Modulator and output stage, Cut pulses). For a
-stage-fault pin high in cycle n and a free port:
+in the cycle in which ``safe.cut[p]`` is first high (Modulator and output
+stage, Cut pulses). For a stage-fault pin high in cycle n and a free port:
 
 .. list-table::
    :header-rows: 1
