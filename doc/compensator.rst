@@ -210,6 +210,10 @@ The frame has one of four modes, chosen in cycle t in this order:
 2. KEEP or DUTY when a preload is pending (use_duty 0 or 1);
 3. NORMAL otherwise.
 
+A FROZEN frame with a DUTY preload pending takes the preload (Preload). Its
+integrator is then I' = bound(2^16 duty) as in a DUTY frame, and every other
+result is that of the FROZEN column.
+
 With e the error of the sample and products as integers in the units above:
 
 .. list-table::
@@ -267,8 +271,9 @@ Both flags can be set together when MAX_ON < MIN_PULSE, and then the
 integrator moves in neither direction. The integrator also holds in a NORMAL
 frame whose cycle t has atr settle[r] high, which the transient engine asserts
 after an event until the error is back inside its levels, and in a NORMAL frame
-whose cycle t falls in the hold after soft start (Preload). A held integrator
-is not bounded.
+whose cycle t has rail hold[r] high, the hold after soft start that the
+reference unit drives (Sense, reference and phase table, Integrator hold after
+soft start). A held integrator is not bounded.
 
 The lane multiplies an 18-bit signed coefficient, or the period as a 12-bit
 signed value, by an operand of up to 36 bits. The operand is split at bit 17
@@ -448,8 +453,9 @@ integrator holds, and the PD filter runs on the sample exactly as in a NORMAL
 frame. After the event the first NORMAL frame therefore sees the integrator
 saved at entry and the PD history that the loop would have built from the
 samples of the event. The first duty after the event is kf e + I + R, where R
-is the PD part committed by the last frozen frame. An event that contains no
-sample leaves the state untouched.
+is the PD part committed by the last frozen frame. When a frozen frame has
+taken a start preload, I is that duty instead (Preload). An event that
+contains no sample leaves the state untouched.
 
 After the event the engine keeps atr settle[r] high until a sample of the rail
 is back inside both of its levels, for at most four times the maximum event
@@ -477,11 +483,13 @@ preload when the rail starts, on vgv_rail_if (start, start_duty). The start
 preload is described in Sense, reference and phase table (Start preload).
 When both request in the same cycle, the start preload is taken.
 
-A request latches a preload for the rail. The next frame that starts in or
-after the cycle of the request, and is not FROZEN, consumes it; a later
-request before that frame replaces the earlier one. The sample of that frame
-is sent from the state before the preload. A request in a cycle with run[r]
-low is ignored.
+A request latches a preload for the rail, and a later request before a frame
+has taken it replaces it. The next frame that starts in or after the cycle of
+the request takes it. A FROZEN frame takes a pending DUTY preload into the
+integrator and keeps the PD filter running on its sample, but it leaves a
+pending KEEP preload for the first frame after the event. The sample of the
+frame that takes a preload is sent from the state before the preload. A
+request in a cycle with run[r] low is ignored.
 
 * use_duty 0 (KEEP) keeps the present output. The integrator is set so that
   a following sample with the same error gives the output of this sample
@@ -492,16 +500,15 @@ low is ignored.
 
 The integrator bounds apply to both kinds.
 
-A start request in a cycle q with ss_done[r] high is the preload at the end
-of soft start. It also starts a hold of the integrator: every NORMAL frame
-whose cycle t lies from q + 1 to q + 4096 (12.8 us) holds the integrator as
-with settle. A later request of this kind starts the hold again from its own
-cycle, and run[r] low ends it. At light load the phases enter forced CCM at
-the end of soft start with no inductor current, so each carries about half a
-ripple of extra current through its first periods, and at no load the output
-rises by about 20 mV. The PD terms ride this out. An integrator free to wind
-down on the overshoot left the output 14 mV low and still 12 mV off 20 us
-later, while the held one keeps the duty that the preload found.
+The rule for FROZEN frames comes from the start preload at the end of soft
+start. The engine is armed from the regulate entry, 18 cycles before the start
+request, so an event can begin before the first frame after the request. A
+preload left pending through the event would run as a DUTY frame after it and
+clear the PD history that the handback relies on. Taken by the first frozen
+frame, the duty becomes the integrator that the handback resumes from
+(kf e + duty + R after the event), and the PD history of the event is kept. A
+request made during the event is taken by the next frozen frame in the same
+way.
 
 Rail off and stale samples
 --------------------------
@@ -509,10 +516,9 @@ Rail off and stale samples
 While run[r] is low, I, R, Q, S, PS, PS_alt and a pending preload of the
 rail are held at zero, no frame starts and no on-time is sent. A frame in
 progress when run falls is dropped. A start therefore runs its first frames
-from duty 0 until a start preload arrives, 18 cycles after run rises or after
-soft start ends (Sense, reference and phase table, Start preload), and the
-first frame after that request sets the integrator to the duty of the output
-that the rail must hold.
+from duty 0 until a start preload arrives (Sense, reference and phase table,
+Start preload), and the first frame after that request sets the integrator to
+the duty of the output that the rail must hold.
 
 When no samples arrive (stale[r] high), no frame runs and the state holds.
 A sample that arrives later is handled normally.
@@ -570,7 +576,7 @@ Ports
      - comp status per rail
    * - rail
      - vgv_rail_if.sink
-     - run, start and start_duty per rail
+     - run, start, start_duty and hold per rail
 
 The parameter RAIL1_EN removes the lane, scale multiplier and state of rail
 1, which then sends nothing and shows ready low. After reset, P and P_alt
@@ -594,13 +600,16 @@ Verification status
 The bound checkers assert the sample-to-on-time timing (2 cycles, 3 for rail
 1 on a collision), the on-time limit, the frame finishing before the next
 sample, the anti-windup hold, the cleared state while a rail is off, a DUTY
-frame setting the bounded duty, the first frame after a DUTY request taking
-it, and the neighbour rules above. The reference checker asserts the cycle and
-the value of every start preload against its own quotient. comp_unit keeps
-ss_done low, so the integrator hold after soft start is checked only at the
-top level, where the edge checker follows it on every sample. A directed smoke test checks hand-derived on-times for
-the proportional and integral paths, a collision, the clamp with anti-windup,
-a restart, a preload of duty, a freeze and a period change.
+or FROZEN frame setting the bounded duty, the first frame after a DUTY
+request taking it, frozen or not, and the neighbour rules above. The reference
+checker asserts the cycle and the value of every start preload against its own
+quotient, and ``hold`` in every cycle against its own copy of the rule.
+comp_unit drives ``hold`` in windows of random length, requests start
+preloads inside transient events and just before them, and requires at least
+one FROZEN frame that takes a duty and one NORMAL frame held by ``hold``. A
+directed smoke test checks hand-derived on-times for the proportional and
+integral paths, a collision, the clamp with anti-windup, a restart, a preload
+of duty, a freeze and a period change.
 
 The unit testbench (comp_unit) compares every on-time, pending-period on-time
 and status word with the reference model bit for bit, in both builds, and

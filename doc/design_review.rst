@@ -256,18 +256,27 @@ the known issues of the README.
        PD path acts, with a loop gain of about 3 on the eight-phase set. A
        load-line step of 60 mV leaves about 15 mV of error, and a +200 mV
        fast-VID step at power good leaves 49 mV, above the insertion level.
-     - Open. The hold should end on a target write or once the error is inside
-       the levels, and the regulate preload should be formed after the
-       load-line term.
-     - No test yet.
+     - The hold is driven by the reference unit and ends on a target write, on
+       a droop move of more than 8 codes, after 64 samples in a row within
+       4 mV, or when the rail leaves regulate. The regulate preload is the duty
+       of the target less the droop.
+     - ``ref_smoke`` (each way of ending the hold, a regulate preload with
+       droop), the reference checker in every test, ``comp_unit`` (random hold
+       windows) and ``top_restart_loaded`` (the 120 A band). No top-level test
+       of the load-line or fast-VID case yet.
    * - DR-20
      - medium
      - A start no more than 16 codes below the boot target gets no soft-start
        preload and runs from duty 0 until regulate, which is 6.4 to 25.7 us
        with the taper. A 20 A load with the shortest off time falls in this
        window.
-     - Open. The note now gives the time to the regulate preload.
-     - No test yet (``top_restart_loaded`` runs 0, 60 and 120 A).
+     - A soft start that made no request at its entry requests the preload
+       once the measured output falls more than 16 codes below the boot
+       target, so an unloaded output is not pumped up and a loaded one gets its
+       duty after a sag of about 8 mV.
+     - ``ref_smoke`` (starts on a sag) and the reference checker in every
+       test. No top-level test of a 20 A restart yet (``top_restart_loaded``
+       runs 0, 60 and 120 A).
    * - DR-21
      - medium
      - The sag bound of a loaded restart gave no off time. At the reset off time
@@ -302,8 +311,12 @@ the known issues of the README.
      - A transient event within 26 cycles of regulate entry keeps the start preload
        pending, and its DUTY frame after the event clears the PD history that the
        handback relies on.
-     - Open.
-     - No test yet.
+     - A frozen frame takes a pending DUTY preload into the integrator and runs
+       the PD filter as usual, so the handback resumes from the preloaded duty
+       with the history of the event. A KEEP preload still waits for the first
+       frame after the event.
+     - ``comp_unit`` (start preloads just before and inside events, bit-exact
+       against the model) and the compensator checker. No top-level test yet.
    * - DR-25
      - low
      - The soft-start request flag ``M < boot_target - 16`` wraps for a boot

@@ -814,6 +814,11 @@ and bank swap, Error responses).
      - The start preload (the duty Vout / Vin) is taken. A phase-manager
        preload in a later cycle, before a frame has consumed the start
        preload, replaces it.
+   * - Start preload pending during a transient event of the rail
+     - The first frozen frame takes the duty into the integrator and the PD
+       filter keeps running, so the handback resumes from that duty with the
+       PD history of the event. A phase-manager KEEP preload waits for the
+       first frame after the event.
 
 Latency bounds
 ==============

@@ -354,11 +354,11 @@ Ports
    * - ``rail`` (vgv_rail_if.ref_out)
      - out
      - state, ``run``, ``ss_done``, ``ramp_busy``, ``settled``, ``dac``,
-       ``vref``, ``start`` and ``start_duty``
+       ``vref``, ``start``, ``start_duty`` and ``hold``
 
 With ``RAIL1_EN`` = 0 rail 1 has no logic and shows state off, ``run``,
-``ss_done``, ``ramp_busy``, ``settled`` and ``start`` low, and ``dac``,
-``vref`` and ``start_duty`` 0.
+``ss_done``, ``ramp_busy``, ``settled``, ``start`` and ``hold`` low, and
+``dac``, ``vref`` and ``start_duty`` 0.
 
 Reference and updates
 ~~~~~~~~~~~~~~~~~~~~~
@@ -511,36 +511,50 @@ A rail that starts on a charged output needs the duty that holds that output
 at once. From duty 0 the phases would pull the output down while the
 integrator winds up, and under load it sagged by more than 100 mV. vgv_ref
 therefore forms the duty Vout / Vin by a divider and the compensator takes it
-as a DUTY preload (Compensator, Preload). There are two occasions:
+as a DUTY preload (Compensator, Preload). There are three occasions:
 
 - entry into soft start (first enable, restart after a hiccup, start after a
   fault clear, start after rail 1 waited for rail 0), with Vout the measured
-  output;
-- entry into regulate from soft start, with Vout the target. The phases leave
+  output, when that output is more than 16 codes (8 mV) below the boot target;
+- a sag in soft start, with Vout the measured output, for a soft start whose
+  entry made no request;
+- entry into regulate from soft start, with Vout the DAC code that regulate
+  will hold, which is the target less the load-line droop. The phases leave
   diode emulation for forced CCM there, and the duty that the loop found in
   diode emulation is too low for forced CCM at light load. Without this preload
   the output fell by about 20 mV when soft start ended at 30 A.
 
-A start preload at soft-start entry is requested only when the measured output
-is more than 16 codes (8 mV) below the boot target. In diode emulation a light
-load holds the output with far less than Vout / Vin, so a start that finds the
-output at its boot target would pump it up by about 20 mV at no load. Such a
-start gets its duty at the entry into regulate. With the taper at its reset
-shift that entry comes 6.4 us later at 20 mV/us and 25.7 us later at 1 mV/us,
-and in that time the phases run from duty 0 in diode emulation. On the testbench plant a load of 50 A or more discharges the
-output by at least 8 mV in the shortest hiccup off time, so a loaded restart
-there always gets the soft-start preload.
+In diode emulation a light load holds the output with far less than
+Vout / Vin, so a start that finds the output at its boot target and took the
+full duty at once would pump an unloaded output up by about 20 mV. Such a start
+therefore waits, and it asks for the duty only once the measured output has
+fallen more than 16 codes below the boot target. An unloaded output never
+falls that far and gets its duty at the entry into regulate. A loaded one
+gets it after a sag of about 8 mV instead of running from duty 0 until
+regulate, which comes 6.4 us later at 20 mV/us and 25.7 us later at 1 mV/us
+with the taper at its reset shift. A 20 A load alone takes 2 us to discharge
+the 5 mF of the testbench plant by 8 mV. A start that finds the output more
+than 16 codes above the boot target is handled the same way.
 
-Let c be the last cycle in another state before the state becomes soft start
-or regulate (the entry is visible in cycle c + 1). The operands are taken in
-cycle c:
+Let c be the cycle in which the request is decided. The entries are decided in
+the last cycle in another state before the state becomes soft start or
+regulate, and the sag in a cycle in which the rail is in soft start and stays
+there. The operands are taken in cycle c:
 
 - M, the measured output register of the rail (``sat(dac - 2 * err)``, 12
   bits at 0.5 mV, the value that pre-bias tracking uses) for a soft-start
-  entry, or the ``target`` register for a regulate entry,
+  entry or a sag, or ``sat(target - droop)`` for a regulate entry, with the
+  ``target`` register and the droop code of the load line (Load line and DAC),
+  clamped to 0 to 4095,
 - U, ``meas.vin`` (12 bits at 10 mV),
-- for a soft-start entry, the request flag ``M + 16 < boot_target`` with
-  ``boot_target`` of cycle c, compared without wrap.
+- the low flag ``M + 16 < boot_target`` with ``boot_target`` of cycle c,
+  compared without wrap.
+
+A soft-start entry requests a preload when its low flag is set. A sag is a
+cycle c in soft start, with the state in cycle c + 1 still soft start, in
+which the low flag is set and no request has yet been decided since the
+soft-start entry. It is decided at most once per soft start. A regulate entry
+always requests a preload.
 
 The duty, 16 bits at 2^-16 of the period, is
 
@@ -550,17 +564,54 @@ The duty, 16 bits at 2^-16 of the period, is
 
 The quotient is formed by a restoring divider of 16 steps, one quotient bit
 per cycle, with no divide operator and no rounding. With s = c + 1,
-``rail.start[r]`` is high for the one cycle s + 18 when the entry requests
-a preload (always for a regulate entry), and ``rail.start_duty[r]`` shows the
-duty in that cycle and holds it until the next request. When another entry
-follows in a cycle s' <= s + 18, the request of s is not made and the
-division starts over for s'. A request in a cycle in which ``run`` is low has
-no effect in the compensator.
+``rail.start[r]`` is high for the one cycle s + 18 when the decision requests
+a preload, and ``rail.start_duty[r]`` shows the duty in that cycle and holds it
+until the next request. When another entry or a sag follows in a cycle
+s' <= s + 18, the request of s is not made and the division starts over for
+s'. A request in a cycle in which ``run`` is low has no effect in the
+compensator.
 
 At 0.8 V and 12 V (M = 1600, U = 1200) the duty is
 floor(2^16 * 1600 / 24000) = 4369. A start from 0 V gives a duty of 0 or near
 it. The integrator bounds of the compensator apply to the preload. The
-regulate preload clears the PD history as every DUTY preload does.
+regulate preload clears the PD history as every DUTY preload does, unless a
+transient event takes it (Compensator, Preload).
+
+Integrator hold after soft start
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At light load the phases enter forced CCM at the end of soft start with no
+inductor current, so each carries about half a ripple of extra current
+through its first periods, and at no load the output rises by about 20 mV.
+The PD terms ride this out. An integrator free to wind down on the overshoot
+left the output 14 mV low and still 12 mV off 20 us later. vgv_ref therefore
+raises ``rail.hold[r]`` after the regulate entry, and the compensator holds the
+integrator in every NORMAL frame whose cycle t has ``hold`` high.
+
+The PD path alone has a loop gain of about 3 on the eight-phase set, so a
+hold of fixed length left large errors. A 60 mV load-line step in the hold
+left about 15 mV, a +200 mV fast-VID step at power good left 49 mV, and the
+missing share of a 120 A load (about 9 mV) stayed until after the hold. The
+hold therefore ends as soon as the target moves or the error has settled.
+
+With c the last cycle in soft start before regulate, ``hold`` is high from
+cycle c + 1 for 4,096 cycles (12.8 us, to c + 4096), unless it ends earlier.
+It is low from cycle k + 1 on after the first cycle k >= c + 1 with one of
+
+- a target write, ``cfg.target_valid[r]`` or ``vid.valid[r]`` (register or
+  fast-VID, whatever the value),
+- a droop code more than 8 codes (4 mV) above or below the droop code of
+  cycle c, which is the one the regulate preload used,
+- the 64th sample in a row, counted from cycle c + 1, with ``sample.valid[r]``
+  high and -4 <= ``err`` <= 4 (mV). An out-of-band sample starts the count
+  again,
+- the state in cycle k + 1 not regulate (stop or fault).
+
+A target write in cycle c itself gives no hold. 64 samples is 1.6 us at the
+usual sample rate. On the testbench plant the unloaded output leaves the
+band about 0.4 us into regulate and comes back only after 11 us, so the hold
+of that case is unchanged, while at 120 A the error passes through the band
+for about 3 us and the hold ends about 3 us into regulate.
 
 Restart under load
 ~~~~~~~~~~~~~~~~~~

@@ -51,7 +51,11 @@ Tests
        code of both rails are compared with the reference model's ramp,
        load-line and DAC functions, and the start request and its duty with the
        model's Vout/Vin. Vin is driven so that the duty is exact, saturated and
-       0, and a second entry before the request replaces it.
+       0, and a second entry before the request replaces it. Requests on a sag
+       in soft start and a regulate preload with droop must be seen. The
+       integrator hold is compared with the model in every cycle, and each way
+       of ending it (write, droop move, settled error, time, leaving regulate)
+       must be seen.
    * - ``phm_offsets``
      - both
      - round(kP/N) for every P from 160 to 1067 and N from 1 to 16, against exact
@@ -65,8 +69,10 @@ Tests
        anti-windup, bounds, bank swap (also in the cycle of a transient entry),
        period change both ways, preload, handback, rail off and restart, reset in
        traffic, fast-path latency. Start preloads come alone, in the cycle of a
-       phase-manager request (the start preload is taken) and while run is low
-       (ignored), and each kind must be seen.
+       phase-manager request (the start preload is taken), while run is low
+       (ignored), just before and inside a transient event (taken by a frozen
+       frame), and each kind must be seen. The integrator hold of the reference
+       unit comes in windows of random length.
    * - ``comp_float``
      - default
      - Fixed point against floating point over random coefficients and inputs,
@@ -603,11 +609,11 @@ four cycles after its result at the port. The first sample whose port cycle
 is s + 17 or later runs a DUTY frame with that duty. The protection tests take
 the checker off a rail before a fault, so only ``top_restart_loaded`` checks
 a hiccup restart this way, by starting the checker again in the off time.
-The checker holds the integrator after a start request only when the rail is
-in regulate in the request cycle, as the compensator note states. In the
-reduced build of ``top_cover_softstart_stop`` rail 0 enters stop within 8
-cycles of its first regulate entry, so that request comes in stop and its
-preload is taken without the hold.
+It follows a request on a sag in soft start and the regulate preload of the
+target less the droop in the same way, and a frozen frame that takes a start
+preload. It holds the integrator of a sample whose frame starts with
+``rail.hold`` high, and the reference checker asserts that signal in every
+cycle against its own copy of the rule.
 
 Transient engine, phase manager and balance
 -------------------------------------------

@@ -9,6 +9,7 @@ module vgv_comp_rail_checker
     input logic                       start,
     input logic        [FRAME_LAST:1] slot_q,
     input frame_mode_e                mode_q,
+    input logic                       load_duty_q,
     input logic                       flag_hi,
     input logic                       flag_lo,
     input logic                       ki_e_pos,
@@ -70,7 +71,19 @@ module vgv_comp_rail_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       run && slot_q[4] && (mode_q == MODE_DUTY) |-> WIDE_W'(integ_next) == duty_bounded);
 
-  // The first frame after a DUTY request takes that duty unless a newer request came.
+  // A frozen frame that takes the duty still runs the PD filter, which the lane checks.
+  a_frozen_duty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run && slot_q[4] && (mode_q == MODE_FROZEN) && load_duty_q |->
+      WIDE_W'(integ_next) == duty_bounded);
+
+  a_duty_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run && slot_q[1] |-> load_duty_q == (mode_q == MODE_DUTY) ||
+      (load_duty_q && mode_q == MODE_FROZEN));
+
+  // The first frame after a DUTY request takes that duty unless a newer request came, frozen
+  // or not.
   duty_t requested_q;
   logic  requested_duty_q;
 
@@ -81,16 +94,16 @@ module vgv_comp_rail_checker
     end else if (preload_req) begin
       requested_duty_q <= preload_use_duty;
       requested_q      <= preload_duty;
-    end else if (slot_q[1] && mode_q != MODE_FROZEN) begin
+    end else if (slot_q[1]) begin
       requested_duty_q <= 1'b0;
     end
   end
 
   a_duty_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      run && slot_q[1] && (mode_q != MODE_FROZEN) && $past(
+      run && slot_q[1] && $past(
       requested_duty_q && !preload_req
-  ) |-> mode_q == MODE_DUTY && duty_in_q == requested_q);
+  ) |-> load_duty_q && duty_in_q == requested_q);
 
   // OFF STATE
   a_off_cleared :
@@ -107,6 +120,7 @@ bind vgv_comp_rail vgv_comp_rail_checker u_rail_checker (
     .start     (start),
     .slot_q    (slot_q),
     .mode_q    (mode_q),
+    .load_duty_q(load_duty_q),
     .flag_hi   (flag_hi),
     .flag_lo   (flag_lo),
     .ki_e_pos  (ki_e_pos),

@@ -16,13 +16,21 @@ module vgv_ref_checker
     input dac_t                        target_q    [NUM_RAILS],
     input vt_t                         vin,
     input logic        [NUM_RAILS-1:0] start,
-    input duty_t       [NUM_RAILS-1:0] start_duty
+    input duty_t       [NUM_RAILS-1:0] start_duty,
+    input logic signed [CUR_SUM_W:0]   droop_q     [NUM_RAILS],
+    input logic        [NUM_RAILS-1:0] sample_valid,
+    input err_t        [NUM_RAILS-1:0] sample_err,
+    input logic        [NUM_RAILS-1:0] hold
 );
 
   localparam int STEP_MAX = SLEW_MAX * SLEW_UNIT;
   localparam int START_DELAY = 18;  // start request after the first cycle of soft start
   localparam int FLOOR_SHIFT = 4;
   localparam int START_MARGIN = 16;
+  localparam int HOLD_CYCLES = 4096;
+  localparam int HOLD_DROOP = 8;
+  localparam int HOLD_BAND = 4;
+  localparam int HOLD_SAMPLES = 64;
 
   // Vout / Vin from the operands, by a divide that only the checker may use
   function automatic duty_t start_duty_of(input dac_t measured, input vt_t vin_code);
@@ -131,13 +139,19 @@ module vgv_ref_checker
 
     // START PRELOAD
     // A soft-start entry asks for the duty of the measured output when that is below the boot
-    // target by more than the margin, and a regulate entry always asks for the duty of the target.
+    // target by more than the margin. A soft start that did not ask at its entry asks once the
+    // output falls that far. A regulate entry always asks, for the target after the load line.
     logic  entry_start;
     logic  entry_regulate;
+    logic  entry_sag;
+    logic  low;
+    logic  asked_q;
     int    since_q;
     int    since;
     dac_t  measured_q;
     dac_t  target_level_q;
+    longint droop_level_q;
+    longint regulate_level;
     vt_t   vin_q;
     dac_t  start_measured_q;
     vt_t   start_vin_q;
@@ -146,15 +160,20 @@ module vgv_ref_checker
 
     assign entry_start = state_q[r] == RAIL_SOFTSTART && prev_state_q != RAIL_SOFTSTART;
     assign entry_regulate = state_q[r] == RAIL_REGULATE && prev_state_q == RAIL_SOFTSTART;
-    assign since = (entry_start || entry_regulate) ? 0 : since_q + 1;
-    assign wanted = entry_regulate ||
-        (int'(measured_q) < int'(refc_q.boot_target) - START_MARGIN);
+    assign low = int'(measured_q) < int'(refc_q.boot_target) - START_MARGIN;
+    assign entry_sag = state_q[r] == RAIL_SOFTSTART && prev_state_q == RAIL_SOFTSTART &&
+        !asked_q && low;
+    assign since = (entry_start || entry_regulate || entry_sag) ? 0 : since_q + 1;
+    assign wanted = entry_regulate || low;
+    assign regulate_level = longint'(target_level_q) - droop_level_q;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         since_q          <= START_DELAY + 1;
+        asked_q          <= 1'b0;
         measured_q       <= '0;
         target_level_q   <= '0;
+        droop_level_q    <= 0;
         vin_q            <= '0;
         start_measured_q <= '0;
         start_vin_q      <= '0;
@@ -163,9 +182,13 @@ module vgv_ref_checker
         since_q        <= (since > START_DELAY) ? START_DELAY + 1 : since;
         measured_q     <= meas_q[r];
         target_level_q <= target_q[r];
+        droop_level_q  <= longint'(droop_q[r]);
         vin_q          <= vin;
-        if (entry_start || entry_regulate) begin
-          start_measured_q <= entry_regulate ? target_level_q : measured_q;
+        if (entry_start) asked_q <= low;
+        else if (entry_sag) asked_q <= 1'b1;
+        if (entry_start || entry_regulate || entry_sag) begin
+          start_measured_q <= !entry_regulate ? measured_q : (regulate_level < 0) ? '0 :
+              (regulate_level > 4095) ? '1 : dac_t'(regulate_level);
           start_vin_q      <= vin_q;
           start_wanted_q   <= wanted;
         end
@@ -192,6 +215,66 @@ module vgv_ref_checker
               start_measured_q, start_vin_q
           )
       );
+
+    // INTEGRATOR HOLD AFTER SOFT START
+    // The hold is rebuilt a cycle late: entry_regulate marks the cycle after the entry decision,
+    // and the write, droop and sample terms are registered copies of the cycle before.
+    int     hold_left;
+    int     hold_left_q;
+    int     band_count;
+    int     band_count_q;
+    longint droop_entry;
+    longint droop_entry_q;
+    logic   write_q;
+    logic   valid_q;
+    err_t   err_q;
+    logic   in_band;
+    logic   moved;
+    logic   settled;
+
+    assign in_band = int'(err_q) >= -HOLD_BAND && int'(err_q) <= HOLD_BAND;
+    assign moved = droop_level_q - droop_entry_q > HOLD_DROOP ||
+        droop_entry_q - droop_level_q > HOLD_DROOP;
+    assign settled = valid_q && in_band && band_count_q == HOLD_SAMPLES - 1;
+
+    always_comb begin
+      if (state_q[r] != RAIL_REGULATE) hold_left = 0;
+      else if (entry_regulate) hold_left = write_q ? 0 : HOLD_CYCLES;
+      else if (write_q || moved || settled) hold_left = 0;
+      else if (hold_left_q > 0) hold_left = hold_left_q - 1;
+      else hold_left = 0;
+
+      if (entry_regulate) band_count = 0;
+      else if (!valid_q) band_count = band_count_q;
+      else if (!in_band) band_count = 0;
+      else band_count = (band_count_q < HOLD_SAMPLES - 1) ? band_count_q + 1 : band_count_q;
+
+      droop_entry = entry_regulate ? droop_level_q : droop_entry_q;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        hold_left_q   <= 0;
+        band_count_q  <= 0;
+        droop_entry_q <= 0;
+        write_q       <= 1'b0;
+        valid_q       <= 1'b0;
+        err_q         <= '0;
+      end else begin
+        hold_left_q   <= hold_left;
+        band_count_q  <= band_count;
+        droop_entry_q <= droop_entry;
+        write_q       <= target_valid[r] || vid_valid[r];
+        valid_q       <= sample_valid[r];
+        err_q         <= sample_err[r];
+      end
+    end
+
+    a_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) |-> hold[r] == (hold_left > 0))
+    else $error("rail %0d: integrator hold %0b, expected %0d cycles left", r, hold[r], hold_left);
   end
 
 endmodule
@@ -211,5 +294,9 @@ bind vgv_ref vgv_ref_checker u_ref_checker (
     .target_q    (target_q),
     .vin         (meas.vin),
     .start       (rail.start),
-    .start_duty  (rail.start_duty)
+    .start_duty  (rail.start_duty),
+    .droop_q     (droop_q),
+    .sample_valid(sample.valid),
+    .sample_err  (sample.err),
+    .hold        (rail.hold)
 );

@@ -139,6 +139,17 @@ package vgv_model_pkg;
 
   // START PRELOAD
   localparam int unsigned START_DELAY = 18;  // soft-start entry to the preload request
+  localparam int START_MARGIN = 16;  // codes below the boot target
+
+  // A soft-start preload is asked for while the output is below the boot target by the margin
+  function automatic bit start_wanted(dac_t measured, dac_t boot_target);
+    return int'(measured) + START_MARGIN < int'(boot_target);
+  endfunction
+
+  // Output that the regulate preload is formed for: the target after the load line
+  function automatic dac_t regulate_level(dac_t target, wide_t droop);
+    return dac_t'(clamp_range(wide_t'(target) - droop, 0, (1 << DAC_W) - 1));
+  endfunction
 
   // Duty Vout / Vin in 2^-16 of the period, from the measured output (0.5 mV)
   // and meas.vin (10 mV) of the cycle before the soft-start entry
@@ -150,6 +161,60 @@ package vgv_model_pkg;
     return duty_t'((wide_t'(measured) <<< 16) / divisor);
   endfunction
 
+  // INTEGRATOR HOLD AFTER SOFT START
+  localparam int HOLD_CYCLES = 4096;
+  localparam int HOLD_DROOP = 8;  // droop codes
+  localparam int HOLD_BAND = 4;  // mV
+  localparam int HOLD_SAMPLES = 64;
+
+  typedef enum int {
+    HOLD_RUNS,
+    HOLD_WRITE,
+    HOLD_DROOP_MOVE,
+    HOLD_SETTLED,
+    HOLD_TIME,
+    HOLD_LEFT_REGULATE
+  } hold_end_e;
+
+  typedef struct {
+    int        left;   // hold counter, the hold is on while it is above 0
+    int        band;   // samples inside the band in a row, at most HOLD_SAMPLES - 1
+    wide_t     droop;  // droop code of the cycle before regulate
+    hold_end_e ended;  // why the latest step ended a hold
+  } hold_state_t;
+
+  // One cycle of the hold. entry marks the last cycle before regulate, and regulate_next
+  // that the rail is in regulate in the following cycle.
+  function automatic hold_state_t hold_step(hold_state_t h, bit entry, bit regulate_next,
+                                            bit write, wide_t droop, bit valid, err_t err);
+    hold_state_t next = h;
+    bit in_band = int'(err) >= -HOLD_BAND && int'(err) <= HOLD_BAND;
+    bit settled = valid && in_band && h.band == HOLD_SAMPLES - 1;
+    bit moved = droop - h.droop > HOLD_DROOP || h.droop - droop > HOLD_DROOP;
+
+    if (entry) begin
+      next.band  = 0;
+      next.droop = droop;
+    end else if (valid) begin
+      next.band = in_band ? ((h.band < HOLD_SAMPLES - 1) ? h.band + 1 : h.band) : 0;
+    end
+
+    if (!regulate_next) next.left = 0;
+    else if (entry) next.left = write ? 0 : HOLD_CYCLES;
+    else if (write || moved || settled) next.left = 0;
+    else if (h.left > 0) next.left = h.left - 1;
+
+    next.ended = HOLD_RUNS;
+    if (h.left > 0 && next.left == 0) begin
+      if (!regulate_next) next.ended = HOLD_LEFT_REGULATE;
+      else if (write) next.ended = HOLD_WRITE;
+      else if (moved) next.ended = HOLD_DROOP_MOVE;
+      else if (settled) next.ended = HOLD_SETTLED;
+      else next.ended = HOLD_TIME;
+    end
+    return next;
+  endfunction
+
   // ---------------------------------------------------------------------
   // COMPENSATOR
   // State in units of 2^-32 duty, on-times in fine steps
@@ -158,11 +223,12 @@ package vgv_model_pkg;
   localparam int unsigned INT_W = 36;
   localparam int unsigned BOUND_SHIFT = 18;  // int_hi and int_lo are at 2^-14
 
-  typedef enum logic [1:0] {
-    FRAME_NORMAL = 2'd0,
-    FRAME_FROZEN = 2'd1,
-    FRAME_KEEP   = 2'd2,
-    FRAME_DUTY   = 2'd3
+  typedef enum logic [2:0] {
+    FRAME_NORMAL      = 3'd0,
+    FRAME_FROZEN      = 3'd1,
+    FRAME_KEEP        = 3'd2,
+    FRAME_DUTY        = 3'd3,
+    FRAME_FROZEN_DUTY = 3'd4   // frozen frame that takes a DUTY preload
   } frame_mode_e;
 
   typedef enum logic [1:0] {
@@ -270,7 +336,7 @@ package vgv_model_pkg;
     out.pd = 0;
 
     // the PD filter runs in frozen frames too; only the integrator stops
-    if (mode inside {FRAME_NORMAL, FRAME_FROZEN}) begin
+    if (mode inside {FRAME_NORMAL, FRAME_FROZEN, FRAME_FROZEN_DUTY}) begin
       pd_raw = b0e + state.pd_rest;
       out.pd = sat_bits(pd_raw, INT_W);
       out.pd_sat = out.pd != pd_raw;
@@ -288,6 +354,7 @@ package vgv_model_pkg;
         end
       end
       FRAME_FROZEN: out.next.integ = state.integ;
+      FRAME_FROZEN_DUTY: out.next.integ = int_bound(wide_t'(duty) <<< 16, limits, out.decision);
       FRAME_KEEP: begin
         out.next.pd_rest = b1e;
         out.next.pd_next = 0;
@@ -322,7 +389,7 @@ package vgv_model_pkg;
 
   function automatic frame_mode_e comp_mode(logic atr_active, logic preload_pending,
                                             logic use_duty);
-    if (atr_active) return FRAME_FROZEN;
+    if (atr_active) return (preload_pending && use_duty) ? FRAME_FROZEN_DUTY : FRAME_FROZEN;
     if (preload_pending) return use_duty ? FRAME_DUTY : FRAME_KEEP;
     return FRAME_NORMAL;
   endfunction

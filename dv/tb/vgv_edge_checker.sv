@@ -9,9 +9,11 @@ module vgv_edge_checker
     input err_t  [ NUM_RAILS-1:0] err_data,
     input logic  [ NUM_RAILS-1:0] frozen,     // the sample falls in a transient event
     input logic  [ NUM_RAILS-1:0] settle,     // the sample holds the integrator after an event
+    input logic  [ NUM_RAILS-1:0] hold,       // integrator hold after soft start
     input logic  [ NUM_RAILS-1:0] run,
     input rail_state_e [NUM_RAILS-1:0] state,
     input dac_t  [ NUM_RAILS-1:0] vref,
+    input logic signed [CUR_SUM_W:0] droop [NUM_RAILS],  // load-line code of the reference unit
     input ref_cfg_t [NUM_RAILS-1:0] refc,
     input time_t [NUM_PHASES-1:0] edge_q,
     input dac_t  [ NUM_RAILS-1:0] dac,
@@ -197,29 +199,28 @@ module vgv_edge_checker
 
   // START PRELOAD
   // An entry into soft start that finds the output more than 16 codes below the
-  // boot target, and every entry into regulate from soft start, request a DUTY
-  // preload 18 cycles later; a later entry within those cycles cancels the
-  // request. The first frame from the request cycle on takes it. The frame of a
-  // port sample starts a cycle after the port, and a request while run is low is
-  // lost. A request made in regulate holds the integrator in the frames of the
-  // following 4096 cycles. A regulate entry followed by a stop within those 18
-  // cycles requests in stop, so its preload comes without the hold.
-  localparam int START_MARGIN = 16;
-  localparam int START_HOLD = 4096;
+  // boot target, the first cycle of a soft start without such a request in
+  // which the output is that low, and every entry into regulate from soft start
+  // (for the target less the droop) request a DUTY preload 18 cycles later; a
+  // later entry within those cycles cancels the request. The first frame from
+  // the request cycle on takes it, a frozen one as well. The frame of a port
+  // sample starts a cycle after the port, and a request while run is low is
+  // lost. The integrator hold after soft start comes from the reference unit,
+  // whose checker follows it.
   bit     start_due    [NUM_RAILS] = '{default: 1'b0};  // an entry waits for its request cycle
   longint start_due_at [NUM_RAILS];
   duty_t  start_due_value[NUM_RAILS];
-  longint hold_first   [NUM_RAILS] = '{default: -1};  // port cycles whose frames hold
-  longint hold_last    [NUM_RAILS] = '{default: -2};
+  bit     start_asked  [NUM_RAILS] = '{default: 1'b0};  // the soft start has made its request
   rail_state_e state_seen[NUM_RAILS] = '{default: RAIL_OFF};
   dac_t   boot_seen    [NUM_RAILS] = '{default: '0};
+  wide_t  droop_seen   [NUM_RAILS] = '{default: 0};
   bit     start_pending[NUM_RAILS] = '{default: 1'b0};
   longint start_from   [NUM_RAILS];  // first port cycle whose frame takes the request
   longint start_until  [NUM_RAILS];  // run fell here, so later frames do not
   duty_t  start_value  [NUM_RAILS];
 
-  function automatic bit start_taken(int rail, longint port_cycle, bit frozen_frame);
-    if (!start_pending[rail] || frozen_frame || port_cycle < start_from[rail]) return 1'b0;
+  function automatic bit start_taken(int rail, longint port_cycle);
+    if (!start_pending[rail] || port_cycle < start_from[rail]) return 1'b0;
     start_pending[rail] = 1'b0;
     if (port_cycle + 1 >= start_until[rail]) return 1'b0;
     start_preloads[rail]++;
@@ -254,11 +255,12 @@ module vgv_edge_checker
   endfunction
 
   // A frozen frame sends no on-time: the edges hold and the PD history is seeded
-  function automatic candidate_t freeze(int rail, candidate_t c, err_t raw);
+  function automatic candidate_t freeze(int rail, candidate_t c, err_t raw, bit take = 1'b0,
+                                        duty_t duty = '0);
     rail_cfg_t   cfg = config_of(rail, c);
     comp_frame_t frame;
     frame = comp_frame(c.state, trimmed(raw, cfg.err_offset), cfg.bank[cfg.bank_sel],
-                       FRAME_FROZEN, 1'b0, 1'b0, '0, cfg.limits);
+                       take ? FRAME_FROZEN_DUTY : FRAME_FROZEN, 1'b0, 1'b0, duty, cfg.limits);
     c.prior = c.expected;
     c.state = frame.next;
     return c;
@@ -276,7 +278,8 @@ module vgv_edge_checker
                                   bit settle_frame);
     candidate_t grown[$];
     frame_mode_e mode = FRAME_NORMAL;
-    if (start_taken(rail, port_cycle, frozen_frame)) mode = FRAME_DUTY;
+    bit taken = start_taken(rail, port_cycle);
+    if (taken) mode = FRAME_DUTY;
     options.delete();
     foreach (candidates[rail][k]) begin
       automatic candidate_t c = candidates[rail][k];
@@ -290,7 +293,7 @@ module vgv_edge_checker
     foreach (grown[k]) begin
       automatic candidate_t c = grown[k];
       if (c.running) begin
-        options.push_back(frozen_frame ? freeze(rail, c, raw) :
+        options.push_back(frozen_frame ? freeze(rail, c, raw, taken, start_value[rail]) :
                               advance(rail, c, raw, mode, settle_frame, start_value[rail]));
         if (preload_open[rail] && !c.preloaded && !frozen_frame) begin
           automatic candidate_t keep = advance(rail, c, raw, FRAME_KEEP);
@@ -467,12 +470,16 @@ module vgv_edge_checker
     for (int r = 0; r < NUM_RAILS; r++) begin
       automatic bit entry_start = state[r] == RAIL_SOFTSTART && state_seen[r] != RAIL_SOFTSTART;
       automatic bit entry_regulate = state[r] == RAIL_REGULATE && state_seen[r] == RAIL_SOFTSTART;
-      if (entry_start || entry_regulate) begin
-        start_due[r] = entry_regulate ||
-            (int'(measured[r][1]) < int'(boot_seen[r]) - START_MARGIN);
+      automatic bit low = start_wanted(measured[r][1], boot_seen[r]);
+      automatic bit entry_sag = state[r] == RAIL_SOFTSTART && state_seen[r] == RAIL_SOFTSTART &&
+          !start_asked[r] && low;
+      if (entry_start) start_asked[r] = low;
+      if (entry_sag) start_asked[r] = 1'b1;
+      if (entry_start || entry_regulate || entry_sag) begin
+        start_due[r] = entry_regulate || low;
         start_due_at[r] = cycle + longint'(START_DELAY);
-        start_due_value[r] = start_duty(entry_regulate ? vref[r] : measured[r][1],
-                                        vin_before);
+        start_due_value[r] = start_duty(
+            entry_regulate ? regulate_level(vref[r], droop_seen[r]) : measured[r][1], vin_before);
       end
       if (start_due[r] && cycle == start_due_at[r]) begin
         start_due[r] = 1'b0;
@@ -481,17 +488,13 @@ module vgv_edge_checker
           start_from[r] = cycle - 1;
           start_until[r] = longint'(1) <<< 62;
           start_value[r] = start_due_value[r];
-          if (state[r] == RAIL_REGULATE) begin
-            hold_first[r] = cycle;
-            hold_last[r] = cycle + longint'(START_HOLD) - 1;
-          end
         end
       end
       if (!run[r] && run_seen[r] && start_pending[r] && start_until[r] > cycle)
         start_until[r] = cycle;
-      if (!run[r]) hold_last[r] = -2;
       state_seen[r] = state[r];
       boot_seen[r] = refc[r].boot_target;
+      droop_seen[r] = wide_t'(droop[r]);
       measured[r][1] = measured[r][0];
       measured[r][0] = vout_code(dac[r], sample_reg[r]);
     end
@@ -516,9 +519,10 @@ module vgv_edge_checker
         measured[r] = '{default: '0};
         start_pending[r] = 1'b0;
         start_due[r] = 1'b0;
-        hold_last[r] = -2;
+        start_asked[r] = 1'b0;
         state_seen[r] = RAIL_OFF;
         boot_seen[r] = '0;
+        droop_seen[r] = 0;
       end
     end else begin
       track_start();
@@ -526,6 +530,10 @@ module vgv_edge_checker
       // samples due now
       for (int k = 0; k < pending.size(); k++) if (pending[k].due == cycle) check(pending[k]);
       pending = pending.find(item) with (item.due > cycle);
+
+      // The compensator reads the hold in the cycle after the port sample.
+      foreach (pending[k]) if (pending[k].port_cycle == cycle - 1 && hold[pending[k].rail])
+        pending[k].settle = 1'b1;
 
       // new samples: rail 1 is written a cycle later when both rails sample together
       accepted = '0;
@@ -547,7 +555,7 @@ module vgv_edge_checker
         sample.err = err_data[r];
         sample.port_cycle = cycle;
         sample.frozen = frozen[r];
-        sample.settle = settle[r] || (cycle >= hold_first[r] && cycle <= hold_last[r]);
+        sample.settle = settle[r];
         pending.push_back(sample);
       end
     end

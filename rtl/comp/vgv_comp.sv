@@ -70,22 +70,8 @@ module vgv_comp
     end
   end
 
-  // INTEGRATOR HOLD AFTER SOFT START
-  // The start preload at the end of soft start meets phases that enter forced CCM with no
-  // inductor current at light load, so their first periods carry half a ripple of extra current
-  // each. The integrator holds its preloaded duty while the PD terms ride out that overshoot,
-  // because winding down on it would leave a slow undershoot behind.
-  logic [START_HOLD_W-1:0] hold_q [NUM_RAILS];
-
-  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_hold
-    always_ff @(posedge clk) begin
-      if (!rst_n || !run[r]) hold_q[r] <= '0;
-      else if (rail_if.start[r] && rail_if.ss_done[r]) hold_q[r] <= START_HOLD_W'(START_HOLD);
-      else if (hold_q[r] != '0) hold_q[r] <= hold_q[r] - 1'b1;
-    end
-
-    assign settle[r] = atr_if.settle[r] || (hold_q[r] != '0);
-  end
+  // INTEGRATOR HOLD
+  assign settle = atr_if.settle | rail_if.hold;
 
   // FRAME START
   // A frame starts in the port cycle even when rail 1 waits behind rail 0 in stage A. A frame

@@ -30,10 +30,6 @@ package vgv_comp_pkg;
   localparam int unsigned PS_SHIFT = 8;  // cycle 2^-32 into 2^-24
   localparam int unsigned ONTIME_SHIFT = 19;  // cycle 2^-24 into fine steps
 
-  // INTEGRATOR HOLD AFTER SOFT START
-  localparam int unsigned START_HOLD = 4096;  // cycles, 12.8 us
-  localparam int unsigned START_HOLD_W = 13;
-
   // SCHEDULE
   localparam int unsigned FRAME_LAST = 8;  // commit slot
   localparam int unsigned AGE_W = 3;

@@ -68,6 +68,7 @@ module vgv_comp_rail
   // Frame registers
   logic        [FRAME_LAST:1] slot_q;
   frame_mode_e                mode_q;
+  logic                       load_duty_q;  // the integrator takes duty_in_q
   logic                       settle_q;  // integrator held after a transient exit
   err_t                       err_q;
   coef_t                      ki_q;
@@ -160,9 +161,11 @@ module vgv_comp_rail
   );
 
   // FRAME MODE
-  assign consume      = start && !start_frozen && (pending_q || preload_req);
+  // A frozen frame takes a pending DUTY preload into the integrator and keeps the PD filter
+  // running, so that a start preload cannot clear the history of a transient handback later.
   assign use_duty_now = preload_req ? preload_use_duty : pending_use_duty_q;
   assign duty_now     = preload_req ? preload_duty : pending_duty_q;
+  assign consume      = start && (pending_q || preload_req) && (!start_frozen || use_duty_now);
 
   always_comb begin
     if (start_frozen) start_mode = MODE_FROZEN;
@@ -240,22 +243,21 @@ module vgv_comp_rail
   always_comb begin
     base_a = '0;
     base_b = '0;
-    case (mode_q)
-      MODE_NORMAL: base_a = WIDE_W'(integ_q);
-      MODE_KEEP: begin
-        base_a = WIDE_W'(sum_q);
-        base_b = -(WIDE_W'(b1e_q) <<< EPROD_SHIFT);
-      end
-      MODE_DUTY: base_a = WIDE_W'({1'b0, duty_in_q}) <<< DUTY_SHIFT;
-      default: base_a = WIDE_W'(integ_q);
-    endcase
+    if (load_duty_q) begin
+      base_a = WIDE_W'({1'b0, duty_in_q}) <<< DUTY_SHIFT;
+    end else if (mode_q == MODE_KEEP) begin
+      base_a = WIDE_W'(sum_q);
+      base_b = -(WIDE_W'(b1e_q) <<< EPROD_SHIFT);
+    end else begin
+      base_a = WIDE_W'(integ_q);
+    end
   end
 
   always_comb begin
     base       = base_a + base_b;
     base_over  = base_a + base_b - bound_hi - 1;
     base_under = base_a + base_b - bound_lo;
-    if (mode_q != MODE_DUTY) begin
+    if (!load_duty_q) begin
       base       = base + (lane_exact <<< EPROD_SHIFT);
       base_over  = base_over + (lane_exact <<< EPROD_SHIFT);
       base_under = base_under + (lane_exact <<< EPROD_SHIFT);
@@ -264,7 +266,7 @@ module vgv_comp_rail
 
   assign ki_e_pos = (ki_q != '0) && (err_q != '0) && (ki_q[COEF_W-1] == err_q[ERR_W-1]);
   assign ki_e_neg = (ki_q != '0) && (err_q != '0) && (ki_q[COEF_W-1] != err_q[ERR_W-1]);
-  assign hold = (mode_q == MODE_FROZEN)
+  assign hold = ((mode_q == MODE_FROZEN) && !load_duty_q)
       || ((mode_q == MODE_NORMAL) && (settle_q || (flag_hi && ki_e_pos) || (flag_lo && ki_e_neg)));
 
   always_comb begin
@@ -285,13 +287,15 @@ module vgv_comp_rail
     if (!rst_n || !run) begin
       slot_q       <= '0;
       mode_q       <= MODE_NORMAL;
+      load_duty_q  <= 1'b0;
       settle_q     <= 1'b0;
       apply_late_q <= 1'b0;
     end else begin
       slot_q <= {slot_q[FRAME_LAST-1:1], start};
       if (start) begin
-        mode_q   <= start_mode;
-        settle_q <= start_settle;
+        mode_q      <= start_mode;
+        load_duty_q <= consume && use_duty_now;
+        settle_q    <= start_settle;
       end
       if (slot_q[6]) apply_late_q <= apply;
       else if (slot_q[7]) apply_late_q <= apply_late_q || apply;

@@ -11,7 +11,9 @@ interface vgv_rail_if;
   dac_t [NUM_RAILS-1:0]        vref;  // reference before the load line
   logic [NUM_RAILS-1:0]        start;  // strobe, start preload of the compensator
   duty_t [NUM_RAILS-1:0]       start_duty;  // Vout / Vin when the rail started
+  logic [NUM_RAILS-1:0]        hold;  // integrator hold after soft start
 
-  modport ref_out(output state, run, ss_done, ramp_busy, settled, dac, vref, start, start_duty);
-  modport sink(input state, run, ss_done, ramp_busy, settled, dac, vref, start, start_duty);
+  modport ref_out(output state, run, ss_done, ramp_busy, settled, dac, vref, start, start_duty,
+                  hold);
+  modport sink(input state, run, ss_done, ramp_busy, settled, dac, vref, start, start_duty, hold);
 endinterface

@@ -25,11 +25,20 @@ module vgv_ref
   localparam err_t FALL_PAUSE = -err_t'(128);  // a falling ramp waits below this error
   localparam int unsigned FLOOR_SHIFT = 4;  // last stretch of soft start at s / 16
   localparam int unsigned START_MARGIN = 16;  // codes below the boot target for a start preload
+  localparam int unsigned HOLD_CYCLES = 4096;  // integrator hold after soft start, 12.8 us
+  localparam int unsigned HOLD_W = 13;
+  localparam int unsigned HOLD_DROOP = 8;  // droop codes that end the hold
+  localparam int unsigned HOLD_BAND = 4;  // mV, error band that ends the hold
+  localparam int unsigned HOLD_SAMPLES = 64;  // consecutive samples inside the band
+  localparam int unsigned BAND_W = 6;
 
   typedef logic [STEP_W-1:0] step_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic signed [FILT_W-1:0] filt_t;
   typedef logic signed [DROOP_W-1:0] droop_t;
+  typedef logic signed [DROOP_W:0] move_t;
+  typedef logic [HOLD_W-1:0] hold_t;
+  typedef logic [BAND_W-1:0] band_t;
 
   function automatic step_t slew_step(input logic [5:0] slew);
     logic [5:0] code;
@@ -68,6 +77,10 @@ module vgv_ref
   dac_t                        dac_q         [NUM_RAILS];
   logic                        start_q       [NUM_RAILS];
   duty_t                       start_duty_q  [NUM_RAILS];
+  logic                        asked_q       [NUM_RAILS];  // soft-start preload requested
+  hold_t                       hold_q        [NUM_RAILS];
+  band_t                       band_q        [NUM_RAILS];  // samples inside the band in a row
+  droop_t                      droop_entry_q [NUM_RAILS];
 
   // ---------------------------------------------------------------------
   // ORDERING BETWEEN RAILS
@@ -110,10 +123,17 @@ module vgv_ref
       logic                         wait_done;
       logic                         entry_start;
       logic                         entry_regulate;
+      logic                         entry_sag;
       logic                         entry;
       logic                         start_allow;
       dac_t                         start_level;
+      dac_t                         regulate_level;
       logic signed [    MEAS_W-1:0] start_room;
+      logic signed [   DROOP_W+1:0] regulate_diff;
+      move_t                        droop_move;
+      logic                         droop_moved;
+      logic                         in_band;
+      logic                         band_done;
       logic signed [    MEAS_W-1:0] measured;
       logic signed [   DROOP_W+1:0] dac_diff;
       logic signed [CUR_SUM_W+10:0] droop_product;
@@ -306,15 +326,28 @@ module vgv_ref
 
       // START PRELOAD
       // In diode emulation a light load needs far less than Vout / Vin, so a start that finds
-      // the output at its boot target waits for forced CCM at the end of soft start instead of
-      // pumping the output up.
+      // the output near its boot target asks for the duty only once a load has pulled the
+      // output below the margin, instead of pumping an unloaded output up.
       assign entry_start = (state_next == RAIL_SOFTSTART) && (state_q[r] != RAIL_SOFTSTART);
       assign entry_regulate = (state_next == RAIL_REGULATE) && (state_q[r] == RAIL_SOFTSTART);
-      assign entry = entry_start || entry_regulate;
       assign start_room = MEAS_W'({1'b0, cfg.refc[r].boot_target}) - MEAS_W'({1'b0, meas_q[r]})
           - MEAS_W'(START_MARGIN);
+      assign entry_sag = (state_q[r] == RAIL_SOFTSTART) && (state_next == RAIL_SOFTSTART) &&
+          !asked_q[r] && (start_room > 0);
+      assign entry = entry_start || entry_regulate || entry_sag;
       assign start_allow = entry_regulate || (start_room > 0);
-      assign start_level = entry_regulate ? target_q[r] : meas_q[r];
+
+      // The regulate preload is the duty of the DAC code after the load line.
+      assign regulate_diff = (DROOP_W + 2)'({1'b0, target_q[r]}) - (DROOP_W + 2)'(droop_q[r]);
+      assign regulate_level = (regulate_diff < 0) ? '0 :
+          (regulate_diff > (DROOP_W + 2)'(2 ** DAC_W - 1)) ? '1 : regulate_diff[DAC_W-1:0];
+      assign start_level = entry_regulate ? regulate_level : meas_q[r];
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) asked_q[r] <= 1'b0;
+        else if (entry_start) asked_q[r] <= start_room > 0;
+        else if (entry_sag) asked_q[r] <= 1'b1;
+      end
 
       vgv_ref_start u_start (
           .clk     (clk),
@@ -326,6 +359,37 @@ module vgv_ref
           .start_q (start_q[r]),
           .duty_q  (start_duty_q[r])
       );
+
+      // INTEGRATOR HOLD AFTER SOFT START
+      // The hold starts with regulate and ends early on a new target, a load-line move or an
+      // error that has settled, because the PD terms alone leave a large error after a step.
+      assign droop_move = move_t'(droop_q[r]) - move_t'(droop_entry_q[r]);
+      assign droop_moved = (droop_move > move_t'(HOLD_DROOP)) ||
+          (droop_move < -move_t'(HOLD_DROOP));
+      assign in_band = ($signed(sample.err[r]) <= err_t'(HOLD_BAND)) &&
+          ($signed(sample.err[r]) >= -err_t'(HOLD_BAND));
+      assign band_done = sample.valid[r] && in_band && (band_q[r] == band_t'(HOLD_SAMPLES - 1));
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          hold_q[r]        <= '0;
+          band_q[r]        <= '0;
+          droop_entry_q[r] <= '0;
+        end else begin
+          if (entry_regulate) begin
+            band_q[r]        <= '0;
+            droop_entry_q[r] <= droop_q[r];
+          end else if (sample.valid[r]) begin
+            if (!in_band) band_q[r] <= '0;
+            else if (band_q[r] != band_t'(HOLD_SAMPLES - 1)) band_q[r] <= band_q[r] + 1'b1;
+          end
+
+          if (state_next != RAIL_REGULATE) hold_q[r] <= '0;
+          else if (entry_regulate) hold_q[r] <= write ? '0 : hold_t'(HOLD_CYCLES);
+          else if (write || droop_moved || band_done) hold_q[r] <= '0;
+          else if (hold_q[r] != '0) hold_q[r] <= hold_q[r] - 1'b1;
+        end
+      end
 
       // LOAD LINE AND DAC
       assign filt_decay = filt_q[r] >>> cfg.refc[r].ll_filter;
@@ -368,6 +432,10 @@ module vgv_ref
         dac_q[r]      <= '0;
         start_q[r]      <= 1'b0;
         start_duty_q[r] <= '0;
+        asked_q[r]      <= 1'b0;
+        hold_q[r]       <= '0;
+        band_q[r]       <= '0;
+        droop_entry_q[r] <= '0;
       end
     end
 
@@ -381,6 +449,7 @@ module vgv_ref
     assign rail.vref[r]      = vref_q[r][REF_W-1:REF_FRAC_W];
     assign rail.start[r]     = start_q[r];
     assign rail.start_duty[r] = start_duty_q[r];
+    assign rail.hold[r]       = (hold_q[r] != '0);
   end
 
 endmodule

@@ -143,6 +143,8 @@ module tb_comp #(
   int unsigned starts_with_phm = 0;
   int unsigned starts_lost = 0;  // requested while run was low
   int unsigned hits_frozen = 0;
+  int unsigned hits_frozen_duty = 0;
+  int unsigned hits_start_hold = 0;
   int unsigned applies = 0;
   int unsigned swaps = 0;
   int unsigned swap_with_atr = 0;
@@ -271,6 +273,7 @@ module tb_comp #(
     rail_if.vref = '0;
     rail_if.start = '0;
     rail_if.start_duty = '0;
+    rail_if.hold = '0;
   endtask
 
   // State of the model and of the modulator side after a reset
@@ -513,10 +516,12 @@ module tb_comp #(
     flight[r].pwm = cfg_if.pwm[r];
     flight[r].limits = cfg_if.comp[r];
     flight[r].sends = !atr_now[r];
-    flight[r].settle = atr_if.settle[r];
+    flight[r].settle = atr_if.settle[r] || rail_if.hold[r];
     flight[r].mode = comp_mode(atr_now[r], preload_pending[r], preload_use[r]);
     flight[r].duty = preload_duty[r];
-    if (flight[r].mode inside {FRAME_KEEP, FRAME_DUTY}) preload_pending[r] = 1'b0;
+    if (flight[r].mode inside {FRAME_KEEP, FRAME_DUTY, FRAME_FROZEN_DUTY})
+      preload_pending[r] = 1'b0;
+    if (rail_if.hold[r] && flight[r].mode == FRAME_NORMAL) hits_start_hold++;
     if (flight[r].stage_a - last_stage_a[r] < 8)
       $display(
           "NOTE cycle %0d rail %0d stage A %0d cycles after the previous one",
@@ -572,8 +577,9 @@ module tb_comp #(
     hits_keep += f.mode == FRAME_KEEP;
     hits_duty += f.mode == FRAME_DUTY;
     hits_frozen += f.mode == FRAME_FROZEN;
+    hits_frozen_duty += f.mode == FRAME_FROZEN_DUTY;
     // Whether a frozen sample refreshes the pending-period on-time is not specified
-    if (f.mode == FRAME_FROZEN) latest[r].valid = 1'b0;
+    if (f.mode inside {FRAME_FROZEN, FRAME_FROZEN_DUTY}) latest[r].valid = 1'b0;
     model[r] = frame.next;
   endtask
 
@@ -638,6 +644,28 @@ module tb_comp #(
     atr_if.settle[r] = 1'b0;
   endtask
 
+  // Start preload requested inside a transient event, or just before its first sample
+  task automatic event_preload(int r, logic early);
+    if (early) start_preload(r, 1'b0);
+    atr_now[r] = 1'b1;
+    atr_if.active[r] = 1'b1;
+    steps(rand_range(0, 12));
+    if (!early) start_preload(r, $urandom() % 2 == 0);
+    steps(rand_range(10, 40));
+    atr_now[r] = 1'b0;
+    atr_if.active[r] = 1'b0;
+    atr_if.settle[r] = 1'b1;
+    steps(rand_range(0, 40));
+    atr_if.settle[r] = 1'b0;
+  endtask
+
+  // Integrator hold of the reference unit after soft start
+  task automatic start_hold(int r, int length);
+    rail_if.hold[r] = 1'b1;
+    steps(length);
+    rail_if.hold[r] = 1'b0;
+  endtask
+
   task automatic preload(int r, logic use_duty);
     preload_if.req[r] = 1'b1;
     preload_if.use_duty[r] = use_duty;
@@ -698,7 +726,7 @@ module tb_comp #(
       step();
       if ($urandom() % event_rate != 0) continue;
       r = RAIL1_EN ? int'($urandom() % 2) : 0;
-      pick = int'($urandom() % 10);
+      pick = int'($urandom() % 11);
       case (pick)
         0: swap_bank(r, $urandom() % 3 == 0, 1'b0);
         1: atr_event(r, rand_range(3, 60));
@@ -712,6 +740,8 @@ module tb_comp #(
         end
         6: change_period(r, coarse_t'(rand_range(PERIOD_MIN, PERIOD_MAX)));
         7: start_preload(r, $urandom() % 3 == 0);
+        8: start_hold(r, rand_range(1, 400));
+        9: event_preload(r, $urandom() % 2 == 0);
         default: ;
       endcase
     end
@@ -730,6 +760,8 @@ module tb_comp #(
     OP_START,
     OP_LIMITS,
     OP_RUN,
+    OP_HOLD,
+    OP_EVENT_PRELOAD,
     OP_RESET
   } op_e;
 
@@ -752,6 +784,8 @@ module tb_comp #(
         OP_START:   start_preload(op_a, op_b[0]);
         OP_LIMITS:  new_limits(op_a);
         OP_RUN:     set_run(op_a, op_b[0]);
+        OP_HOLD:    start_hold(op_a, op_b);
+        OP_EVENT_PRELOAD: event_preload(op_a, op_b[0]);
         default:    reset_dut(op_a);
       endcase
       op_busy = 1'b0;
@@ -834,6 +868,19 @@ module tb_comp #(
       run(OP_TRAFFIC, rand_range(20, 120), 1000000);
     end
 
+    begin_phase("start preload in an event");
+    for (int k = 0; k < 12; k++) begin
+      run(OP_EVENT_PRELOAD, k % 2, (k / 2) % 2);
+      run(OP_TRAFFIC, rand_range(20, 120), 1000000);
+    end
+
+    begin_phase("hold after soft start");
+    for (int k = 0; k < 8; k++) begin
+      run(OP_START, k % 2, 0);
+      run(OP_HOLD, k % 2, rand_range(20, 600));
+      run(OP_TRAFFIC, rand_range(20, 120), 1000000);
+    end
+
     begin_phase("clamps");
     err_style = 1;
     for (int k = 0; k < 8; k++) begin
@@ -899,10 +946,13 @@ module tb_comp #(
              hits_keep, hits_duty, hits_frozen, swap_with_atr, next_checked);
     $display("start preloads %0d, with a phase-manager request %0d, with run low %0d",
              starts_taken, starts_with_phm, starts_lost);
+    $display("duty preloads taken in an event %0d, frames held after soft start %0d",
+             hits_frozen_duty, hits_start_hold);
     if (hits_hi == 0 || hits_zero == 0 || hits_skip == 0 || hits_hold == 0 || hits_bound == 0 ||
         hits_keep == 0 || hits_duty == 0 || hits_frozen == 0 || swap_with_atr == 0 ||
         applies < 3 || (RAIL1_EN && collisions == 0) || apply_in_flight == 0 || next_checked == 0 ||
-        starts_taken == 0 || starts_with_phm == 0 || starts_lost == 0)
+        starts_taken == 0 || starts_with_phm == 0 || starts_lost == 0 || hits_frozen_duty == 0 ||
+        hits_start_hold == 0)
       fail("a required case was not reached");
 
     if (errors != 0) begin

@@ -8,7 +8,7 @@ module tb_ref_smoke
     parameter bit I2C_EN = 1'b1
 );
 
-  localparam longint WATCHDOG = 400_000;
+  localparam longint WATCHDOG = 600_000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -118,11 +118,24 @@ module tb_ref_smoke
 
   // Start preload: a request 18 cycles after a soft-start entry that finds the
   // measured output more than 16 codes below the boot target, with the duty
-  // from that output, and after every entry into regulate from soft start, with
-  // the duty from the target reached. Operands are those of the cycle before.
+  // from that output, after the first cycle of a soft start without such a
+  // request in which the output is that low, and after every entry into
+  // regulate from soft start, with the duty from the target after the load
+  // line. Operands are those of the cycle before.
   dac_t               model_measured_before[NUM_RAILS];  // register of the previous cycle
   dac_t               target_before      [NUM_RAILS];
   dac_t               boot_before        [NUM_RAILS];
+  wide_t              droop_before       [NUM_RAILS];
+  bit                 asked              [NUM_RAILS];  // soft start has made its request
+  int                 starts_sag = 0;
+  int                 starts_droop = 0;  // regulate preloads below the target
+
+  // Integrator hold after soft start, stepped a cycle late from the operands of the cycle before
+  hold_state_t        model_hold         [NUM_RAILS];
+  logic               valid_before       [NUM_RAILS];
+  err_t               err_before         [NUM_RAILS];
+  int                 hold_checks = 0;
+  int                 hold_ends          [hold_end_e];
   logic [11:0]        vin_before = '0;
   longint             start_at           [NUM_RAILS];
   duty_t              start_expected     [NUM_RAILS];
@@ -161,20 +174,50 @@ module tb_ref_smoke
         boot_before[r] = '0;
         start_at[r] = -1;
         start_made[r] = 1'b0;
+        droop_before[r] = 0;
+        asked[r] = 1'b0;
+        model_hold[r] = '{left: 0, band: 0, droop: 0, ended: HOLD_RUNS};
+        valid_before[r] = 1'b0;
+        err_before[r] = '0;
         continue;
       end
 
       // Start request of the latest entry, and the duty it carries
       if (rail.state[r] == RAIL_SOFTSTART && last_state[r] != RAIL_SOFTSTART) begin
         if (start_at[r] > cycle) starts_replaced++;
-        start_at[r] = (int'(model_measured_before[r]) < int'(boot_before[r]) - 16) ?
-            cycle + START_DELAY : -1;
+        asked[r] = start_wanted(model_measured_before[r], boot_before[r]);
+        start_at[r] = asked[r] ? cycle + START_DELAY : -1;
         start_expected[r] = start_duty(model_measured_before[r], vin_before);
+      end else if (rail.state[r] == RAIL_SOFTSTART && last_state[r] == RAIL_SOFTSTART &&
+                   !asked[r] && start_wanted(model_measured_before[r], boot_before[r])) begin
+        asked[r] = 1'b1;
+        start_at[r] = cycle + START_DELAY;
+        start_expected[r] = start_duty(model_measured_before[r], vin_before);
+        starts_sag++;
       end else if (rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_SOFTSTART) begin
         if (start_at[r] > cycle) starts_replaced++;
         start_at[r] = cycle + START_DELAY;
-        start_expected[r] = start_duty(target_before[r], vin_before);
+        start_expected[r] = start_duty(regulate_level(target_before[r], droop_before[r]),
+                                       vin_before);
+        if (droop_before[r] > 0) starts_droop++;
       end
+
+      // Integrator hold
+      model_hold[r] = hold_step(model_hold[r],
+                                rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_SOFTSTART,
+                                rail.state[r] == RAIL_REGULATE, write_vid[r] || write_reg[r],
+                                droop_before[r], valid_before[r], err_before[r]);
+      if (model_hold[r].ended != HOLD_RUNS) begin
+        if (!hold_ends.exists(model_hold[r].ended)) hold_ends[model_hold[r].ended] = 0;
+        hold_ends[model_hold[r].ended]++;
+      end
+      if (model_checking && (r == 0 || RAIL1_EN)) begin
+        if (rail.hold[r] != (model_hold[r].left > 0))
+          fail($sformatf("rail %0d hold %0b, model %0d cycles", r, rail.hold[r],
+                         model_hold[r].left));
+        hold_checks++;
+      end
+      if (r == 1 && !RAIL1_EN && rail.hold[1]) fail("absent rail 1 shows a hold");
       if (model_checking && (r == 0 || RAIL1_EN)) begin
         if (rail.start[r] != (cycle == start_at[r]))
           fail($sformatf("rail %0d start %0b, model %0b", r, rail.start[r], cycle == start_at[r]));
@@ -242,6 +285,7 @@ module tb_ref_smoke
           pause_checks++;
       end
       model_dac[r]   = dac_from_ref(model_vref[r], model_droop[r], in.state);
+      droop_before[r] = model_droop[r];
       model_droop[r] = droop_code(cfg.refc[r].r_ll, model_filter[r]);
       if (meas.rail_valid[r])
         model_filter[r] = ll_filter_step(model_filter[r], cfg.refc[r].ll_filter, meas.rail_cur[r]);
@@ -260,6 +304,8 @@ module tb_ref_smoke
       write_reg[r] = cfg.target_valid[r];
       write_reg_target[r] = cfg.target[r];
       write_boot[r] = cfg.refc[r].boot_target;
+      valid_before[r] = sample.valid[r];
+      err_before[r] = sample.err[r];
     end
 
     model_divider = rst_n ? (model_divider + 1) % SAMPLE_DIV : 0;
@@ -484,6 +530,48 @@ module tb_ref_smoke
     cfg.rail_enable[0] = 1'b1;
     wait_state(0, RAIL_REGULATE, 400_000);
 
+    // INTEGRATOR HOLD AFTER SOFT START
+    // Each restart runs with the error held 10 mV out, so the output reads 20 codes low, the
+    // soft start asks for its preload only once the ramp brings the reference near the boot
+    // target, and the hold after it runs until the cause under test ends it.
+    for (int k = 0; k < 5; k++) begin
+      err_forced[0]   = 10;
+      err_override[0] = 1;
+      if (k == 1) begin
+        cfg.refc[0].r_ll = 10'd10;
+        load_current = 2400;
+      end
+      safe.shutdown[0] = 1'b1;
+      step(1);
+      safe.shutdown[0] = 1'b0;
+      wait_state(0, RAIL_REGULATE, 400_000);
+      step(300);
+      if (!rail.hold[0]) fail($sformatf("hold case %0d: no hold 300 cycles into regulate", k));
+      case (k)
+        0: begin
+          cfg.target_valid[0] = 1'b1;
+          cfg.target[0] = 12'd1620;
+          step(1);
+          cfg.target_valid[0] = 1'b0;
+        end
+        1: load_current = 0;
+        2: err_forced[0] = -3;
+        3: step(4200);
+        default: begin
+          cfg.rail_enable[0] = 1'b0;
+          wait_state(0, RAIL_OFF, 400_000);
+          cfg.rail_enable[0] = 1'b1;
+        end
+      endcase
+      step(HOLD_SAMPLES * SAMPLE_DIV + 100);
+      if (rail.hold[0]) fail($sformatf("hold case %0d: the hold did not end", k));
+      load_current = 0;
+      cfg.refc[0].r_ll = 10'd0;
+      err_override[0] = 0;
+      wait_state(0, RAIL_REGULATE, 400_000);
+      step(200);
+    end
+
     // SHUTDOWN AND RESTART, with Vin low enough to saturate the start duty and
     // a second shutdown before the first request. The error holds the measured
     // output 50 codes below the reference, so the soft-start entry asks for a
@@ -579,10 +667,19 @@ module tb_ref_smoke
 
     $display("model checks: %0d reference, %0d DAC, %0d with droop, %0d paused updates",
              ref_checks, dac_checks, droop_checks, pause_checks);
-    $display("start requests: %0d checked, %0d full, %0d zero, %0d exact, %0d replaced by a new entry",
-             start_checks, starts_full, starts_zero, starts_exact, starts_replaced);
-    if (starts_full == 0 || starts_zero == 0 || starts_exact == 0 || starts_replaced == 0)
+    $display("start requests: %0d checked, %0d full, %0d zero, %0d exact, %0d replaced by a new entry, %0d on a sag, %0d with droop",
+             start_checks, starts_full, starts_zero, starts_exact, starts_replaced, starts_sag,
+             starts_droop);
+    if (starts_full == 0 || starts_zero == 0 || starts_exact == 0 || starts_replaced == 0 ||
+        starts_sag == 0 || starts_droop == 0)
       fail("a start case was not reached");
+    $display("hold checks %0d, ended by a write %0d, a droop move %0d, a settled error %0d, time %0d, leaving regulate %0d",
+             hold_checks, hold_count(HOLD_WRITE), hold_count(HOLD_DROOP_MOVE),
+             hold_count(HOLD_SETTLED), hold_count(HOLD_TIME), hold_count(HOLD_LEFT_REGULATE));
+    if (hold_count(HOLD_WRITE) == 0 || hold_count(HOLD_DROOP_MOVE) == 0 ||
+        hold_count(HOLD_SETTLED) == 0 || hold_count(HOLD_TIME) == 0 ||
+        hold_count(HOLD_LEFT_REGULATE) == 0)
+      fail("a hold case was not reached");
     if (errors == 0 && dac_checks > 100_000 && droop_checks > 1000 && pause_checks >= 20) begin
       $display("TEST PASSED");
       $finish;
@@ -592,6 +689,10 @@ module tb_ref_smoke
       $fatal(1);
     end
   end
+
+  function automatic int hold_count(hold_end_e cause);
+    return hold_ends.exists(cause) ? hold_ends[cause] : 0;
+  endfunction
 
   task automatic wait_settled(input int r);
     int waited = 0;

@@ -61,10 +61,12 @@ unless the known issues say otherwise:
   tracking, the falling-ramp pause, load line and rail ordering after power good,
   checked every cycle against the reference model (`ref_smoke`, `top_vid`,
   `top_prot_global`). A rail that starts on a charged output is preloaded with
-  Vout/Vin from a restoring divider, and again with the duty of its target when
-  soft start ends and the phases leave diode emulation, after which the
-  integrator holds for 12.8 us (`top_restart_loaded`,
-  `top_restart_charged`, `top_prot_random`).
+  Vout/Vin from a restoring divider, and again with the duty of its target less
+  the load-line droop when soft start ends and the phases leave diode
+  emulation. The integrator then holds for up to 12.8 us, until the target moves
+  or the error settles. A start near its boot target takes its first preload
+  only once a load pulls the output 8 mV below it (`ref_smoke`,
+  `top_restart_loaded`, `top_restart_charged`, `top_prot_random`).
 - Compensator (PID with two extra poles) on one fast path for both rails, bit-exact
   against the reference model, with anti-windup, integrator bounds, preload,
   freeze and handback, and a period change prepared ahead of the wrap
@@ -270,14 +272,6 @@ and two known cover-point misses reported.
 Failing tests, listed in `dv/known_failures.txt` and reported by `make test`
 without failing it:
 
-- `top_restart_loaded` (both builds): the rail 0 restart at 120 A is 6.08 mV
-  (6.10 mV in the reduced build) from the DAC code 20 to 30 us after regulate,
-  against the 6 mV of the reference note. The preload at the end of soft start
-  is the duty of the target without the share of the load current, and the
-  integrator only adds that share once its 12.8 us hold has ended. The sags are
-  within their bounds (at most 3.1, 2.9 and 12.5 mV at 0, 60 and 120 A against
-  10, 40 and 70 mV). This is the second attempt at the loaded restart, and the
-  miss is listed with its best figure.
 - `top_pgood_step` (default build): power good holds on both rails through the
   rated load steps, and the longest run of rail 0 outside the 50 mV band is 208
   samples against the filter of 400. The test also requires every rail to leave
@@ -307,23 +301,10 @@ Missed targets:
 Weaknesses:
 
 - Open findings of the design review of the later changes:
-  - A start that finds its output within 8 mV of the boot target gets no preload
-    at soft-start entry, because in diode emulation Vout/Vin pumps a lightly
-    loaded output up by about 20 mV. It runs from duty 0 until regulate, 6.4 us
-    at 20 mV/us and up to 25.7 us at 1 mV/us, and a load that discharges less
-    than 8 mV in the off time (under about 50 A on the bench plant at the
-    shortest hiccup) sags in that time. No test covers it (DR-20).
-  - During the 12.8 us integrator hold after the regulate preload only the PD
-    path acts, so a load-line step or a fast-VID step in that time leaves an
-    error of about a quarter of the step, enough for a large fast-VID step to
-    fire the transient engine (DR-19).
   - A pulse cut by its stage flag is now sampled 2 cycles after the turn-off, so
     averaged and total OCP see a rail whose every pulse is cut. The unit tests
     cover it, but no top-level test runs a soft start into a short with
     `CBC_COUNT` 0 yet (DR-22).
-  - A transient event within 26 cycles of regulate entry keeps the start preload
-    pending, and its frame after the event clears the PD history of the
-    handback (DR-24).
   - A dead-time commit between the trigger and the turn-on of a short pulse with
     a long dead time moves the centre after the sample has been requested, and
     the sample-position check leaves such a pulse out. A commit later in a pulse
@@ -331,6 +312,14 @@ Weaknesses:
     while the rail runs (DR-26).
   - The fast-VID glitch test places its glitches in 30 ns half periods only, not
     in the 16 ns halves of a 25 MHz clock at 40% duty (DR-28).
+- The integrator hold after soft start ends on a settled error only after 64
+  samples in a row within 4 mV. A load whose missing share drives the error
+  through that band in less than 1.6 us keeps the full 12.8 us hold, and no
+  top-level test yet covers the load-line, fast-VID, 20 A near-target or
+  transient-event cases of DR-19, DR-20 and DR-24.
+- A phase-manager KEEP preload pending during a transient event is taken by the
+  first frame after the event and seeds the PD history from that sample, so it
+  replaces the history of the event as a start preload did before DR-24.
 - The preload at the end of soft start is the duty of the target in forced CCM.
   A rail whose applied phase table still has light load set when soft start ends
   (a restart within about one period of leaving light load) gets too high a duty
