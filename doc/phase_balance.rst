@@ -457,19 +457,69 @@ trims would otherwise wind up on the last ones, so it leaves soft start with
 every trim at 0. The phases of a held rail keep their integrators and trims. With
 ``bal.enable`` 0 every integrator and trim is 0 after the next round.
 
+On-time offsets from the voltage loop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each phase ends its pulse with the on-time that is present at its own
+trailing edge, because the modulator moves every edge that has not yet passed.
+On a regulated rail the error samples toggle between two adjacent codes, and a
+sample one LSB lower shortens the on-time at once by
+
+``q_v = P kf / 2^19``
+
+fine steps, with P in cycles and kf = ki + b0 of the active bank (compensator
+note, "Design" and "Number formats"). A phase whose trailing edges fall on such
+samples runs q_v shorter than the others for as long as the pattern lasts. The
+pattern follows the output ripple, which the phase currents shape, so it moves
+from phase to phase over tens of microseconds. The balance answers with a trim
+of about q_v on the phase that is hit, and the trims of the rail swing with the
+pattern.
+
+The proportional term gives 2^(10 - g) fine steps of trim per ampere of
+deviation. The integrator needs about 2^8 rounds (200 us) to build a trim,
+which is longer than a pattern lasts, so the proportional term holds the
+offset alone and a phase runs up to q_v / 2^(10 - g) amperes from its share.
+The user picks g so that
+
+``2^(10 - g) dI >= q_v``
+
+where dI is the largest deviation from the share that the application allows,
+and programs ``trim_limit`` above q_v. This rule bounds g from above, and the
+rule under "Gains for automatic mode" bounds it from below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench plant at P = 640, default coefficient set
+     - Value
+   * - kf
+     - 32020
+   * - q_v
+     - 39 fine steps
+   * - dI, 4% of the 50 A share at 12 phases and 600 A
+     - 2 A
+   * - Largest ``gain_shift``
+     - 5 (32 fine steps per ampere, at most 1.2 A)
+
+At ``gain_shift`` 7 the proportional term gives 8 fine steps per ampere, and
+a whole q_v holds a phase up to 4.9 A from its share. ``top_phm_balance``
+ran there with the trims of phases 8 and 9 swinging between about 5 and 37
+fine steps over about 160 us, and phase 9 was 4.54% below its share at
+400 us.
+
 Gains for automatic mode
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 A trim of T fine steps held for one period moves the current of its phase
 against the others by T Vin t_f / L, where t_f is the fine step (97.66 ps) and
-L the phase inductance. The voltage loop cancels the common part. The
-proportional term gives 2^(10 - g) fine steps per ampere of deviation, so in
-one period it removes the fraction
+L the phase inductance. The voltage loop cancels the common part. In one
+period the proportional term therefore removes the fraction
 
 ``K = 2^(10 - g) Vin t_f / L``
 
 of the deviation of a phase. The integral term adds 2^-8 of the proportional
-trim per round and matters only for the DCR spread.
+trim per round. It removes the DCR spread and the part of the on-time offsets
+that lasts longer than a few hundred microseconds.
 
 A phase current is sampled once per period, and the trim it causes reaches
 the edge one to two periods later. Below P = 256 one round also spans several
@@ -478,7 +528,9 @@ pulses. The user picks the smallest g for which
 ``K max(1, 256 / P) <= 0.5``
 
 holds at the shortest period of the rail. Above 0.5 a deviation overshoots,
-and near 1 the trims swing between their limits.
+and near 1 the trims swing between their limits. When no g meets both this
+rule and the offset rule above, the rail cannot hold dI at that period with
+that coefficient set.
 
 The limit caps how fast the balance moves a surplus, at ``trim_limit``
 Vin t_f / L per period and phase. At an add the new phase is about one
@@ -498,10 +550,10 @@ unclamped at an add.
    * - ``trim_limit``
      - 960, which moves up to 11.2 A per period and phase
 
-The reset values (4 and 64) suit the balance at a fixed count, where the trims
-only correct the DCR spread. Note that a trim cannot take an edge below the
-minimum pulse, so at low duty the negative half of a large trim is clamped by
-the modulator.
+The reset values (4 and 64) suit a fixed count, where the deviations stay
+small enough for K = 0.75, and they meet the offset rule on the bench plant.
+Note that a trim cannot take an edge below the minimum pulse, so at low duty
+the negative half of a large trim is clamped by the modulator.
 
 Checks and figures
 ~~~~~~~~~~~~~~~~~~
@@ -528,9 +580,10 @@ We ran the tests below on the RTL described here. The balance unit bench
 compares every trim of every round with an integer model written from this
 note. The top-level tests run against the plant, with the bound checkers of
 vgv_phm, vgv_bal and vgv_afe on. The ramp tests program the balance by the
-rule under "Gains for automatic mode" (``gain_shift`` 5, ``trim_limit`` 960),
-and the balance target runs keep their own gains (``gain_shift`` 4 or 7,
-``trim_limit`` 64).
+rule under "Gains for automatic mode" (``gain_shift`` 5, ``trim_limit`` 960).
+The ``top_bal_*`` runs use the reset gains (4 and 64), and the
+``top_phm_balance`` runs ``gain_shift`` 5 and ``trim_limit`` 64. Both sets
+meet the offset rule on the bench plant.
 
 .. list-table::
    :header-rows: 1
@@ -550,17 +603,16 @@ and the balance target runs keep their own gains (``gain_shift`` 4 or 7,
      - pass, worst phase 1.05% from its share at 400 us (bound 4%)
    * - ``top_bal_weight``
      - default, min
-     - pass, 0.88%
+     - pass, 1.06%
    * - ``top_phm_balance``
      - default, min
-     - fail, 4.54% at 400 us, because the trims swing slowly and the period
-       measured falls in a trough (known issue)
+     - pass, 0.52%
    * - ``top_phm_balance_derate``
      - default
-     - fail, 4.54%, as ``top_phm_balance``
+     - pass, 0.52%
    * - ``top_phm_balance_weight``
      - default
-     - pass, 1.60%
+     - pass, 0.56%
    * - ``top_bal_hold_drop``
      - default, min
      - pass

@@ -1,7 +1,7 @@
 // PHASE MANAGER AND BALANCE HELPERS
 
-// Balance on with the gains the balance target runs use
-localparam int BAL_GAIN_SHIFT = 7;
+// Balance gains within both gain rules of the balance note on this plant
+localparam int BAL_GAIN_SHIFT = 5;
 localparam int BAL_TRIM_LIMIT = 64;
 localparam real BAL_SPREAD_BOUND = 4.0;  // percent of the mean
 

@@ -100,7 +100,10 @@ unless the known issues say otherwise:
   proportional term, gain correction and thermal derating, trims of up to 2047
   fine steps, and no part for a rail that is not in regulation (`bal_unit`,
   `top_bal_target`, `top_bal_derate`, `top_bal_weight`, `top_phm_balance`,
-  `top_bal_hold_drop`).
+  `top_phm_balance_derate`, `top_phm_balance_weight`, `top_bal_hold_drop`).
+  The proportional term must hold the on-time step that one error LSB gives,
+  so the phase balance note bounds the gain shift from above by the
+  compensator's kf, the period and the deviation allowed.
 - Protection: cycle-by-cycle and averaged OCP, total OCP, OVP, UVP, OTP, UVLO and
   sense fault, latch-off and hiccup, a 16-entry fault log, power good with an
   assertion delay and a filter of short excursions, and alert.
@@ -277,12 +280,6 @@ without failing it:
   samples against the filter of 400. The test also requires every rail to leave
   the band so that the filter is exercised on it, and the 100 A step of rail 1
   stays inside 50 mV.
-- `top_phm_balance` (both builds) and `top_phm_balance_derate` (default build):
-  phase 9 is 4.54% below its share in the period at 400 us, against 4%. The
-  balance trims swing slowly (about 160 us, phases 8 and 9 between about 5 and
-  37 fine steps) in these runs, and the measurement falls in a trough. The cause of the swing is not found yet. These runs passed while the
-  testbench ADC model read one cycle early, which only moved the swing, and
-  `top_phm_balance_weight` failed at 4.17% instead.
 
 Missed targets:
 
