@@ -36,6 +36,8 @@ module vgv_gate_checker
     logic     fall;
     dead_t    dead_rise;
     dead_t    dead_fall;
+    dead_t    dead_rise_q;  // in force in the cycle that decided the pins
+    dead_t    dead_fall_q;
     logic     cut_q;  // own stage flag seen, schedule not moved on yet
     longint   restart_time_q;  // turn-off counted at a leading edge
     logic     restart;
@@ -70,8 +72,12 @@ module vgv_gate_checker
         cut_q          <= 1'b0;
         restart_time_q <= -1_000_000;
         force_ready_q  <= 1'b0;
+        dead_rise_q    <= '0;
+        dead_fall_q    <= '0;
       end else begin
         force_ready_q <= force_ready;
+        dead_rise_q   <= dead_rise;
+        dead_fall_q   <= dead_fall;
         if (restart) restart_time_q <= (cycle_q + 1) * 32;
         cut_q <= cut[k] || (cut_q && !(lead[k] && !forced[k]) && !skipped[k]
             && (active[k] || (req[k] == PWM_HIGH)));
@@ -99,12 +105,14 @@ module vgv_gate_checker
         (pwm_cmd[k] == prev_q) |-> (pwm_fine[k] == '0));
 
     // DEAD TIME
+    // The gate decides a turn-on one cycle before the pins show it, so a commit
+    // that lands in between must not be held against that turn-on.
     a_dead_rise :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rise && off_seen_q |-> (now_fine - off_time_q) >= longint'(dead_rise));
+        rise && off_seen_q |-> (now_fine - off_time_q) >= longint'(dead_rise_q));
     a_dead_fall :
     assert property (@(posedge clk) disable iff (!rst_n)
-        fall && off_seen_q |-> (now_fine - off_time_q) >= longint'(dead_fall));
+        fall && off_seen_q |-> (now_fine - off_time_q) >= longint'(dead_fall_q));
 
     // MIN OFF AT THE PINS
     a_min_off :
