@@ -184,6 +184,17 @@ Tests
    * - ``top_freq_change``
      - both
      - Period change to 160, 1067 and 640 cycles under load.
+   * - ``top_dead_commit``
+     - both
+     - Both rails at 30 to 40 A and after a load step to 80 and 100 A, with 56
+       PWM_DEAD commits of both dead times, up and down, in small and large
+       steps, placed at random points of the period, in a wrap cycle, in the
+       last cycle that still takes a wrap and the first that misses it, and a
+       few cycles after a leading edge. Rail 0 runs at 160 cycles and rail 1 at
+       643. Every turn-on at the pins is judged against the dead time in force
+       (see "Dead-time commits" below), the error samples stay in the power-good
+       band, power good stays high, and the telemetry averages stay within
+       "Telemetry tolerances". ``+seed`` moves the commits.
    * - ``top_reset``
      - both
      - Reset in mid-traffic, an access in the first cycle after it, pre-bias
@@ -614,6 +625,35 @@ target less the droop in the same way, and a frozen frame that takes a start
 preload. It holds the integrator of a sample whose frame starts with
 ``rail.hold`` high, and the reference checker asserts that signal in every
 cycle against its own copy of the rule.
+
+Dead-time commits
+~~~~~~~~~~~~~~~~~
+
+In ``top_dead_commit`` a commit completed in cycle c takes the first wrap w of
+the rail with w >= c + 8, and the new dead times are in force from cycle w + 1.
+The gate decides a turn-on one cycle before the pins show it, so a turn-on shown
+in cycle Y is judged against the dead time in force in cycle Y - 1. Wraps are
+taken from the leading edge of the rail's first phase at the pins.
+
+- Every turn-on follows the last turn-off at the pins by at least the dead time
+  of its side in force in Y - 1.
+- A high-side turn-on after a leading edge (LOW to TRI with fine code 0) and a
+  low-side turn-on after a trailing edge (HIGH to TRI) are timed exactly. From
+  the cycle X0 that shows the turn-off, need(X) is the dead time in force in X
+  less the fine steps from the turn-off to the end of X, and the first X with
+  need(X) < 32 turns the phase on at (X + 1) * 32 + max(need(X), 0). With one
+  setting this is the turn-off plus the dead time. Turn-ons inside a transient
+  event are left out.
+- COMMIT_PENDING reads 1 before w and 0 after it, and the wrap seen at the pins
+  stays on the predicted grid.
+
+A step of d fine steps in ``dead_rise`` moves the mean switch-node voltage by
+Vin d / (32 P). We keep a step of ``dead_rise`` to P / 5 fine steps (32 at 160
+cycles, 128 at 643), which is about 75 mV at 12 V, so that the loop can hold the
+error samples inside the 50 mV power-good band. ``dead_fall`` steps go up to
+223. Every error sample must stay inside the band, except in the 20 us after the
+load step, and 10 us windows after each group of commits must lie within 5 mV of
+the DAC code.
 
 Transient engine, phase manager and balance
 -------------------------------------------
