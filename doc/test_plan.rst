@@ -647,6 +647,9 @@ taken from the leading edge of the rail's first phase at the pins.
 - COMMIT_PENDING reads 1 before w and 0 after it, and the wrap seen at the pins
   stays on the predicted grid.
 
+The order and spacing check pauses for one period after w, because a new
+``dead_rise`` moves every high-side turn-on of the rail.
+
 A step of d fine steps in ``dead_rise`` moves the mean switch-node voltage by
 Vin d / (32 P). We keep a step of ``dead_rise`` to P / 5 fine steps (32 at 160
 cycles, 128 at 643), which is about 75 mV at 12 V, so that the loop can hold the

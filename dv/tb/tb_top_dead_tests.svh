@@ -250,6 +250,10 @@ task automatic dead_commit_one(int rail);
   // pin checker settings from the first turn-on the new setting decides
   while (ended_cycle() < wrap + 1) @(posedge clk);
   #1ps;
+
+  // A new dead_rise moves every high-side turn-on, so the spacing at the pins
+  // is not judged across the change.
+  pins.hold_order(rail, setup[rail].period + 64);
   for (int p = 0; p < NUM_PHASES; p++)
     if (setup[rail].phases[p]) begin
       dead_rise[p] = rise;
