@@ -227,9 +227,11 @@ task automatic dead_commit_one(int rail);
     end
     default: target = ended_cycle() + latency + 4 + longint'(dead_random(0, period - 1));
   endcase
-  while (ended_cycle() < target - latency) @(posedge clk);
+  // The completion cycle is the cycle with PREADY high, one before the bus
+  // model returns.
+  while (ended_cycle() < target - latency + 1) @(posedge clk);
   wr(rail_reg(rail, R_CMD), 32'b1 << CMD_COMMIT);
-  done = ended_cycle();
+  done = pready_cycle;
   if (done != target)
     tb_error($sformatf("rail %0d: commit completed in cycle %0d, aimed at %0d", rail, done, target));
   dead_kinds[rail][kind]++;
