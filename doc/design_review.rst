@@ -349,6 +349,9 @@ the known issues of the README.
      - At 25 MHz and 40% duty a 6.25 ns fast-VID glitch in a 16 ns half period is
        rejected only within 0.375 ns of an edge, and the filter test places its
        glitches in 30 ns halves only.
-     - Open. The interface specification says a glitch must leave 9.4 ns of level
-       on one side.
-     - ``top_host_fvid_filter`` (30 ns halves only).
+     - The interface specification says a glitch must leave 9.4 ns of level on
+       one side, so in a 16 ns half a 6.25 ns glitch starts at most 0.35 ns after
+       the opening edge or ends at most 0.35 ns before the closing one. The filter
+       test now places its glitches there as well.
+     - ``top_host_fvid_filter`` (16 ns halves at 40% and 60% duty, on the clock,
+       on data and on both, 0.1 and 0.35 ns from either edge).

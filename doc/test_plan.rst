@@ -462,8 +462,14 @@ Tests
        period, and against the data level across every request edge, ending 1 ns
        before it or starting 1 ns after it, and clock and data pulses together.
        Frames clocked with 9.4 ns high or low pulses, the narrowest that always
-       pass, at a 40 ns period. Every frame must be acknowledged, set the target,
-       and read it back as ``DAC.VREF`` after the ramp, with no error counted.
+       pass, at a 40 ns period. Frames at 25 MHz with 40% and 60% duty whose
+       16 ns half holds a 6.25 ns pulse on the clock, on data or on both, starting
+       0.1 or 0.35 ns after the edge that opens the half or ending 0.35 or 0.1 ns
+       before the edge that closes it. At 0.35 ns exactly 9.4 ns of the level
+       remain, the limit of the glitch rule, and the clock pulse sits at the same
+       place in the 24 ns half as well. Every frame must be acknowledged, set the
+       target, and read it back as ``DAC.VREF`` after the ramp, with no error
+       counted.
    * - ``top_host_fvid``
      - both
      - Fast-VID targets at both slews, a reversal with the load line active,
@@ -475,6 +481,36 @@ Tests
      - both
      - Reset in mid-transfer on APB, I2C and fast-VID, and a transfer on each port
        that starts in the first cycle after reset.
+   * - ``top_host_tlm_cfg``
+     - both
+     - TLM_CFG written over APB while the rails regulate at 40 A: every shift
+       lowered from 12 to 2 inside a running window of 2^12 readings, then raised
+       to 10, then held at 15, the longest window, for 1.8 ms. A shift change
+       takes effect when the running window ends, so every average is the block
+       average of one window. Each VOUT, IOUT and POUT read, polled every 1 us
+       (10 us at 15), must lie between the valley and the peak read after it,
+       and the bound checker of every average asserts the same at the end of
+       each window.
+   * - ``top_host_serial_random``
+     - default
+     - Random traffic on the three host ports, with both rails regulating at
+       40 A, from one seed (``+seed``, printed, 1 in the suite). APB writes with
+       random strobes and reads, refused accesses, and reads of ID and BUILD.
+       I2C writes with the right PEC, a wrong PEC or none, and reads with and
+       without the PEC, any of which may hang with SCL low in a random bit for L
+       plus 40 to 1000 cycles (``TIMEOUT`` 2 to 4), with or without SCL pulses
+       that the filter removes. Every kind, a hang in a read, a hang in a write
+       and a hang in the A of the PEC byte run at least once. Fast-VID frames of
+       every command, NACK, REJECT and cut frames, at 40, 50 and 60% duty. The
+       register pool (AFE_VT, BAL_TEMP and PHASE_BAL, with the balance off) has
+       one owning port per register, so every read has one right value. A hung write is made only when its PEC byte had come in, and a
+       write with a wrong PEC or none is not. We check the acknowledges, the read
+       data (bits from the hung bit on read 1), ``sda_oe`` through each hang
+       (as the hung bit demands up to n+18+L, released from n+19+L and not pulled
+       again in that transfer), I2C_STAT and both event bits after every
+       transaction, a read of the register after every hang, ``TARGET`` and
+       FVID_STAT after every frame, and ``DAC.VREF`` over fast-VID once a ramp
+       ends. The reduced build has no I2C target.
    * - ``top_cover_drop_in_unload``
      - both
      - Rail 0 holds 150 A on eight phases with a drop level of 27.5 A and a dwell
@@ -532,8 +568,12 @@ Tests
      - both
      - The load profile of ``top_load_step`` (150 A and 200 A on rail 0, 100 A
        on rail 1, and the releases) with the reset FILTER of 400. Some samples
-       must leave the band, no run may be longer than FILTER, and ``pgood``
-       must stay high throughout.
+       of every rail must leave its band, no run may be longer than FILTER, and
+       ``pgood`` must stay high throughout. The 100 A step of rail 1 stays
+       inside 50 mV and the bench has no larger step for that rail, so rail 1
+       runs with PGOOD_BAND at 30 mV, committed once ``pgood`` is high. Then,
+       with FILTER 0, one sample 40 mV out must take ``pgood[1]`` low exactly at
+       n + 2, which shows that the design uses the narrower band.
    * - ``top_pgood_filter``
      - both
      - With FILTER 8 and DELAY 1, the error converter of each rail is offset to
@@ -555,7 +595,8 @@ Tests
        the loop timing and the pulse-length checks of the rail are off from the
        over-voltage until 10 us after power good, as in the other hiccup tests.
 
-The power-good and cover-point tests gave, in the same run:
+The power-good tests gave the figures below in the runs that narrowed the band of
+rail 1 in ``top_pgood_step``, and the cover-point tests in an earlier run:
 
 .. list-table::
    :header-rows: 1
@@ -570,25 +611,21 @@ The power-good and cover-point tests gave, in the same run:
      - pass
      - rises at exactly n + 2 + 1024 on every rail
    * - ``top_pgood_step``
-     - fail
      - pass
-     - reduced build: 544 samples outside 50 mV, longest run 207 against the
-       filter of 400, no fall. Default build: stopped by the sample-position
-       assertion of the current trigger. With the later form of that assertion
-       rail 0 ran 212 samples out with no fall, and rail 1 stayed inside the
-       band, which fails the test's own demand that every rail leaves it
-       (known failures)
+     - pass
+     - rail 0: 489 samples outside 50 mV, longest run 211 against the filter of
+       400, peak 71 mV (reduced build 463, 208 and 70 mV). Rail 1 with its
+       30 mV band: 284 samples out, longest run 148, peak 37 mV. No fall, and
+       with FILTER 0 one sample 40 mV out took ``pgood[1]`` low at n + 2. Before
+       the band was narrowed rail 1 stayed inside 50 mV, which failed the
+       test's own demand that every rail leaves its band
    * - ``top_pgood_filter``
-     - fail
+     - pass
      - pass
      - held through 7 and 8 samples, fell at n + 2 of the ninth, rose again at
        n' + 2 + 256, and after a sample out in the delay only at n'' + 2 + 256.
-       Default build: rail 0 passed every case, and the sample-position
-       assertion of the current trigger stopped the run at 143.6 us, in
-       regulation on rail 1 between excursions, with phase 14 sampled 64 fine
-       steps from the centre of its pulse (known failures). Against the
-       previous rule both delay cases failed on rail 0, in the test and in the
-       power-good check of the bench
+       Against the previous rule both delay cases failed on rail 0, in the test
+       and in the power-good check of the bench
    * - ``top_pgood_fault``
      - pass
      - pass
@@ -603,6 +640,35 @@ The power-good and cover-point tests gave, in the same run:
      - pass
      - 16 requests in use at the peak, ``c_iadc_sixteen_outstanding`` hit 3359
        and 2591 times
+
+The serial-port tests gave, in the same runs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 12 50
+
+   * - Test
+     - Default
+     - Reduced
+     - Figure
+   * - ``top_host_fvid_filter``
+     - pass
+     - pass
+     - every frame acknowledged and read back, 70 frames and no error in the
+       default build, with the 48 frames of the 16 ns halves
+   * - ``top_host_serial_random``
+     - pass
+     - not run
+     - seed 1 (the suite): 28 I2C transactions with 8 hangs (6 in writes, one
+       of them made in the A of its PEC byte, 2 in reads), ``TIMEOUT`` 4, 3353
+       APB transfers and 295 fast-VID frames. Seeds 2, 3 and 4 also passed, with
+       8, 9 and 6 hangs and ``TIMEOUT`` 2, 4 and 2
+   * - ``top_host_tlm_cfg``
+     - fail
+     - fail
+     - the bound checker of the Pout average of rail 0 stops the run at the end
+       of the first window of 2^12 products, 102.4 us after TLM_CFG went from 6
+       to 12 (known failures)
 
 Every top-level test runs the pin checker (dead time, command encoding, off states,
 min on and min off at the stage, one current request per pulse, phase order and

@@ -19,6 +19,7 @@ logic [NUM_RAILS-1:0] pg_before = '0;
 int pg_longest_run[NUM_RAILS] = '{default: 0};
 int pg_run[NUM_RAILS] = '{default: 0};
 longint pg_outside[NUM_RAILS] = '{default: 0};
+int pg_peak[NUM_RAILS] = '{default: 0};  // largest error magnitude, mV
 longint pg_dac_target[NUM_RAILS] = '{default: -1};  // first cycle with the DAC at the boot target
 
 always @(posedge clk)
@@ -39,6 +40,8 @@ always @(posedge clk)
         pg_in_band[r].push_back(in_band);
         pg_run[r] = in_band ? 0 : pg_run[r] + 1;
         if (!in_band) pg_outside[r]++;
+        if (int'(err_data[r]) > pg_peak[r]) pg_peak[r] = int'(err_data[r]);
+        if (-int'(err_data[r]) > pg_peak[r]) pg_peak[r] = -int'(err_data[r]);
         if (pg_run[r] > pg_longest_run[r]) pg_longest_run[r] = pg_run[r];
       end
       if (pg_dac_target[r] < 0 && dac_code[r] == dac_t'(setup[r].boot_target))
@@ -56,6 +59,7 @@ task automatic pg_restart_record();
     pg_longest_run[r] = 0;
     pg_run[r] = 0;
     pg_outside[r] = 0;
+    pg_peak[r] = 0;
   end
 endtask
 
@@ -127,11 +131,21 @@ endtask
 
 // RATED LOAD STEPS
 // The load profile of top_load_step, whose steps must leave the output outside the band
-// for some samples and inside it for no more than FILTER in a row. pgood must stay high
-// from regulation to the end, including the releases.
+// for some samples and outside it for no more than FILTER in a row. pgood must stay high
+// from regulation to the end, including the releases. The 100 A step of rail 1 stays
+// inside 50 mV, so rail 1 runs with a band of PG_STEP_BAND, committed once pgood is high.
+localparam int PG_STEP_BAND = 30;
+
 task automatic test_pgood_step();
+  longint last;
   bring_up();
   for (int r = 0; r < NUM_RAILS; r++) if (rail_used[r]) wait_pgood_high(r, 20.0, "before the steps");
+  if (rail_used[1]) begin
+    prot_setup[1].pgood_band = PG_STEP_BAND;
+    program_prot(1);
+    run_us(2.0);
+    if (!pgood[1]) tb_error("pgood[1] low after the band was narrowed");
+  end
   pg_restart_record();
   pg_watch = 1'b1;
   order_enable = rail_used;
@@ -141,8 +155,8 @@ task automatic test_pgood_step();
   pg_watch = 1'b0;
   for (int r = 0; r < NUM_RAILS; r++) begin
     if (!rail_used[r]) continue;
-    $display("rail %0d: %0d samples outside %0d mV, longest run %0d against a filter of %0d, pgood fell %0d times",
-             r, pg_outside[r], pgood_band[r], pg_longest_run[r], pgood_filter[r],
+    $display("rail %0d: %0d samples outside %0d mV, longest run %0d against a filter of %0d, peak %0d mV, pgood fell %0d times",
+             r, pg_outside[r], pgood_band[r], pg_longest_run[r], pgood_filter[r], pg_peak[r],
              pg_falls[r].size());
     if (pg_outside[r] == 0)
       tb_error($sformatf("rail %0d: no sample left the band, so the filter was not used", r));
@@ -152,6 +166,22 @@ task automatic test_pgood_step();
     if (pg_falls[r].size() != 0)
       tb_error($sformatf("rail %0d: pgood fell at %0d during the rated steps", r, pg_falls[r][0]));
   end
+  if (!rail_used[1]) return;
+
+  // One sample 10 mV past the narrower band, with FILTER at 0, must take pgood low at
+  // n + 2. It would stay inside 50 mV, so the design must be using the narrower band.
+  program_pgood(1, pgood_delay[1], 0);
+  run_us(2.0);
+  pg_restart_record();
+  pg_watch = 1'b1;
+  pg_excursion(1, -real'(PG_STEP_BAND + 10), 1, last);
+  cycles(4 * SAMPLE_DIV);
+  pg_watch = 1'b0;
+  pg_check_excursion(1, last, 1, "rail 1 past the narrower band");
+  $display("rail 1 past the narrower band: sample at %0d, pgood falls %p", last, pg_falls[1]);
+  if (pg_falls[1].size() != 1 || pg_falls[1][0] != last + 2)
+    tb_error($sformatf("rail 1: pgood fell at %p past the narrower band, expected once at %0d",
+                       pg_falls[1], last + 2));
 endtask
 
 // Moves the converter so that count consecutive samples of the rail read the given error

@@ -13,7 +13,8 @@ module vgv_fvid_bfm
   int low_ps = 20000;
   int setup_ps = 0;  // request data set this long before the rising edge, 0 at the falling edge
   int hold_ps = 0;  // request data held this long after the rising edge, 0 to the falling edge
-  int clock_glitch_ps = 0;  // pulse against the clock level in the middle of each half
+  int clock_glitch_ps = 0;  // pulse against the clock level in each half
+  int clock_glitch_at_ps = -1;  // start of that pulse in the half, -1 for the middle
   int data_glitch_ps = 0;  // pulse against the request data level at every request edge
   int data_glitch_at_ps = 0;  // start of that pulse from the rising edge
   bit abort = 1'b0;  // a reset cut the frame: every step returns at once
@@ -37,14 +38,15 @@ module vgv_fvid_bfm
     if (!abort && picoseconds > 0) #(picoseconds * 1ps);
   endtask
 
-  // Half a clock period, with a clock glitch in its middle when one is set
+  // Half a clock period, with a clock glitch in it when one is set
   task automatic clock_half(int length_ps);
     if (clock_glitch_ps > 0) begin
-      pass((length_ps - clock_glitch_ps) / 2);
+      int lead_ps = (clock_glitch_at_ps < 0) ? (length_ps - clock_glitch_ps) / 2 : clock_glitch_at_ps;
+      pass(lead_ps);
       fvid_clk = !fvid_clk;
       pass(clock_glitch_ps);
       fvid_clk = !fvid_clk;
-      pass(length_ps - (length_ps + clock_glitch_ps) / 2);
+      pass(length_ps - lead_ps - clock_glitch_ps);
     end else begin
       pass(length_ps);
     end

@@ -204,9 +204,11 @@ module vgv_i2c_bfm
   // Register write; acks[k] is the acknowledge of byte k (target address,
   // two address bytes, four data bytes, PEC). A PEC of -1 sends the right one,
   // and a device of -1 sends target_address. The defaults are integers, because
-  // a two-state simulator turns an X default into 0 or a random value.
+  // a two-state simulator turns an X default into 0 or a random value. Without
+  // send_pec the stop follows D3.
   task automatic write_register(input logic [15:0] address, input logic [31:0] data,
-                                output bit [7:0] acks, input int pec = -1, input int device = -1);
+                                output bit [7:0] acks, input int pec = -1, input int device = -1,
+                                input bit send_pec = 1'b1);
     logic [7:0] bytes[$];
     logic [7:0] first, second;
     logic [6:0] chosen = (device < 0) ? target_address : 7'(device);
@@ -216,7 +218,7 @@ module vgv_i2c_bfm
     bytes.push_back(first);
     bytes.push_back(second);
     for (int k = 0; k < 4; k++) bytes.push_back(data_byte(data, k));
-    bytes.push_back((pec < 0) ? crc8(bytes) ^ pec_xor : 8'(pec));
+    if (send_pec) bytes.push_back((pec < 0) ? crc8(bytes) ^ pec_xor : 8'(pec));
     acks = '0;
     start();
     foreach (bytes[k]) begin
@@ -231,9 +233,11 @@ module vgv_i2c_bfm
     transactions++;
   endtask
 
-  // Register read; pec_ok compares the target's PEC with our own CRC.
+  // Register read; pec_ok compares the target's PEC with our own CRC. Without
+  // read_pec the master answers D3 with N and stops, and pec_ok stays 0.
   task automatic read_register(input logic [15:0] address, output logic [31:0] data,
-                               output bit [3:0] acks, output bit pec_ok, input int device = -1);
+                               output bit [3:0] acks, output bit pec_ok, input int device = -1,
+                               input bit read_pec = 1'b1);
     logic [7:0] bytes[$];
     logic [7:0] first, second;
     logic [7:0] received;
@@ -269,13 +273,15 @@ module vgv_i2c_bfm
       return;
     end
     for (int k = 0; k < 4; k++) begin
-      read_byte(1'b1, received);
+      read_byte(k < 3 || read_pec, received);
       bytes.push_back(received);
       if (data_msb_first) data[31-8*k-:8] = received;
       else data[8*k+:8] = received;
     end
-    read_byte(1'b0, pec);
-    pec_ok = (pec == crc8(bytes));
+    if (read_pec) begin
+      read_byte(1'b0, pec);
+      pec_ok = (pec == crc8(bytes));
+    end
     stop();
     transactions++;
   endtask

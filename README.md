@@ -51,7 +51,9 @@ unless the known issues say otherwise:
   (`host_serial`, `top_host_i2c`, `top_host_i2c_timeout`, `top_host_reset`).
 - Fast-VID port with a glitch filter on both wires, fast and slow targets, power
   state, status and telemetry reads, parity, reject, timeout and alert
-  (`host_serial`, `top_host_fvid`, `top_host_fvid_filter`).
+  (`host_serial`, `top_host_fvid`, `top_host_fvid_filter`), and random traffic
+  on APB, I2C and fast-VID together with masters that hang mid-transfer
+  (`top_host_serial_random`, default build).
 - Error-sample capture with offset trim, drop of early samples and stale detection,
   current-ADC sequencing at mid on-time with channel tags and backpressure, current
   trim and rail sums, diode-emulation current scaling, late results counted and
@@ -170,7 +172,7 @@ wired into `vgv_top`, but the block is not signed off:
 | Layout unit by unit (`make pnr`) | `vgv_bal` laid out and passing at both corners. The other ten units were not run, because one unit took about two and a half hours on the shared machine |
 | Full-size synthesis (`make synth`) | run on the RTL before this landing's changes (186,321 cells, +620 ps), not on this RTL |
 | Gate-level run from X (`make gls`) | passed on the netlist of that synthesis, not on this RTL |
-| Design review of the later changes | done (DR-18 to DR-28 of the design review), six findings open |
+| Design review of the later changes | done (DR-18 to DR-28 of the design review), five findings open |
 
 ## Sign-off
 
@@ -275,11 +277,13 @@ and two known cover-point misses reported.
 Failing tests, listed in `dv/known_failures.txt` and reported by `make test`
 without failing it:
 
-- `top_pgood_step` (default build): power good holds on both rails through the
-  rated load steps, and the longest run of rail 0 outside the 50 mV band is 208
-  samples against the filter of 400. The test also requires every rail to leave
-  the band so that the filter is exercised on it, and the 100 A step of rail 1
-  stays inside 50 mV.
+- `top_host_tlm_cfg` (both builds): with the rails at 40 A (about 32 W) the
+  Pout average of a window of 2^12 products lies outside its peak and valley,
+  and the bound checker of the average stops the run at the end of the first
+  such window. Read over APB with the assertions off, POUT at shifts 12 and 15
+  is wrong by orders of magnitude, while VOUT, IOUT and Pout at shifts 2 and 10
+  read right. The test was written after the random serial traffic tripped the
+  same check with random TLM_CFG writes.
 
 Missed targets:
 
@@ -307,8 +311,6 @@ Weaknesses:
     the sample-position check leaves such a pulse out. A commit later in a pulse
     keeps its trigger on the centre, but no top-level test commits a dead time
     while the rail runs (DR-26).
-  - The fast-VID glitch test places its glitches in 30 ns half periods only, not
-    in the 16 ns halves of a 25 MHz clock at 40% duty (DR-28).
 - The integrator hold after soft start ends on a settled error only after 64
   samples in a row within 4 mV. A load whose missing share drives the error
   through that band in less than 1.6 us keeps the full 12.8 us hold, and no
