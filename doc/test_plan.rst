@@ -399,6 +399,57 @@ Tests
        first sample, with the start preload taken by the first frame 18 cycles
        after the entry, the pin and protection monitors stay on, and power good,
        PROT_STAT and the log are checked before a fault clear.
+   * - ``top_findings_hold_step``
+     - both
+     - Rail 0 alone with a load line of 0.6 mOhm (``r_ll`` 154) at 10 A. Half a
+       microsecond after the first regulate entry, inside the integrator hold, the
+       load ramps to 110 A in 1 us, which moves the DAC code down by about 60 mV
+       (checked at 50 to 70 mV). After a restart, a SET_TARGET_FAST of +200 mV is
+       sent as ``pgood`` rises. Each move is repeated 40 us later, after the
+       hold, as a control. For every move the engine must not fire (its monitor
+       counts no event), and the output must stay within 6 mV of the DAC code
+       (the band of the reference note, "Restart under load") from 10 us after
+       the end of the move, over a 30 us window. The notes give no settle time.
+       We take 10 us, about two time constants of the integral path of the
+       eight-phase set on the bench plant, and the control moves must meet it
+       too (design review DR-19).
+   * - ``top_findings_near_target``
+     - both
+     - The restart of ``top_restart_loaded`` on rail 0 with ``hiccup_time`` 4 at
+       20, 8 and 4 A, with the measured output at the soft-start entry printed.
+       At least one restart must find its output within 16 codes of the boot
+       target, where no preload is made at soft-start entry. On the bench plant
+       20 A discharges the output by about 16 mV in the off time, so only the
+       lighter loads fall in that window. The sag bound S of the reference note
+       is interpolated linearly between its loads (20, 14 and 12 mV here). The
+       band of 6 mV from 20 to 30 us after regulate, power good, PROT_STAT and
+       the log are checked as in ``top_restart_loaded`` (design review DR-20).
+   * - ``top_findings_cut_short``
+     - both
+     - Rail 0 alone, with ``cbc_count`` 0 and latch-off, is enabled into a short
+       of 20 uOhm that holds each of its eight phase currents at 85 A, above a
+       stage limit of 75 A, so the stage flag is high at every leading edge and no
+       pulse reaches the pins. The rail must go down with cause OCP or TOCP
+       within 2 P + 64 cycles of ``run`` rising. The protection note gives no
+       bound, so we derive it: every phase has a leading edge within the first
+       period, a cut pulse must give its reading by the end of its period, and
+       the reading path (request, conversion of up to 12 cycles, trim, rail sum
+       and decision) takes under 32 cycles. The short is then removed, and a
+       fault clear must bring the rail back to power good and regulation within
+       6 mV (design review DR-22).
+   * - ``top_findings_atr_regulate``
+     - default
+     - Rail 0 alone at 20 A with the engine armed from the end of soft start. The
+       load steps to 270 A four updates before the reference reaches the boot
+       target, so that the insertion begins within 26 cycles of regulate entry
+       (checked). From the edge checker's reading after the last frozen frame,
+       the on-times of the eight samples after the event are formed with the
+       reference model, with the PD history of the event kept and the
+       integrator either as saved at entry or at the start preload duty (the
+       handback of the transient note). Each edge register must match within one
+       fine step plus the integral steps of the samples so far. The step must
+       give exactly one insertion and no unload, and the rail must regulate
+       within 8 mV 60 us later (design review DR-24).
    * - ``top_prot_during``
      - both
      - Stage flags during load steps, a transient event, a phase add and a bank
