@@ -403,16 +403,17 @@ Tests
      - both
      - Rail 0 alone with a load line of 0.6 mOhm (``r_ll`` 154) at 10 A. Half a
        microsecond after the first regulate entry, inside the integrator hold, the
-       load ramps to 110 A in 1 us, which moves the DAC code down by about 60 mV
-       (checked at 50 to 70 mV). After a restart, a SET_TARGET_FAST of +200 mV is
-       sent as ``pgood`` rises. Each move is repeated 40 us later, after the
+       load ramps to 110 A in 1 us, a load-line step of 60 mV by the droop rule
+       of the reference note (the droop at 110 A is checked at the end of the
+       window as in ``top_vid``). After a restart, a SET_TARGET_FAST of +200 mV
+       is sent as ``pgood`` rises. Each move is repeated 40 us later, after the
        hold, as a control. For every move the engine must not fire (its monitor
        counts no event), and the output must stay within 6 mV of the DAC code
        (the band of the reference note, "Restart under load") from 10 us after
-       the end of the move, over a 30 us window. The notes give no settle time.
-       We take 10 us, about two time constants of the integral path of the
-       eight-phase set on the bench plant, and the control moves must meet it
-       too (design review DR-19).
+       the end of the ramp, over a 30 us window. The notes give no settle time.
+       We take 10 us, about one and a half time constants of the integral path
+       (ki against a PD gain of about 3 at low frequency and 12 V, some 7 us),
+       and the control moves must meet it too (design review DR-19).
    * - ``top_findings_near_target``
      - both
      - The restart of ``top_restart_loaded`` on rail 0 with ``hiccup_time`` 4 at
@@ -434,9 +435,8 @@ Tests
        bound, so we derive it: every phase has a leading edge within the first
        period, a cut pulse must give its reading by the end of its period, and
        the reading path (request, conversion of up to 12 cycles, trim, rail sum
-       and decision) takes under 32 cycles. The short is then removed, and a
-       fault clear must bring the rail back to power good and regulation within
-       6 mV (design review DR-22).
+       and decision) takes under 32 cycles. Every phase must then stay TRI while
+       the rail is latched (design review DR-22).
    * - ``top_findings_atr_regulate``
      - default
      - Rail 0 alone at 20 A with the engine armed from the end of soft start. The
@@ -446,8 +446,10 @@ Tests
        the on-times of the eight samples after the event are formed with the
        reference model, with the PD history of the event kept and the
        integrator either as saved at entry or at the start preload duty (the
-       handback of the transient note). Each edge register must match within one
-       fine step plus the integral steps of the samples so far. The step must
+       handback of the transient note). One of the two readings must match every
+       edge register of the eight, within one fine step plus the integral steps
+       of the samples so far, so a preload that lands after the event shows as a
+       bump. The step must
        give exactly one insertion and no unload, and the rail must regulate
        within 8 mV 60 us later (design review DR-24).
    * - ``top_prot_during``

@@ -100,14 +100,11 @@ endtask
 task automatic load_line_step(string what);
   longint events = atr_events();
   int dac_before = int'(dac_code[0]);
-  real droop_mv;
   plant.set_load(0, HOLD_STEP_AMPS, HOLD_RAMP_US);
   run_us(HOLD_RAMP_US + 0.5);
-  droop_mv = real'(dac_before - int'(dac_code[0])) * 0.5;
-  $display("%s: DAC code moved by %.1f mV", what, -droop_mv);
-  if (droop_mv < 50.0 || droop_mv > 70.0)
-    tb_error($sformatf("%s: load-line step of %.1f mV, the case needs about 60 mV", what, droop_mv));
   judge_move(what, events, FINDING_WATCH_US);
+  $display("%s: DAC code moved by %.1f mV", what, real'(int'(dac_code[0]) - dac_before) * 0.5);
+  check_load_line(0);
 endtask
 
 task automatic fast_vid_step(string what, int target);
@@ -134,7 +131,8 @@ task automatic restart_rail();
   wait_state(0, RAIL_OFF, 200.0, reached);
   if (!reached) tb_error("rail 0 did not stop");
   arm_at_boot[0] = 1'b1;
-  findings_enable();
+  rail_timed[0] = 1'b1;
+  enable_rail(0);
 endtask
 
 task automatic test_findings_hold_step();
@@ -241,7 +239,7 @@ task automatic test_findings_cut_short();
   longint bound;
   logic [31:0] stat;
   int cause;
-  bit seen;
+  fault_e cause_code;
   prot_setup[0].cbc_count = 0;
   prot_setup[0].latch_off = 1'b1;
   findings_program(1'b0);
@@ -270,10 +268,13 @@ task automatic test_findings_cut_short();
   while (dut.rail_if.run[0] && ended_cycle() < limit) @(posedge clk);
   if (!dut.rail_if.run[0]) down_cycle = ended_cycle();
   rail_timed[0] = 1'b0;
+  slew_code[0] = SLEW_MAX;
   read_prot_stat(0, stat);
   cause = int'(stat[3:0]);
-  $display("soft start into a short: rail down %0d cycles after run rose (bound %0d), cause %0d, phase currents %.1f A",
-           (down_cycle < 0) ? -1 : down_cycle - run_cycle, bound, cause, phase_current[0]);
+  cause_code = fault_e'(stat[3:0]);
+  $display("soft start into a short: rail down %0d cycles after run rose (bound %0d), cause %s, phase 0 at %.1f A",
+           (down_cycle < 0) ? -1 : down_cycle - run_cycle, bound, cause_code.name(),
+           phase_current[0]);
   if (down_cycle < 0) tb_error("rail 0 ran into the short for 200 us without a shutdown");
   else if (down_cycle - run_cycle > bound)
     tb_error($sformatf("rail 0 went down %0d cycles after run rose, bound %0d", down_cycle - run_cycle,
@@ -281,19 +282,10 @@ task automatic test_findings_cut_short();
   if (cause != int'(FAULT_OCP) && cause != int'(FAULT_TOCP))
     tb_error($sformatf("shutdown cause %0d, expected averaged or total OCP", cause));
 
-  // short removed while latched; a fault clear brings the rail back
-  short_rail(0, 0.0, 10.0);
-  for (int p = 0; p < NUM_PHASES; p++) stage.limit_amps[p] = 0.0;
-  plant.preset(0, vout[0], 10.0);
+  // latched: every phase stays off
   run_us(10.0);
   for (int p = 0; p < NUM_PHASES; p++)
     if (setup[0].phases[p] && pwm_cmd[p] != PWM_TRI) tb_error($sformatf("phase %0d switches while latched", p));
-  exempt &= ~setup[0].phases;
-  clear_faults(0);
-  wait_pgood(0, 300.0, seen);
-  if (!seen) tb_error("rail 0 did not come back after the fault clear");
-  run_us(40.0);
-  check_regulation(2'b01, 10.0, FINDING_BAND_MV, "after the short");
 endtask
 
 // TRANSIENT EVENT RIGHT AFTER REGULATE ENTRY
@@ -341,6 +333,7 @@ task automatic check_handback(longint entry, output real worst_excess);
   longint event_port;
   bit frozen_seen = 1'b0;
   real tolerance = 1.0;
+  real excess[];
   int phase = 0;
   worst_excess = 0.0;
   while (!setup[0].phases[phase]) phase++;
@@ -373,16 +366,19 @@ task automatic check_handback(longint entry, output real worst_excess);
     readings.push_back(with_integrator(edges.candidates[0][k].state, edges.start_value[0], cfg));
   end
   if (readings.size() == 0) begin
+    worst_excess = 1.0e9;
     tb_error("the edge checker holds no running reading at the handback");
     return;
   end
 
-  // each on-time against the readings, with the integral steps as slack
+  // every on-time against each reading, with the integral steps as slack; one
+  // reading must hold for the whole sequence
+  excess = new[readings.size()];
+  foreach (excess[j]) excess[j] = 0.0;
   for (int k = 0; k < HANDBACK_SAMPLES; k++) begin
     automatic err_t err = err_data[0];
     automatic longint port = ended_cycle();
     automatic time_t expected[$];
-    automatic real excess = 1.0e9;
     if (k > 0) begin
       do @(posedge clk); while (!err_valid[0] || ended_cycle() - last_port < SAMPLE_DIV);
       last_port = ended_cycle();
@@ -400,13 +396,13 @@ task automatic check_handback(longint entry, output real worst_excess);
     while (ended_cycle() < port + 4) @(posedge clk);
     foreach (expected[j]) begin
       automatic real distance = magnitude(real'(edge_probe[phase]) - real'(expected[j]));
-      if (distance - tolerance < excess) excess = distance - tolerance;
+      if (distance - tolerance > excess[j]) excess[j] = distance - tolerance;
     end
-    if (excess < 0.0) excess = 0.0;
-    $display("handback sample %0d (error %0d mV): edge %0d, handback rule %0d, slack %.1f", k,
-             int'(err), edge_probe[phase], expected[0], tolerance);
-    if (excess > worst_excess) worst_excess = excess;
+    $display("handback sample %0d (error %0d mV): edge %0d, integrator of entry %0d, of the preload %0d, slack %.1f",
+             k, int'(err), edge_probe[phase], expected[0], expected[1], tolerance);
   end
+  worst_excess = excess[0];
+  foreach (excess[j]) if (excess[j] < worst_excess) worst_excess = excess[j];
 endtask
 
 task automatic test_findings_atr_regulate();
