@@ -127,7 +127,7 @@ the register file.
        compensator.
    * - ``vgv_table_if``
      - phm, comp, dpwm
-     - dpwm, comp, phm
+     - dpwm, comp, phm, ref
      - Phase table request, compensator ready, modulator acknowledge.
    * - ``vgv_trim_if``
      - bal

@@ -486,10 +486,16 @@ When both request in the same cycle, the start preload is taken.
 A request latches a preload for the rail, and a later request before a frame
 has taken it replaces it. The next frame that starts in or after the cycle of
 the request takes it. A FROZEN frame takes a pending DUTY preload into the
-integrator and keeps the PD filter running on its sample, but it leaves a
-pending KEEP preload for the first frame after the event. The sample of the
-frame that takes a preload is sent from the state before the preload. A
-request in a cycle with run[r] low is ignored.
+integrator and keeps the PD filter running on its sample. A KEEP preload does
+not survive a transient event:
+
+* a KEEP request in a cycle with atr active[r] high is ignored, and it does
+  not replace a pending request;
+* a pending KEEP preload is cleared in a cycle with atr active[r] high,
+  unless a frame takes it in that cycle, which only a non-frozen frame does.
+
+The sample of the frame that takes a preload is sent from the state before
+the preload. A request in a cycle with run[r] low is ignored.
 
 * use_duty 0 (KEEP) keeps the present output. The integrator is set so that
   a following sample with the same error gives the output of this sample
@@ -509,6 +515,13 @@ frame, the duty becomes the integrator that the handback resumes from
 (kf e + duty + R after the event), and the PD history of the event is kept. A
 request made during the event is taken by the next frozen frame in the same
 way.
+
+A KEEP is dropped instead, because the handback after the event already
+continues from the present output with the PD history of the event. The phase
+manager returns to the full count while an event runs, so its KEEP request
+usually falls inside the event. Taken by the first frame after the event, it
+would move the PD part of the event into the integrator and seed the PD
+history from that one sample.
 
 Rail off and stale samples
 --------------------------
@@ -601,12 +614,15 @@ The bound checkers assert the sample-to-on-time timing (2 cycles, 3 for rail
 1 on a collision), the on-time limit, the frame finishing before the next
 sample, the anti-windup hold, the cleared state while a rail is off, a DUTY
 or FROZEN frame setting the bounded duty, the first frame after a DUTY
-request taking it, frozen or not, and the neighbour rules above. The reference
+request taking it, frozen or not, a KEEP frame only after a KEEP request made
+outside an event with no event cycle since, and the neighbour rules above. The reference
 checker asserts the cycle and the value of every start preload against its own
 quotient, and ``hold`` in every cycle against its own copy of the rule.
 comp_unit drives ``hold`` in windows of random length, requests start
-preloads inside transient events and just before them, and requires at least
-one FROZEN frame that takes a duty and one NORMAL frame held by ``hold``. A
+preloads and phase-manager KEEP preloads inside transient events and just
+before them, and requires at least one FROZEN frame that takes a duty, one
+NORMAL frame held by ``hold``, one KEEP request ignored in an event and one
+pending KEEP cleared by an event. A
 directed smoke test checks hand-derived on-times for the proportional and
 integral paths, a collision, the clamp with anti-windup, a restart, a preload
 of duty, a freeze and a period change.

@@ -313,10 +313,11 @@ the known issues of the README.
        handback relies on.
      - A frozen frame takes a pending DUTY preload into the integrator and runs
        the PD filter as usual, so the handback resumes from the preloaded duty
-       with the history of the event. A KEEP preload still waits for the first
-       frame after the event.
-     - ``comp_unit`` (start preloads just before and inside events, bit-exact
-       against the model) and the compensator checker. No top-level test yet.
+       with the history of the event. A KEEP preload that meets the event is
+       dropped, because the handback stands in for it.
+     - ``comp_unit`` (start and KEEP preloads just before and inside events,
+       bit-exact against the model) and the compensator checker. No top-level
+       test yet.
    * - DR-25
      - low
      - The soft-start request flag ``M < boot_target - 16`` wraps for a boot

@@ -351,6 +351,9 @@ Ports
    * - ``cfg`` (vgv_cfg_if.unit)
      - in
      - ``refc``, ``rail_enable``, ``target_valid``, ``target``
+   * - ``tbl`` (vgv_table_if.mon)
+     - in
+     - ``ack`` and ``light``, for the light flag of the applied table
    * - ``rail`` (vgv_rail_if.ref_out)
      - out
      - state, ``run``, ``ss_done``, ``ramp_busy``, ``settled``, ``dac``,
@@ -522,7 +525,9 @@ as a DUTY preload (Compensator, Preload). There are three occasions:
   will hold, which is the target less the load-line droop. The phases leave
   diode emulation for forced CCM there, and the duty that the loop found in
   diode emulation is too low for forced CCM at light load. Without this preload
-  the output fell by about 20 mV when soft start ended at 30 A.
+  the output fell by about 20 mV when soft start ended at 30 A. While the
+  applied phase table still has light load set, this request waits (see
+  below).
 
 In diode emulation a light load holds the output with far less than
 Vout / Vin, so a start that finds the output at its boot target and took the
@@ -536,14 +541,28 @@ with the taper at its reset shift. A 20 A load alone takes 2 us to discharge
 the 5 mF of the testbench plant by 8 mV. A start that finds the output more
 than 16 codes above the boot target is handled the same way.
 
+The phases stay in diode emulation in regulate for as long as the applied
+phase table has its light flag set. A restart within about one period of
+leaving light load can end soft start before the phase manager has replaced
+that table, and the forced-CCM duty then pumps the output up while the
+integrator is held. The regulate request is therefore made only once the
+applied table is out of light load.
+
+The applied light flag L of a rail is a register, 0 after reset, that takes
+``tbl.light[r]`` in every cycle with ``tbl.ack[r]`` high. It is the same flag
+that puts the modulator in diode emulation.
+
 Let c be the cycle in which the request is decided. The entries are decided in
 the last cycle in another state before the state becomes soft start or
 regulate, and the sag in a cycle in which the rail is in soft start and stays
-there. The operands are taken in cycle c:
+there. A late regulate request is decided in the first cycle after a regulate
+entry with L set in which L is clear and the rail is in regulate and stays
+there in the next cycle. The operands are taken in cycle c:
 
 - M, the measured output register of the rail (``sat(dac - 2 * err)``, 12
   bits at 0.5 mV, the value that pre-bias tracking uses) for a soft-start
-  entry or a sag, or ``sat(target - droop)`` for a regulate entry, with the
+  entry or a sag, or ``sat(target - droop)`` for a regulate entry or a late
+  regulate request, with the
   ``target`` register and the droop code of the load line (Load line and DAC),
   clamped to 0 to 4095,
 - U, ``meas.vin`` (12 bits at 10 mV),
@@ -554,7 +573,9 @@ A soft-start entry requests a preload when its low flag is set. A sag is a
 cycle c in soft start, with the state in cycle c + 1 still soft start, in
 which the low flag is set and no request has yet been decided since the
 soft-start entry. It is decided at most once per soft start. A regulate entry
-always requests a preload.
+requests a preload when L is clear in cycle c. With L set it requests none,
+and the late request follows. A late request always requests a preload. A
+rail that leaves regulate before L clears makes no late request.
 
 The duty, 16 bits at 2^-16 of the period, is
 
@@ -568,8 +589,9 @@ per cycle, with no divide operator and no rounding. With s = c + 1,
 a preload, and ``rail.start_duty[r]`` shows the duty in that cycle and holds it
 until the next request. When another entry or a sag follows in a cycle
 s' <= s + 18, the request of s is not made and the division starts over for
-s'. A request in a cycle in which ``run`` is low has no effect in the
-compensator.
+s'. A regulate entry with L set counts as such a decision, so it cancels a
+request still in division. A request in a cycle in which ``run`` is low has
+no effect in the compensator.
 
 At 0.8 V and 12 V (M = 1600, U = 1200) the duty is
 floor(2^16 * 1600 / 24000) = 4369. A start from 0 V gives a duty of 0 or near
@@ -594,8 +616,11 @@ left about 15 mV, a +200 mV fast-VID step at power good left 49 mV, and the
 missing share of a 120 A load (about 9 mV) stayed until after the hold. The
 hold therefore ends as soon as the target moves or the error has settled.
 
-With c the last cycle in soft start before regulate, ``hold`` is high from
+Let c be the cycle in which the regulate preload is decided, which is the
+last cycle in soft start, or the cycle of the late request when light load
+was still applied at the regulate entry (Start preload). ``hold`` is high from
 cycle c + 1 for 4,096 cycles (12.8 us, to c + 4096), unless it ends earlier.
+Between a regulate entry with L set and the late request ``hold`` is low.
 It is low from cycle k + 1 on after the first cycle k >= c + 1 with one of
 
 - a target write, ``cfg.target_valid[r]`` or ``vid.valid[r]`` (register or
@@ -612,6 +637,13 @@ usual sample rate. On the testbench plant the unloaded output leaves the
 band about 0.4 us into regulate and comes back only after 11 us, so the hold
 of that case is unchanged, while at 120 A the error passes through the band
 for about 3 us and the hold ends about 3 us into regulate.
+
+A load whose missing share drives the error through the band in less than
+1.6 us keeps the full hold. We keep the rule because the obvious shorter ones
+end the unloaded hold as well. Its error starts at zero and leaves the band
+after about 16 samples, so an end at the first zero crossing comes at once,
+and a run of 16 samples or fewer ends the hold before the overshoot. A run
+between 17 and 63 samples only narrows the case to a faster pass.
 
 Restart under load
 ~~~~~~~~~~~~~~~~~~

@@ -55,7 +55,10 @@ Tests
        in soft start and a regulate preload with droop must be seen. The
        integrator hold is compared with the model in every cycle, and each way
        of ending it (write, droop move, settled error, time, leaving regulate)
-       must be seen.
+       must be seen. Two restarts end soft start with a light table applied.
+       The first must make its regulate preload and start its hold only after
+       a table without light load is acknowledged, and the second stops first
+       and must make none.
    * - ``phm_offsets``
      - both
      - round(kP/N) for every P from 160 to 1067 and N from 1 to 16, against exact
@@ -71,8 +74,10 @@ Tests
        traffic, fast-path latency. Start preloads come alone, in the cycle of a
        phase-manager request (the start preload is taken), while run is low
        (ignored), just before and inside a transient event (taken by a frozen
-       frame), and each kind must be seen. The integrator hold of the reference
-       unit comes in windows of random length.
+       frame), and each kind must be seen. Phase-manager KEEP preloads come just
+       before and inside transient events, and both a request ignored in an
+       event and a pending one cleared by an event must be seen. The integrator
+       hold of the reference unit comes in windows of random length.
    * - ``comp_float``
      - default
      - Fixed point against floating point over random coefficients and inputs,
@@ -740,8 +745,9 @@ is s + 17 or later runs a DUTY frame with that duty. The protection tests take
 the checker off a rail before a fault, so only ``top_restart_loaded`` checks
 a hiccup restart this way, by starting the checker again in the off time.
 It follows a request on a sag in soft start and the regulate preload of the
-target less the droop in the same way, and a frozen frame that takes a start
-preload. It holds the integrator of a sample whose frame starts with
+target less the droop in the same way, with the regulate request moved to the
+first cycle in regulate without light load when the applied table had it set at
+the entry, and a frozen frame that takes a start preload. It holds the integrator of a sample whose frame starts with
 ``rail.hold`` high, and the reference checker asserts that signal in every
 cycle against its own copy of the rule.
 

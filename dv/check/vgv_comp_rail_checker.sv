@@ -7,6 +7,7 @@ module vgv_comp_rail_checker
     input logic                       rst_n,
     input logic                       run,
     input logic                       start,
+    input logic                       frozen,
     input logic        [FRAME_LAST:1] slot_q,
     input frame_mode_e                mode_q,
     input logic                       load_duty_q,
@@ -105,6 +106,24 @@ module vgv_comp_rail_checker
       requested_duty_q && !preload_req
   ) |-> load_duty_q && duty_in_q == requested_q);
 
+  // KEEP DURING AN EVENT
+  // A KEEP frame needs a KEEP request made outside an event and not followed by an event cycle,
+  // a DUTY request or another frame.
+  logic keep_live;
+  logic keep_live_q;
+
+  assign keep_live = !frozen && ((preload_req && !preload_use_duty) ||
+      (keep_live_q && !preload_req));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !run) keep_live_q <= 1'b0;
+    else keep_live_q <= keep_live && !start;
+  end
+
+  a_keep_outside_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run && slot_q[1] && (mode_q == MODE_KEEP) |-> $past(keep_live));
+
   // OFF STATE
   a_off_cleared :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -118,6 +137,7 @@ bind vgv_comp_rail vgv_comp_rail_checker u_rail_checker (
     .rst_n     (rst_n),
     .run       (run),
     .start     (start),
+    .frozen    (start_frozen),
     .slot_q    (slot_q),
     .mode_q    (mode_q),
     .load_duty_q(load_duty_q),

@@ -20,7 +20,9 @@ module vgv_ref_checker
     input logic signed [CUR_SUM_W:0]   droop_q     [NUM_RAILS],
     input logic        [NUM_RAILS-1:0] sample_valid,
     input err_t        [NUM_RAILS-1:0] sample_err,
-    input logic        [NUM_RAILS-1:0] hold
+    input logic        [NUM_RAILS-1:0] hold,
+    input logic        [NUM_RAILS-1:0] table_ack,
+    input logic        [NUM_RAILS-1:0] table_light
 );
 
   localparam int STEP_MAX = SLEW_MAX * SLEW_UNIT;
@@ -140,9 +142,15 @@ module vgv_ref_checker
     // START PRELOAD
     // A soft-start entry asks for the duty of the measured output when that is below the boot
     // target by more than the margin. A soft start that did not ask at its entry asks once the
-    // output falls that far. A regulate entry always asks, for the target after the load line.
+    // output falls that far. A regulate entry asks for the target after the load line, or, while
+    // the applied table has light load set, the first later cycle in regulate with it clear.
     logic  entry_start;
     logic  entry_regulate;
+    logic  entry_late;
+    logic  regulate_asks;
+    logic  light_q;  // applied light flag
+    logic  light_seen_q;  // the same, one cycle before
+    logic  late_q;
     logic  entry_sag;
     logic  low;
     logic  asked_q;
@@ -163,8 +171,24 @@ module vgv_ref_checker
     assign low = int'(measured_q) < int'(refc_q.boot_target) - START_MARGIN;
     assign entry_sag = state_q[r] == RAIL_SOFTSTART && prev_state_q == RAIL_SOFTSTART &&
         !asked_q && low;
-    assign since = (entry_start || entry_regulate || entry_sag) ? 0 : since_q + 1;
-    assign wanted = entry_regulate || low;
+    assign entry_late = late_q && !light_seen_q && state_q[r] == RAIL_REGULATE &&
+        prev_state_q == RAIL_REGULATE;
+    assign regulate_asks = (entry_regulate && !light_seen_q) || entry_late;
+    assign since = (entry_start || entry_regulate || entry_sag || entry_late) ? 0 : since_q + 1;
+    assign wanted = (entry_regulate || entry_late) ? regulate_asks : low;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        light_q      <= 1'b0;
+        light_seen_q <= 1'b0;
+        late_q       <= 1'b0;
+      end else begin
+        if (table_ack[r]) light_q <= table_light[r];
+        light_seen_q <= light_q;
+        if (state_q[r] != RAIL_REGULATE || entry_late) late_q <= 1'b0;
+        else if (entry_regulate) late_q <= light_seen_q;
+      end
+    end
     assign regulate_level = longint'(target_level_q) - droop_level_q;
 
     always_ff @(posedge clk) begin
@@ -186,8 +210,8 @@ module vgv_ref_checker
         vin_q          <= vin;
         if (entry_start) asked_q <= low;
         else if (entry_sag) asked_q <= 1'b1;
-        if (entry_start || entry_regulate || entry_sag) begin
-          start_measured_q <= !entry_regulate ? measured_q : (regulate_level < 0) ? '0 :
+        if (entry_start || entry_regulate || entry_sag || entry_late) begin
+          start_measured_q <= !(entry_regulate || entry_late) ? measured_q : (regulate_level < 0) ? '0 :
               (regulate_level > 4095) ? '1 : dac_t'(regulate_level);
           start_vin_q      <= vin_q;
           start_wanted_q   <= wanted;
@@ -239,17 +263,17 @@ module vgv_ref_checker
 
     always_comb begin
       if (state_q[r] != RAIL_REGULATE) hold_left = 0;
-      else if (entry_regulate) hold_left = write_q ? 0 : HOLD_CYCLES;
+      else if (regulate_asks) hold_left = write_q ? 0 : HOLD_CYCLES;
       else if (write_q || moved || settled) hold_left = 0;
       else if (hold_left_q > 0) hold_left = hold_left_q - 1;
       else hold_left = 0;
 
-      if (entry_regulate) band_count = 0;
+      if (regulate_asks) band_count = 0;
       else if (!valid_q) band_count = band_count_q;
       else if (!in_band) band_count = 0;
       else band_count = (band_count_q < HOLD_SAMPLES - 1) ? band_count_q + 1 : band_count_q;
 
-      droop_entry = entry_regulate ? droop_level_q : droop_entry_q;
+      droop_entry = regulate_asks ? droop_level_q : droop_entry_q;
     end
 
     always_ff @(posedge clk) begin
@@ -298,5 +322,7 @@ bind vgv_ref vgv_ref_checker u_ref_checker (
     .droop_q     (droop_q),
     .sample_valid(sample.valid),
     .sample_err  (sample.err),
-    .hold        (rail.hold)
+    .hold        (rail.hold),
+    .table_ack   (tbl.ack),
+    .table_light (tbl.light)
 );

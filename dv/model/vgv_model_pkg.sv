@@ -179,12 +179,13 @@ package vgv_model_pkg;
   typedef struct {
     int        left;   // hold counter, the hold is on while it is above 0
     int        band;   // samples inside the band in a row, at most HOLD_SAMPLES - 1
-    wide_t     droop;  // droop code of the cycle before regulate
+    wide_t     droop;  // droop code of the regulate preload
     hold_end_e ended;  // why the latest step ended a hold
   } hold_state_t;
 
-  // One cycle of the hold. entry marks the last cycle before regulate, and regulate_next
-  // that the rail is in regulate in the following cycle.
+  // One cycle of the hold. entry marks the cycle in which the regulate preload is decided,
+  // which is the last cycle before regulate unless light load was still applied then, and
+  // regulate_next that the rail is in regulate in the following cycle.
   function automatic hold_state_t hold_step(hold_state_t h, bit entry, bit regulate_next,
                                             bit write, wide_t droop, bit valid, err_t err);
     hold_state_t next = h;

@@ -302,7 +302,9 @@ module tb_top
       .dac     (dac_code),
       .vt_valid(vt_rsp_valid),
       .vt_chan (vt_rsp_chan),
-      .vt_data (vt_rsp_data)
+      .vt_data (vt_rsp_data),
+      .table_ack  (dut.table_if.ack),
+      .table_light(dut.table_if.light)
   );
 
   // Blanking cuts pulses regardless of min on, so pulses cut by an unload are

@@ -19,7 +19,9 @@ module vgv_edge_checker
     input dac_t  [ NUM_RAILS-1:0] dac,
     input logic                   vt_valid,
     input logic                   vt_chan,
-    input vt_t                    vt_data
+    input vt_t                    vt_data,
+    input logic  [ NUM_RAILS-1:0] table_ack,
+    input logic  [ NUM_RAILS-1:0] table_light
 );
 
   localparam int MAX_CANDIDATES = 24;
@@ -202,7 +204,9 @@ module vgv_edge_checker
   // boot target, the first cycle of a soft start without such a request in
   // which the output is that low, and every entry into regulate from soft start
   // (for the target less the droop) request a DUTY preload 18 cycles later; a
-  // later entry within those cycles cancels the request. The first frame from
+  // later entry within those cycles cancels the request. A regulate entry while
+  // the applied table has light load set makes its request at the first cycle in
+  // regulate with the flag clear instead. The first frame from
   // the request cycle on takes it, a frozen one as well. The frame of a port
   // sample starts a cycle after the port, and a request while run is low is
   // lost. The integrator hold after soft start comes from the reference unit,
@@ -211,6 +215,9 @@ module vgv_edge_checker
   longint start_due_at [NUM_RAILS];
   duty_t  start_due_value[NUM_RAILS];
   bit     start_asked  [NUM_RAILS] = '{default: 1'b0};  // the soft start has made its request
+  bit     light_applied[NUM_RAILS] = '{default: 1'b0};
+  bit     light_seen   [NUM_RAILS] = '{default: 1'b0};  // applied flag of the cycle before
+  bit     regulate_late[NUM_RAILS] = '{default: 1'b0};  // regulate request waits for CCM
   rail_state_e state_seen[NUM_RAILS] = '{default: RAIL_OFF};
   dac_t   boot_seen    [NUM_RAILS] = '{default: '0};
   wide_t  droop_seen   [NUM_RAILS] = '{default: 0};
@@ -473,14 +480,21 @@ module vgv_edge_checker
       automatic bit low = start_wanted(measured[r][1], boot_seen[r]);
       automatic bit entry_sag = state[r] == RAIL_SOFTSTART && state_seen[r] == RAIL_SOFTSTART &&
           !start_asked[r] && low;
+      automatic bit entry_late = regulate_late[r] && !light_seen[r] &&
+          state[r] == RAIL_REGULATE && state_seen[r] == RAIL_REGULATE;
+      automatic bit regulate_now = entry_regulate || entry_late;
       if (entry_start) start_asked[r] = low;
       if (entry_sag) start_asked[r] = 1'b1;
-      if (entry_start || entry_regulate || entry_sag) begin
-        start_due[r] = entry_regulate || low;
+      if (entry_start || regulate_now || entry_sag) begin
+        start_due[r] = regulate_now ? (entry_late || !light_seen[r]) : low;
         start_due_at[r] = cycle + longint'(START_DELAY);
         start_due_value[r] = start_duty(
-            entry_regulate ? regulate_level(vref[r], droop_seen[r]) : measured[r][1], vin_before);
+            regulate_now ? regulate_level(vref[r], droop_seen[r]) : measured[r][1], vin_before);
       end
+      if (state[r] != RAIL_REGULATE || entry_late) regulate_late[r] = 1'b0;
+      else if (entry_regulate) regulate_late[r] = light_seen[r];
+      light_seen[r] = light_applied[r];
+      if (table_ack[r]) light_applied[r] = table_light[r];
       if (start_due[r] && cycle == start_due_at[r]) begin
         start_due[r] = 1'b0;
         if (run[r]) begin
@@ -520,6 +534,9 @@ module vgv_edge_checker
         start_pending[r] = 1'b0;
         start_due[r] = 1'b0;
         start_asked[r] = 1'b0;
+        light_applied[r] = 1'b0;
+        light_seen[r] = 1'b0;
+        regulate_late[r] = 1'b0;
         state_seen[r] = RAIL_OFF;
         boot_seen[r] = '0;
         droop_seen[r] = 0;

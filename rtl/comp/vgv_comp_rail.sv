@@ -98,6 +98,9 @@ module vgv_comp_rail
 
   frame_mode_e                start_mode;
   logic                       consume;
+  logic                       req_kept;  // request latched, a KEEP only outside an event
+  logic                       keep_dropped;  // pending KEEP meets an event
+  logic                       pending_now;
   logic                       use_duty_now;
   duty_t                      duty_now;
   logic                       in_frame;
@@ -163,9 +166,14 @@ module vgv_comp_rail
   // FRAME MODE
   // A frozen frame takes a pending DUTY preload into the integrator and keeps the PD filter
   // running, so that a start preload cannot clear the history of a transient handback later.
-  assign use_duty_now = preload_req ? preload_use_duty : pending_use_duty_q;
-  assign duty_now     = preload_req ? preload_duty : pending_duty_q;
-  assign consume      = start && (pending_q || preload_req) && (!start_frozen || use_duty_now);
+  // A KEEP is dropped while the event runs, because the handback already continues from the
+  // present output and a KEEP after it would replace the PD history of the event.
+  assign req_kept     = preload_req && (preload_use_duty || !start_frozen);
+  assign keep_dropped = start_frozen && pending_q && !pending_use_duty_q;
+  assign pending_now  = req_kept || (pending_q && !keep_dropped);
+  assign use_duty_now = req_kept ? preload_use_duty : pending_use_duty_q;
+  assign duty_now     = req_kept ? preload_duty : pending_duty_q;
+  assign consume      = start && pending_now;
 
   always_comb begin
     if (start_frozen) start_mode = MODE_FROZEN;
@@ -372,10 +380,12 @@ module vgv_comp_rail
       pending_duty_q     <= '0;
     end else if (consume) begin
       pending_q <= 1'b0;
-    end else if (preload_req) begin
+    end else if (req_kept) begin
       pending_q          <= 1'b1;
       pending_use_duty_q <= preload_use_duty;
       pending_duty_q     <= preload_duty;
+    end else if (keep_dropped) begin
+      pending_q <= 1'b0;
     end
   end
 

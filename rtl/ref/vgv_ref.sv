@@ -11,6 +11,7 @@ module vgv_ref
           vgv_vid_if.ref_in   vid,
           vgv_safe_if.sink    safe,
           vgv_cfg_if.unit     cfg,
+          vgv_table_if.mon    tbl,
           vgv_rail_if.ref_out rail
 );
 
@@ -81,6 +82,8 @@ module vgv_ref
   hold_t                       hold_q        [NUM_RAILS];
   band_t                       band_q        [NUM_RAILS];  // samples inside the band in a row
   droop_t                      droop_entry_q [NUM_RAILS];
+  logic                        light_q       [NUM_RAILS];  // applied table in light load
+  logic                        late_q        [NUM_RAILS];  // regulate preload waits for CCM
 
   // ---------------------------------------------------------------------
   // ORDERING BETWEEN RAILS
@@ -123,6 +126,9 @@ module vgv_ref
       logic                         wait_done;
       logic                         entry_start;
       logic                         entry_regulate;
+      logic                         entry_late;
+      logic                         regulate_now;
+      logic                         regulate_ask;
       logic                         entry_sag;
       logic                         entry;
       logic                         start_allow;
@@ -334,14 +340,33 @@ module vgv_ref
           - MEAS_W'(START_MARGIN);
       assign entry_sag = (state_q[r] == RAIL_SOFTSTART) && (state_next == RAIL_SOFTSTART) &&
           !asked_q[r] && (start_room > 0);
-      assign entry = entry_start || entry_regulate || entry_sag;
-      assign start_allow = entry_regulate || (start_room > 0);
+      // The regulate preload is the duty of forced CCM. While the applied table still has light
+      // load set the phases stay in diode emulation, where that duty pumps the output up, so the
+      // request waits for the first cycle in regulate with the flag clear.
+      always_ff @(posedge clk) begin
+        if (!rst_n) light_q[r] <= 1'b0;
+        else if (tbl.ack[r]) light_q[r] <= tbl.light[r];
+      end
+
+      assign entry_late = late_q[r] && !light_q[r] && (state_q[r] == RAIL_REGULATE) &&
+          (state_next == RAIL_REGULATE);
+      assign regulate_now = entry_regulate || entry_late;
+      assign regulate_ask = (entry_regulate && !light_q[r]) || entry_late;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) late_q[r] <= 1'b0;
+        else if (state_next != RAIL_REGULATE || entry_late) late_q[r] <= 1'b0;
+        else if (entry_regulate) late_q[r] <= light_q[r];
+      end
+
+      assign entry = entry_start || regulate_now || entry_sag;
+      assign start_allow = regulate_now ? regulate_ask : (start_room > 0);
 
       // The regulate preload is the duty of the DAC code after the load line.
       assign regulate_diff = (DROOP_W + 2)'({1'b0, target_q[r]}) - (DROOP_W + 2)'(droop_q[r]);
       assign regulate_level = (regulate_diff < 0) ? '0 :
           (regulate_diff > (DROOP_W + 2)'(2 ** DAC_W - 1)) ? '1 : regulate_diff[DAC_W-1:0];
-      assign start_level = entry_regulate ? regulate_level : meas_q[r];
+      assign start_level = regulate_now ? regulate_level : meas_q[r];
 
       always_ff @(posedge clk) begin
         if (!rst_n) asked_q[r] <= 1'b0;
@@ -361,8 +386,9 @@ module vgv_ref
       );
 
       // INTEGRATOR HOLD AFTER SOFT START
-      // The hold starts with regulate and ends early on a new target, a load-line move or an
-      // error that has settled, because the PD terms alone leave a large error after a step.
+      // The hold starts with the regulate preload and ends early on a new target, a load-line
+      // move or an error that has settled, because the PD terms alone leave a large error after
+      // a step.
       assign droop_move = move_t'(droop_q[r]) - move_t'(droop_entry_q[r]);
       assign droop_moved = (droop_move > move_t'(HOLD_DROOP)) ||
           (droop_move < -move_t'(HOLD_DROOP));
@@ -376,7 +402,7 @@ module vgv_ref
           band_q[r]        <= '0;
           droop_entry_q[r] <= '0;
         end else begin
-          if (entry_regulate) begin
+          if (regulate_ask) begin
             band_q[r]        <= '0;
             droop_entry_q[r] <= droop_q[r];
           end else if (sample.valid[r]) begin
@@ -385,7 +411,7 @@ module vgv_ref
           end
 
           if (state_next != RAIL_REGULATE) hold_q[r] <= '0;
-          else if (entry_regulate) hold_q[r] <= write ? '0 : hold_t'(HOLD_CYCLES);
+          else if (regulate_ask) hold_q[r] <= write ? '0 : hold_t'(HOLD_CYCLES);
           else if (write || droop_moved || band_done) hold_q[r] <= '0;
           else if (hold_q[r] != '0) hold_q[r] <= hold_q[r] - 1'b1;
         end
@@ -436,6 +462,8 @@ module vgv_ref
         hold_q[r]       <= '0;
         band_q[r]       <= '0;
         droop_entry_q[r] <= '0;
+        light_q[r]       <= 1'b0;
+        late_q[r]        <= 1'b0;
       end
     end
 

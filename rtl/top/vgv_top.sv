@@ -154,6 +154,7 @@ module vgv_top
       .vid(vid_if.ref_in),
       .safe(safe_if.sink),
       .cfg(cfg_if.unit),
+      .tbl(table_if.mon),
       .rail(rail_if.ref_out)
   );
 

@@ -138,6 +138,8 @@ module tb_comp #(
   int unsigned hits_bound = 0;
   int unsigned hits_sat = 0;
   int unsigned hits_keep = 0;
+  int unsigned keeps_ignored = 0;  // KEEP requests made in an event
+  int unsigned keeps_dropped = 0;  // pending KEEPs that met an event
   int unsigned hits_duty = 0;
   int unsigned starts_taken = 0;
   int unsigned starts_with_phm = 0;
@@ -460,10 +462,17 @@ module tb_comp #(
         preload_duty[r] = rail_if.start_duty[r];
         starts_taken++;
         if (preload_if.req[r]) starts_with_phm++;
+      end else if (preload_if.req[r] && !preload_if.use_duty[r] && atr_now[r]) begin
+        // the handback of the event stands in for a KEEP
+        keeps_ignored++;
       end else if (preload_if.req[r]) begin
         preload_pending[r] = 1'b1;
         preload_use[r] = preload_if.use_duty[r];
         preload_duty[r] = preload_if.duty[r];
+      end
+      if (run_now[r] && atr_now[r] && preload_pending[r] && !preload_use[r]) begin
+        preload_pending[r] = 1'b0;
+        keeps_dropped++;
       end
       if (!run_now[r] && rail_if.start[r]) starts_lost++;
 
@@ -659,6 +668,21 @@ module tb_comp #(
     atr_if.settle[r] = 1'b0;
   endtask
 
+  // Phase-manager KEEP requested just before a transient event or inside it
+  task automatic event_keep(int r, logic early);
+    if (early) preload(r, 1'b0);
+    atr_now[r] = 1'b1;
+    atr_if.active[r] = 1'b1;
+    steps(rand_range(0, 12));
+    if (!early) preload(r, 1'b0);
+    steps(rand_range(10, 40));
+    atr_now[r] = 1'b0;
+    atr_if.active[r] = 1'b0;
+    atr_if.settle[r] = 1'b1;
+    steps(rand_range(0, 40));
+    atr_if.settle[r] = 1'b0;
+  endtask
+
   // Integrator hold of the reference unit after soft start
   task automatic start_hold(int r, int length);
     rail_if.hold[r] = 1'b1;
@@ -742,6 +766,7 @@ module tb_comp #(
         7: start_preload(r, $urandom() % 3 == 0);
         8: start_hold(r, rand_range(1, 400));
         9: event_preload(r, $urandom() % 2 == 0);
+        10: event_keep(r, $urandom() % 2 == 0);
         default: ;
       endcase
     end
@@ -762,6 +787,7 @@ module tb_comp #(
     OP_RUN,
     OP_HOLD,
     OP_EVENT_PRELOAD,
+    OP_EVENT_KEEP,
     OP_RESET
   } op_e;
 
@@ -786,6 +812,7 @@ module tb_comp #(
         OP_RUN:     set_run(op_a, op_b[0]);
         OP_HOLD:    start_hold(op_a, op_b);
         OP_EVENT_PRELOAD: event_preload(op_a, op_b[0]);
+        OP_EVENT_KEEP: event_keep(op_a, op_b[0]);
         default:    reset_dut(op_a);
       endcase
       op_busy = 1'b0;
@@ -874,6 +901,12 @@ module tb_comp #(
       run(OP_TRAFFIC, rand_range(20, 120), 1000000);
     end
 
+    begin_phase("phase-manager preload in an event");
+    for (int k = 0; k < 12; k++) begin
+      run(OP_EVENT_KEEP, k % 2, (k / 2) % 2);
+      run(OP_TRAFFIC, rand_range(20, 120), 1000000);
+    end
+
     begin_phase("hold after soft start");
     for (int k = 0; k < 8; k++) begin
       run(OP_START, k % 2, 0);
@@ -948,11 +981,13 @@ module tb_comp #(
              starts_taken, starts_with_phm, starts_lost);
     $display("duty preloads taken in an event %0d, frames held after soft start %0d",
              hits_frozen_duty, hits_start_hold);
+    $display("KEEP requests in an event %0d, pending KEEPs dropped by an event %0d",
+             keeps_ignored, keeps_dropped);
     if (hits_hi == 0 || hits_zero == 0 || hits_skip == 0 || hits_hold == 0 || hits_bound == 0 ||
         hits_keep == 0 || hits_duty == 0 || hits_frozen == 0 || swap_with_atr == 0 ||
         applies < 3 || (RAIL1_EN && collisions == 0) || apply_in_flight == 0 || next_checked == 0 ||
         starts_taken == 0 || starts_with_phm == 0 || starts_lost == 0 || hits_frozen_duty == 0 ||
-        hits_start_hold == 0)
+        hits_start_hold == 0 || keeps_ignored == 0 || keeps_dropped == 0)
       fail("a required case was not reached");
 
     if (errors != 0) begin

@@ -23,6 +23,7 @@ module tb_ref_smoke
   vgv_safe_if safe ();
   vgv_cfg_if cfg ();
   vgv_rail_if rail ();
+  vgv_table_if tbl ();
 
   vgv_ref #(
       .RAIL1_EN(RAIL1_EN)
@@ -34,6 +35,7 @@ module tb_ref_smoke
       .vid   (vid.ref_in),
       .safe  (safe.sink),
       .cfg   (cfg.unit),
+      .tbl   (tbl.mon),
       .rail  (rail.ref_out)
   );
 
@@ -121,7 +123,9 @@ module tb_ref_smoke
   // from that output, after the first cycle of a soft start without such a
   // request in which the output is that low, and after every entry into
   // regulate from soft start, with the duty from the target after the load
-  // line. Operands are those of the cycle before.
+  // line. Operands are those of the cycle before. While the applied table
+  // has light load set, the regulate request waits for the first cycle in
+  // regulate with the flag clear, and the hold starts with it.
   dac_t               model_measured_before[NUM_RAILS];  // register of the previous cycle
   dac_t               target_before      [NUM_RAILS];
   dac_t               boot_before        [NUM_RAILS];
@@ -129,6 +133,11 @@ module tb_ref_smoke
   bit                 asked              [NUM_RAILS];  // soft start has made its request
   int                 starts_sag = 0;
   int                 starts_droop = 0;  // regulate preloads below the target
+  bit                 light_applied      [NUM_RAILS];  // flag of the last table acknowledged
+  bit                 light_before       [NUM_RAILS];  // the same, one cycle earlier
+  bit                 regulate_late      [NUM_RAILS];
+  int                 starts_late = 0;  // regulate preloads made after light load cleared
+  int                 starts_withheld = 0;  // regulate entries with light load applied
 
   // Integrator hold after soft start, stepped a cycle late from the operands of the cycle before
   hold_state_t        model_hold         [NUM_RAILS];
@@ -179,6 +188,9 @@ module tb_ref_smoke
         model_hold[r] = '{left: 0, band: 0, droop: 0, ended: HOLD_RUNS};
         valid_before[r] = 1'b0;
         err_before[r] = '0;
+        light_applied[r] = 1'b0;
+        light_before[r] = 1'b0;
+        regulate_late[r] = 1'b0;
         continue;
       end
 
@@ -194,19 +206,32 @@ module tb_ref_smoke
         start_at[r] = cycle + START_DELAY;
         start_expected[r] = start_duty(model_measured_before[r], vin_before);
         starts_sag++;
-      end else if (rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_SOFTSTART) begin
+      end else if (rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_SOFTSTART &&
+                   light_before[r]) begin
+        if (start_at[r] > cycle) starts_replaced++;
+        start_at[r] = -1;
+        starts_withheld++;
+      end else if (rail.state[r] == RAIL_REGULATE &&
+                   (last_state[r] == RAIL_SOFTSTART || (regulate_late[r] && !light_before[r] &&
+                   last_state[r] == RAIL_REGULATE))) begin
         if (start_at[r] > cycle) starts_replaced++;
         start_at[r] = cycle + START_DELAY;
         start_expected[r] = start_duty(regulate_level(target_before[r], droop_before[r]),
                                        vin_before);
         if (droop_before[r] > 0) starts_droop++;
+        if (last_state[r] == RAIL_REGULATE) starts_late++;
       end
 
       // Integrator hold
       model_hold[r] = hold_step(model_hold[r],
-                                rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_SOFTSTART,
+                                rail.state[r] == RAIL_REGULATE && !light_before[r] &&
+                                (last_state[r] == RAIL_SOFTSTART ||
+                                (regulate_late[r] && last_state[r] == RAIL_REGULATE)),
                                 rail.state[r] == RAIL_REGULATE, write_vid[r] || write_reg[r],
                                 droop_before[r], valid_before[r], err_before[r]);
+      if (rail.state[r] != RAIL_REGULATE || (last_state[r] == RAIL_REGULATE && !light_before[r]))
+        regulate_late[r] = 1'b0;
+      else if (last_state[r] == RAIL_SOFTSTART) regulate_late[r] = light_before[r];
       if (model_hold[r].ended != HOLD_RUNS) begin
         if (!hold_ends.exists(model_hold[r].ended)) hold_ends[model_hold[r].ended] = 0;
         hold_ends[model_hold[r].ended]++;
@@ -306,6 +331,8 @@ module tb_ref_smoke
       write_boot[r] = cfg.refc[r].boot_target;
       valid_before[r] = sample.valid[r];
       err_before[r] = sample.err[r];
+      light_before[r] = light_applied[r];
+      if (tbl.ack[r]) light_applied[r] = tbl.light[r];
     end
 
     model_divider = rst_n ? (model_divider + 1) % SAMPLE_DIV : 0;
@@ -401,6 +428,10 @@ module tb_ref_smoke
     vid.fast = '0;
     safe.shutdown = '0;
     safe.pgood = '0;
+    tbl.req = '0;
+    tbl.ack = '0;
+    tbl.light = '0;
+    tbl.ready = '0;
     safe.safe = '0;
     safe.safe_low = '0;
     sample.stale = '0;
@@ -572,6 +603,49 @@ module tb_ref_smoke
       step(200);
     end
 
+    // LIGHT LOAD STILL APPLIED WHEN SOFT START ENDS
+    // A restart at the boot target ends soft start at the first update. In the first pass the
+    // light table is replaced 300 cycles into regulate, which is when the preload and the hold
+    // may come. In the second the rail stops before that and must make no request, and the
+    // restart after it, with the flag clear, preloads at its regulate entry as usual.
+    for (int k = 0; k < 2; k++) begin
+      longint entered;
+      int starts_seen;
+      apply_light(0, 1'b1);
+      safe.shutdown[0] = 1'b1;
+      step(1);
+      safe.shutdown[0] = 1'b0;
+      wait_state(0, RAIL_REGULATE, 2000);
+      entered = cycle;
+      starts_seen = 0;
+      while (cycle < entered + 300) begin
+        starts_seen += rail.start[0];
+        if (rail.hold[0]) fail("light case: hold before the light table was replaced");
+        step(1);
+      end
+      if (starts_seen != 0) fail("light case: regulate preload with the light table applied");
+      if (k == 1) begin
+        safe.shutdown[0] = 1'b1;
+        step(1);
+        apply_light(0, 1'b0);
+        safe.shutdown[0] = 1'b0;
+        wait_state(0, RAIL_REGULATE, 2000);
+        step(START_DELAY + 2);
+        if (!rail.hold[0]) fail("light case: no hold after a start with the flag clear");
+      end else begin
+        apply_light(0, 1'b0);
+        entered = cycle;
+        while (cycle < entered + START_DELAY + 4) begin
+          starts_seen += rail.start[0];
+          step(1);
+        end
+        if (starts_seen != 1 || !rail.hold[0])
+          fail($sformatf("light case: %0d preloads and hold %0b after the light table left",
+                         starts_seen, rail.hold[0]));
+      end
+      step(200);
+    end
+
     // SHUTDOWN AND RESTART, with Vin low enough to saturate the start duty and
     // a second shutdown before the first request. The error holds the measured
     // output 50 codes below the reference, so the soft-start entry asks for a
@@ -670,8 +744,10 @@ module tb_ref_smoke
     $display("start requests: %0d checked, %0d full, %0d zero, %0d exact, %0d replaced by a new entry, %0d on a sag, %0d with droop",
              start_checks, starts_full, starts_zero, starts_exact, starts_replaced, starts_sag,
              starts_droop);
+    $display("regulate entries with light load applied %0d, preloads after it cleared %0d",
+             starts_withheld, starts_late);
     if (starts_full == 0 || starts_zero == 0 || starts_exact == 0 || starts_replaced == 0 ||
-        starts_sag == 0 || starts_droop == 0)
+        starts_sag == 0 || starts_droop == 0 || starts_withheld < 2 || starts_late == 0)
       fail("a start case was not reached");
     $display("hold checks %0d, ended by a write %0d, a droop move %0d, a settled error %0d, time %0d, leaving regulate %0d",
              hold_checks, hold_count(HOLD_WRITE), hold_count(HOLD_DROOP_MOVE),
@@ -689,6 +765,14 @@ module tb_ref_smoke
       $fatal(1);
     end
   end
+
+  // A table applied at a wrap, with or without light load
+  task automatic apply_light(input int r, input bit light);
+    tbl.light[r] = light;
+    tbl.ack[r] = 1'b1;
+    step(1);
+    tbl.ack[r] = 1'b0;
+  endtask
 
   function automatic int hold_count(hold_end_e cause);
     return hold_ends.exists(cause) ? hold_ends[cause] : 0;

@@ -316,13 +316,13 @@ Weaknesses:
   through that band in less than 1.6 us keeps the full 12.8 us hold, and no
   top-level test yet covers the load-line, fast-VID, 20 A near-target or
   transient-event cases of DR-19, DR-20 and DR-24.
-- A phase-manager KEEP preload pending during a transient event is taken by the
-  first frame after the event and seeds the PD history from that sample, so it
-  replaces the history of the event as a start preload did before DR-24.
-- The preload at the end of soft start is the duty of the target in forced CCM.
-  A rail whose applied phase table still has light load set when soft start ends
-  (a restart within about one period of leaving light load) gets too high a duty
-  and rises until the integrator winds down. No test covers this case.
+- A restart within about one period of leaving light load ends soft start with
+  the light table still applied, and its regulate preload and hold wait until
+  the phase manager replaces that table. `ref_smoke` covers the rule, but no
+  top-level test restarts a rail that close to light load.
+- A phase-manager KEEP preload that meets a transient event is dropped, and the
+  handback stands in for it. `comp_unit` covers the rule, and no top-level test
+  checks the on-times of a rail whose count changes inside an event.
 - The exponential end of soft start (SS_TAPER 8) adds about 18 us to a soft start
   at 20 mV/us, and the last 8 mV run at 1/16 of the slew rate.
 - A phase added by the phase manager starts from zero current and takes its share
