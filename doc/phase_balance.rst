@@ -502,10 +502,11 @@ rule under "Gains for automatic mode" bounds it from below.
      - 5 (32 fine steps per ampere, at most 1.2 A)
 
 At ``gain_shift`` 7 the proportional term gives 8 fine steps per ampere, and
-a whole q_v holds a phase up to 4.9 A from its share. ``top_phm_balance``
-ran there with the trims of phases 8 and 9 swinging between about 5 and 37
-fine steps over about 160 us, and phase 9 was 4.54% below its share at
-400 us.
+a whole q_v holds a phase up to 4.9 A from its share. ``top_phm_balance_gain7``
+runs the ``top_phm_balance`` setup there and also takes the spread of every
+period from 400 us to 1 ms. The trims of the phases that the pattern hits
+swing with it, so the spread at 400 us depends on where the swing stands, and
+the worst period is the figure to compare with the 4% bound.
 
 Gains for automatic mode
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -555,6 +556,73 @@ small enough for K = 0.75, and they meet the offset rule on the bench plant.
 Note that a trim cannot take an edge below the minimum pulse, so at low duty
 the negative half of a large trim is clamped by the modulator.
 
+Integrator rate
+~~~~~~~~~~~~~~~
+
+The integral builds one proportional trim in T_i = 2^8 * 256 = 65536 cycles
+(205 us). Taken as continuous in time, a deviation x of one phase follows
+
+``dx/dt = -(K / P) (x + (1 / T_i) * integral of x dt)``
+
+with t in cycles. This is a second-order loop with the damping ratio
+
+``zeta = 0.5 sqrt(K T_i / P)``
+
+so a faster integral lowers zeta by the square root of its speed-up. At the
+rate 2^-8 zeta stays at 1.1 or more up to ``gain_shift`` 8 at P = 640 on the
+bench plant.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``gain_shift`` at P = 640, bench plant
+     - K
+     - zeta at 2^-8 (as built)
+     - zeta at 2^-6
+   * - 4
+     - 0.75
+     - 4.38
+     - 2.19
+   * - 5
+     - 0.375
+     - 3.10
+     - 1.55
+   * - 6
+     - 0.19
+     - 2.19
+     - 1.10
+   * - 7
+     - 0.094
+     - 1.55
+     - 0.77
+   * - 8
+     - 0.047
+     - 1.10
+     - 0.55
+
+A faster integral does not lift the offset rule. We ran ``top_phm_balance_gain7``
+with the rate raised to 2^-6 (both builds, same figures) and to 2^-5 (reduced
+build only), and the worst period stayed at about 4.5%, because an offset
+pattern moves on before even the faster integral has built its trim. At
+``gain_shift`` 5 the rate 2^-6 also raised the spread of ``top_phm_balance``
+at 400 us from 0.62% to 1.13%. The rate therefore stays at 2^-8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Integral rate, ``gain_shift`` 7
+     - Worst phase at 400 us
+     - Worst period, 400 us to 1 ms
+   * - 2^-8 (as built)
+     - 1.35%
+     - 4.53%, at 674 us
+   * - 2^-6
+     - 2.38%
+     - 4.55%, at 924 us
+   * - 2^-5
+     - 2.64%
+     - 4.51%, at 568 us
+
 Checks and figures
 ~~~~~~~~~~~~~~~~~~
 
@@ -600,19 +668,23 @@ meet the offset rule on the bench plant.
      - pass, with trims over the whole 12-bit range
    * - ``top_bal_target``, ``top_bal_derate``
      - default, min
-     - pass, worst phase 1.05% from its share at 400 us (bound 4%)
+     - pass, worst phase 1.29% from its share at 400 us (bound 4%)
    * - ``top_bal_weight``
      - default, min
-     - pass, 1.06%
+     - pass, 0.82%
    * - ``top_phm_balance``
      - default, min
-     - pass, 0.52%
+     - pass, 0.62%
    * - ``top_phm_balance_derate``
      - default
-     - pass, 0.52%
+     - pass, 0.62%
    * - ``top_phm_balance_weight``
      - default
-     - pass, 0.56%
+     - pass, 0.94%
+   * - ``top_phm_balance_gain7``
+     - default, min
+     - fail, 1.35% at 400 us but 4.53% in the period ending at 674 us, as the
+       offset rule predicts for ``gain_shift`` 7
    * - ``top_bal_hold_drop``
      - default, min
      - pass

@@ -36,7 +36,8 @@ task automatic average_currents(int rail, int length, output real average[NUM_PH
 endtask
 
 // Largest deviation of a phase from its weighted share of the rail current, in percent
-function automatic real share_spread(int rail, real average[NUM_PHASES], int weight[NUM_PHASES]);
+function automatic real share_spread(int rail, real average[NUM_PHASES], int weight[NUM_PHASES],
+                                     bit verbose = 1'b1);
   real total = 0.0;
   real weights = 0.0;
   real worst = 0.0;
@@ -53,8 +54,9 @@ function automatic real share_spread(int rail, real average[NUM_PHASES], int wei
     deviation = 100.0 * (average[p] - share) / share;
     if (deviation < 0.0) deviation = -deviation;
     if (deviation > worst) worst = deviation;
-    $display("phase %2d: %7.2f A, share %7.2f A, %6.2f %%, trim %0d", p, average[p], share,
-             100.0 * (average[p] - share) / share, int'(dut.trim_if.trim[p]));
+    if (verbose)
+      $display("phase %2d: %7.2f A, share %7.2f A, %6.2f %%, trim %0d", p, average[p], share,
+               100.0 * (average[p] - share) / share, int'(dut.trim_if.trim[p]));
   end
   return worst;
 endfunction
@@ -65,7 +67,8 @@ endfunction
 // the loop is timed on phase 0, because a new trim can leave one edge where it
 // was while the others move.
 task automatic balance_run(string what, int weight[NUM_PHASES], int knee, int slope,
-                           real temperature, output real spread);
+                           real temperature, output real spread,
+                           input int gain_shift = BAL_GAIN_SHIFT);
   real average[NUM_PHASES];
   longint measure_at;
   rail_used = 2'b01;
@@ -90,7 +93,7 @@ task automatic balance_run(string what, int weight[NUM_PHASES], int knee, int sl
   for (int p = 0; p < NUM_PHASES; p++)
   if (setup[0].phases[p]) wr(phase_reg(p, P_BAL), 32'(weight[p]) | (32'd512 << 16));
   program_derate(knee, slope);
-  program_balance(1'b1, BAL_GAIN_SHIFT, BAL_TRIM_LIMIT);
+  program_balance(1'b1, gain_shift, BAL_TRIM_LIMIT);
   plant.set_load(0, 600.0, 20.0);
   measure_at = reset_end_cycle + longint'(400.0 * CYCLES_PER_US) - longint'(setup[0].period);
   while (ended_cycle() < measure_at) @(posedge clk);
@@ -290,6 +293,41 @@ task automatic test_phm_balance_weight();
   balance_run("balance, one half weight", weight, 2047, 0, 40.0, spread);
 endtask
 `VGV_TEST(phm_balance_weight)
+
+// Gain shift 7, where the proportional term alone holds a phase hit by the
+// on-time step of the voltage loop several amperes from its share. The spread
+// is checked at 400 us and then over every period up to 1 ms, because the
+// trims of a slow integrator swing over about 160 us.
+task automatic test_phm_balance_gain7();
+  int weight[NUM_PHASES] = '{default: 128};
+  real average[NUM_PHASES];
+  real spread;
+  real window;
+  real worst;
+  longint worst_at;
+  longint window_end = reset_end_cycle + longint'(1000.0 * CYCLES_PER_US);
+
+  balance_run("balance, gain shift 7", weight, 2047, 0, 40.0, spread, 7);
+  worst = spread;
+  worst_at = ended_cycle();
+
+  while (ended_cycle() + longint'(setup[0].period) <= window_end) begin
+    average_currents(0, setup[0].period, average);
+    window = share_spread(0, average, weight, 1'b0);
+    if (window > worst) begin
+      worst = window;
+      worst_at = ended_cycle();
+    end
+  end
+
+  $display("balance, gain shift 7: worst phase %.2f %% from its share up to %.1f us, at %.1f us",
+           worst, real'(ended_cycle() - reset_end_cycle) / CYCLES_PER_US,
+           real'(worst_at - reset_end_cycle) / CYCLES_PER_US);
+  if (worst > BAL_SPREAD_BOUND)
+    tb_error($sformatf("balance, gain shift 7: a phase is %.2f %% from its share (bound %.1f %%)",
+                       worst, BAL_SPREAD_BOUND));
+endtask
+`VGV_TEST(phm_balance_gain7)
 
 // Slow ramps over the full range on one rail of 16 phases, then fast ones.
 // The slow ramps rise at most 2 A/us, which the adds follow from one phase.
