@@ -45,6 +45,10 @@ readings of a window and, after the last one, shows the sum shifted right by
 n, rounded toward minus infinity. The next window starts with the following
 reading, so no reading is skipped or counted twice.
 
+The sums are wide enough for 2^15 readings at full scale, so no window wraps
+and every n from 0 to 15 gives the exact result. POUT is the sum of the 28-bit
+products shifted right by n + 4.
+
 A change of a shift field takes effect when the running window ends. The
 first window after reset holds one reading, and the configured window applies
 from the second.
@@ -173,7 +177,15 @@ Verification
 
 The bound checker asserts that every peak is at least its valley, that an
 average lies between the valley and the peak whenever no clear fell inside its
-window, and that the energy count never decreases except at a clear.
+window, that the average shown is the window sum shifted right by n (n + 4 for
+POUT), and that the energy count never decreases except at a clear.
+
+The unit bench ``tlm_avg_unit`` runs the three averagers with the parameters of
+vgv_tlm against a reference model that keeps 64-bit sums. It covers windows at
+every shift from 0 to 11 with shift changes in mid-window and clears, then
+windows at 12 to 15 with the largest and smallest input codes of each reading,
+back to back and with gaps of up to 7 cycles. ``top_host_tlm_cfg`` changes
+TLM_CFG at 40 A on both rails and polls the averages at shifts 2, 10 and 15.
 
 The top-level tests compare the registers with the plant model, which is
 independent of the design:

@@ -10,3 +10,9 @@ TESTS += tlm_energy_unit
 tlm_energy_unit.top := tb_tlm_energy
 tlm_energy_unit.f := dv/unit/tlm/tb_tlm_energy.f
 tlm_energy_unit.builds := default
+
+# WINDOW AVERAGES AT FULL SCALE
+TESTS += tlm_avg_unit
+tlm_avg_unit.top := tb_tlm_avg
+tlm_avg_unit.f := dv/unit/tlm/tb_tlm_avg.f
+tlm_avg_unit.builds := default

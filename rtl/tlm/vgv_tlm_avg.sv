@@ -1,5 +1,7 @@
 // Block average, peak and valley of one telemetry reading.
-module vgv_tlm_avg #(
+module vgv_tlm_avg
+  import vgv_tlm_pkg::*;
+#(
     parameter int unsigned IN_W   = 16,
     parameter int unsigned OUT_W  = 16,
     parameter int unsigned DROP   = 0,    // low bits dropped from every result
@@ -8,10 +10,10 @@ module vgv_tlm_avg #(
     input logic clk,
     input logic rst_n,
 
-    input logic            valid,
-    input logic [IN_W-1:0] value,
-    input logic [     3:0] shift,  // window of 2^shift readings
-    input logic            clear,  // peak and valley
+    input logic               valid,
+    input logic [   IN_W-1:0] value,
+    input logic [SHIFT_W-1:0] shift,  // window of 2^shift readings
+    input logic               clear,  // peak and valley
 
     output logic [OUT_W-1:0] average_q,
     output logic [OUT_W-1:0] peak_q,
@@ -19,8 +21,9 @@ module vgv_tlm_avg #(
 );
 
   localparam int unsigned VAL_W = IN_W + 1;
-  localparam int unsigned ACC_W = VAL_W + 15;
-  localparam int unsigned COUNT_W = 15;
+  localparam int unsigned ACC_W = VAL_W + SHIFT_MAX;  // 2^SHIFT_MAX readings without overflow
+  localparam int unsigned COUNT_W = SHIFT_MAX;
+  localparam int unsigned RIGHT_W = $clog2(SHIFT_MAX + DROP + 1);  // window shift plus DROP
 
   typedef logic signed [VAL_W-1:0] val_t;
   typedef logic signed [ACC_W-1:0] acc_t;
@@ -31,14 +34,15 @@ module vgv_tlm_avg #(
 
   logic [COUNT_W-1:0] count_q;
   logic [COUNT_W-1:0] last_count_q;
-  logic [        3:0] shift_q;  // shift of the running window
-  logic [        3:0] done_shift_q;
+  logic [SHIFT_W-1:0] shift_q;  // shift of the running window
+  logic [SHIFT_W-1:0] done_shift_q;
   acc_t               acc_q;
   acc_t               total_q;
   logic               done_q;
   val_t               high_q;
   val_t               low_q;
   logic               empty_q;  // no reading since reset or clear
+  logic [RIGHT_W-1:0] right;
   logic [  OUT_W-1:0] average;
 
   assign reading = SIGNED ? val_t'($signed(value)) : val_t'({1'b0, value});
@@ -76,7 +80,10 @@ module vgv_tlm_avg #(
   end
 
   // AVERAGE
-  assign average = OUT_W'(total_q >>> (done_shift_q + 4'(DROP)));
+  // The window shift and DROP are added at RIGHT_W bits, because for Pout they reach 19
+  // and a sum at the width of the shift field would wrap.
+  assign right   = RIGHT_W'(done_shift_q) + RIGHT_W'(DROP);
+  assign average = OUT_W'(total_q >>> right);
 
   always_ff @(posedge clk) begin
     if (!rst_n) average_q <= '0;

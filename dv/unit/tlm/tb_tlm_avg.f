@@ -1,0 +1,2 @@
+dv/tb/vgv_tb_pkg.sv
+dv/unit/tlm/tb_tlm_avg.sv

@@ -122,7 +122,7 @@ unless the known issues say otherwise:
   `top_pgood_fault`).
 - Telemetry: averaged Vout, Iout and Pout with programmable windows, peaks,
   valleys and a saturating energy count (`top_tlm_average`, `top_tlm_peak`,
-  `top_tlm_energy`, `tlm_energy_unit`).
+  `top_tlm_energy`, `top_host_tlm_cfg`, `tlm_avg_unit`, `tlm_energy_unit`).
 - Both rails in closed loop against the plant model through load steps, VID
   steps and reversals with the load line, lost and coincident samples, period
   changes, reset in mid-traffic and random traffic (`top_closed_loop`,
@@ -277,13 +277,6 @@ and two known cover-point misses reported.
 Failing tests, listed in `dv/known_failures.txt` and reported by `make test`
 without failing it:
 
-- `top_host_tlm_cfg` (both builds): with the rails at 40 A (about 32 W) the
-  Pout average of a window of 2^12 products lies outside its peak and valley,
-  and the bound checker of the average stops the run at the end of the first
-  such window. Read over APB with the assertions off, POUT at shifts 12 and 15
-  is wrong by orders of magnitude, while VOUT, IOUT and Pout at shifts 2 and 10
-  read right. The test was written after the random serial traffic tripped the
-  same check with random TLM_CFG writes.
 
 Missed targets:
 
