@@ -356,3 +356,57 @@ the known issues of the README.
        test now places its glitches there as well.
      - ``top_host_fvid_filter`` (16 ns halves at 40% and 60% duty, on the clock,
        on data and on both, 0.1 and 0.35 ns from either edge).
+
+Review of the integrator hold, the light-load wait and the cut-pulse sample
+--------------------------------------------------------------------------
+
+Three later changes were reviewed in the same way after they were merged: the
+integrator hold that the reference unit drives, with the regulate preload of
+the target less the droop and the frozen frames that take a start preload; the
+wait of the regulate preload for a table without light load, with the KEEP
+preload dropped in a transient event; and the current sample of a pulse cut by
+its stage flag. The cut-pulse sample gave no finding. The findings below are
+open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 32 30 24
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-29
+     - medium
+     - A restart ends soft start at 0.8 V with light load still applied, and
+       a target of 1.0 V is written in the wait for the table without light
+       load, which lasts up to one period. The late request preloads the duty
+       of 1.0 V while the reference, at the reset slew of 10 mV/us, is still
+       about 180 mV below it. Its hold counts only writes after the request,
+       so it keeps the integrator for the full 12.8 us. With the PD path
+       alone (loop gain about 3) the output heads for a quarter of that
+       offset, about 45 mV above the reference and past the unload level, and
+       the error stays out of the 4 mV band for the whole hold.
+     - A late request takes M from the DAC code of its cycle (the reference
+       less the droop), and a target write between the regulate entry and the
+       late request gives no hold, as a write in the cycle of the request does.
+     - ``ref_smoke`` (a register and a fast-VID write in the wait, the late
+       preload and the hold against the model) and a top-level restart with
+       light load applied and a write in the wait. No test yet.
+   * - DR-30
+     - low
+     - A KEEP request is dropped only in a cycle with ``active`` high. When
+       the full-count table of an insertion from light load or a shed count is
+       applied at a wrap in the last cycle x - 1 of the event, or in the
+       cycles before the first sample after it (x to x + 6 after an exit by
+       the band), the KEEP request of the cycle after the ack is latched. The
+       first frame after the event then runs as KEEP instead of the handback,
+       which moves the PD part of the event into the integrator and seeds the
+       PD history from one sample, the case the KEEP rule was meant to remove.
+       At P = 640 this window is about 1% of such events.
+     - A KEEP request is also ignored, and a pending one cleared, from the end
+       of an event until the first frame after it has started, so that frame
+       is always the handback.
+     - ``comp_unit`` (KEEP requests in every cycle from the last cycle of an
+       event to the first frame after it, against the model). No test yet.
