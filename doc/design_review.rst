@@ -358,15 +358,20 @@ the known issues of the README.
        on data and on both, 0.1 and 0.35 ns from either edge).
 
 Review of the integrator hold, the light-load wait and the cut-pulse sample
---------------------------------------------------------------------------
+---------------------------------------------------------------------------
 
-Three later changes were reviewed in the same way after they were merged: the
-integrator hold that the reference unit drives, with the regulate preload of
-the target less the droop and the frozen frames that take a start preload; the
-wait of the regulate preload for a table without light load, with the KEEP
-preload dropped in a transient event; and the current sample of a pulse cut by
-its stage flag. The cut-pulse sample gave no finding. The findings below are
-open.
+Three later changes were reviewed in the same way after they were merged:
+
+- the integrator hold that the reference unit drives, with the regulate
+  preload of the target less the droop and the frozen frames that take a
+  start preload,
+- the wait of the regulate preload for a table without light load, and the
+  KEEP preload dropped in a transient event,
+- the current sample of a pulse cut by its stage flag.
+
+The cut-pulse sample gave no finding. DR-31 was found while the light-load
+wait was checked, and it does not depend on the changes. The findings below
+are open.
 
 .. list-table::
    :header-rows: 1
@@ -410,3 +415,24 @@ open.
        is always the handback.
      - ``comp_unit`` (KEEP requests in every cycle from the last cycle of an
        event to the first frame after it, against the model). No test yet.
+   * - DR-31
+     - medium
+     - The wait for a table without light load keeps the forced-CCM duty
+       out of diode emulation only at a restart. A light-load entry gets a
+       KEEP preload, which keeps that duty, and it then pumps the output up
+       in the same way. With eight
+       phases at 2 A, ``light_en`` set, ``auto_en`` 0, the reset light levels
+       and dwell, a matched ``de_ratio`` and the eight-phase set, the output
+       rose to 54 mV above the DAC code within 15 us of the light-load apply,
+       42 us after regulate entry. The charge current of about 30 A then
+       passed the exit level, forced CCM took the output to 80 mV below the
+       DAC code, and power good fell 32 us after the apply. The same start with
+       ``light_en`` clear stays within 32 mV above and 4 mV below.
+     - Open. A light-load entry must preload a duty that diode emulation can
+       hold instead of the forced-CCM duty. A DUTY preload of 0 with the
+       integrator free is the simplest candidate, to be checked on the bench
+       plant at 0, 2 and 10 A.
+     - A top-level test of light-load entry with eight phases at 0, 2 and
+       10 A that bounds the output against the DAC code and requires power
+       good to stay high. No test yet. ``top_phm_light`` enters light load at
+       one phase and checks no voltage at the entry.
