@@ -20,3 +20,8 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION    = 45
 export PLACE_DENSITY       = 0.55
+
+# The flow repairs hold at the WC corner, where hold is easiest to meet, and
+# left -1.1 ps at BC on vgv_phm. A margin of 20 ps makes the repair cover the
+# BC corner, whose hold paths run about 20 ps faster.
+export HOLD_SLACK_MARGIN   = 20
