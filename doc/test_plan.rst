@@ -195,8 +195,9 @@ Tests
        PWM_DEAD commits of both dead times, up and down, in small and large
        steps, placed at random points of the period, in a wrap cycle, in the
        last cycle that still takes a wrap and the first that misses it, and a
-       few cycles after a leading edge. Rail 0 runs at 160 cycles and rail 1 at
-       643. Every turn-on at the pins is judged against the dead time in force
+       few cycles after a leading edge. Each rail takes these five placements
+       in a new random order in every five of its commits. Rail 0 runs at 160
+       cycles and rail 1 at 643. Every turn-on at the pins is judged against the dead time in force
        (see "Dead-time commits" below), the error samples stay in the power-good
        band, power good stays high, and the telemetry averages stay within
        "Telemetry tolerances". ``+seed`` moves the commits.

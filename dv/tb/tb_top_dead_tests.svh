@@ -192,8 +192,27 @@ longint dead_kinds[NUM_RAILS][5];  // commits by placement, as named below
 string dead_kind_names[5] = '{"random", "at a wrap", "last for its wrap", "first for the next wrap",
                               "after a leading edge"};
 
+// Each rail takes the five placements in a new random order every five commits,
+// so every placement is hit however the draws fall.
+int dead_order[NUM_RAILS][5];
+int dead_order_next[NUM_RAILS];
+
+function automatic int dead_placement(int rail);
+  int kind;
+  if (dead_order_next[rail] == 0)
+    for (int k = 4; k > 0; k--) begin
+      automatic int pick = dead_random(0, k);
+      automatic int kept = dead_order[rail][k];
+      dead_order[rail][k] = dead_order[rail][pick];
+      dead_order[rail][pick] = kept;
+    end
+  kind = dead_order[rail][dead_order_next[rail]];
+  dead_order_next[rail] = (dead_order_next[rail] + 1) % 5;
+  return kind;
+endfunction
+
 task automatic dead_commit_one(int rail);
-  int kind = dead_random(0, 4);
+  int kind = dead_placement(rail);
   int period = setup[rail].period;
   int rise = dead_next(setup[rail].dead_rise, dead_rise_largest(rail));
   int fall = dead_next(setup[rail].dead_fall, 223);
@@ -294,6 +313,8 @@ task automatic test_dead_commit();
   setup[1].dead_fall = 80;
   request_every_pulse = 1'b1;
   foreach (dead_kinds[r, k]) dead_kinds[r][k] = 0;
+  foreach (dead_order[r, k]) dead_order[r][k] = k;
+  foreach (dead_order_next[r]) dead_order_next[r] = 0;
   for (int r = 0; r < NUM_RAILS; r++) begin
     dead_turn_ons[r] = 0;
     dead_exact[r] = 0;
