@@ -777,12 +777,35 @@ The order and spacing check pauses for one period after w, because a new
 ``dead_rise`` moves every high-side turn-on of the rail.
 
 A step of d fine steps in ``dead_rise`` moves the mean switch-node voltage by
-Vin d / (32 P). We keep a step of ``dead_rise`` to P / 5 fine steps (32 at 160
-cycles, 128 at 643), which is about 75 mV at 12 V, so that the loop can hold the
-error samples inside the 50 mV power-good band. ``dead_fall`` steps go up to
-223. Every error sample must stay inside the band, except in the 20 us after the
-load step, and 10 us windows after each group of commits must lie within 5 mV of
-the DAC code.
+up to Vin d / (32 P). It moves it by that much when the phase current is
+positive at the leading edge, because the low-side diode then holds the node low
+through the dead time. When the current is negative there, the high-side diode
+takes the node to Vin and the step has almost no effect. We keep a step of
+``dead_rise`` to P / 5 fine steps (32 at 160 cycles, 128 at 643), which is about
+75 mV at 12 V, so that the loop can hold the error samples inside the 50 mV
+power-good band. ``dead_fall`` steps go up to 223. They do not move the mean
+voltage while the current is positive at the trailing edge. Every error sample
+must stay inside the band, except in the 20 us after the load step.
+
+Each group of commits ends with a 10 us window in which the output must lie
+within 5 mV of the DAC code. The window opens 60 us after the last commit of the
+group, because the loop answers a dead-time step slowly. The output capacitor
+and the default coefficients put the response near the LC resonance, so the
+output error after a step of the switch-node voltage peaks at 0.17 of the step
+about 9 us later and rings at about 25 kHz. From 60 us after the step its total
+variation is 0.0045 of the step, at P = 160 and at 643 with eight phases
+(``python3 dv/model/loop_margin.py 20 32000 -31899 63992 0 --counts 8
+--periods 160 643 --settle 60``, the averaged loop of the compensator note
+stepped every clock). ``dead_rise`` stays between 32 and 255, so the mean
+switch-node voltage moves within a range of 223 Vin / (32 P), which is 0.52 V
+at P = 160. Whatever the order and size of the steps, the output 60 us after
+the last one is therefore within 0.52 * 0.0045 = 2.4 mV of its settled value,
+and 2.6 mV of the band are left for the ripple. A window that opens sooner sees
+the response itself. In the first runs the window opened 3 us after the last
+commit. On rail 0 of the reduced build, after steps of -22, +1 and -25 fine
+steps within 7 us, it saw the first peak of the ring (0.8206 V). The averaged
+loop, driven by the same commits, gives 0.8205 V there and the following trough
+within 0.1 mV.
 
 Transient engine, phase manager and balance
 -------------------------------------------

@@ -48,6 +48,53 @@ def margin(coefficients, phases, period):
     return freq[k], phase[k] + 180.0
 
 
+# Output error after a 1 V step of the mean switch-node voltage, stepped every
+# clock in the averaged plant, with the duty held from each sample and applied
+# after the same delay as in plant(). Returns the error in volts per cycle.
+def disturbance_step(coefficients, phases, period, microseconds=200.0):
+    ki, b0, b1, a1, a2 = coefficients
+    ki, b0, b1 = (c * 2.0**-24 * 1000.0 for c in (ki, b0, b1))
+    a1, a2 = (c * 2.0**-16 for c in (a1, a2))
+    inductance = INDUCTANCE / phases
+    resistance = DCR / phases
+    clock_s = 1.0 / CLOCK_HZ
+    delay = round(LATENCY_CYCLES + SAMPLE_S / 2 / clock_s + VOUT / VIN * period)
+    current = 0.0
+    cap_volts = 0.0
+    integral = 0.0
+    last_error = 0.0
+    last_w = 0.0
+    older_w = 0.0
+    held = 0.0
+    duty = [0.0] * (delay + 1)
+    errors = []
+    for cycle in range(int(microseconds * 1e-6 * CLOCK_HZ)):
+        out = cap_volts + ESR * current
+        if cycle % round(SAMPLE_S / clock_s) == 0:
+            integral += ki * -out
+            w = b0 * -out + b1 * last_error + a1 * last_w + a2 * older_w
+            last_error, older_w, last_w = -out, last_w, w
+            held = integral + w
+        duty.append(held)
+        node = VIN * duty.pop(0) + 1.0
+        current += (node - out - current * resistance) / inductance * clock_s
+        cap_volts += current / CAPACITANCE * clock_s
+        errors.append(out)
+    return np.array(errors)
+
+
+def settle(coefficients, phases, period, times_us):
+    errors = disturbance_step(coefficients, phases, period)
+    peak = int(np.argmax(np.abs(errors)))
+    print(f"P {period} N {phases}: peak {errors[peak]:.4f} of the step at "
+          f"{peak / CLOCK_HZ * 1e6:.1f} us")
+    variation = np.cumsum(np.abs(np.diff(errors))[::-1])[::-1]
+    for after in times_us:
+        cycle = int(after * 1e-6 * CLOCK_HZ)
+        print(f"P {period} N {phases}: from {after:.0f} us, largest {np.max(np.abs(errors[cycle:])):.4f}"
+              f" and total variation {variation[cycle]:.4f} of the step")
+
+
 # Same rule as range_coefficients() of the top testbench
 def range_set(high):
     resonance = 1 / (2 * np.pi * np.sqrt(INDUCTANCE * CAPACITANCE / high))
@@ -104,6 +151,8 @@ def main():
     parser.add_argument("--periods", nargs="+", type=int, default=[640, 1067])
     parser.add_argument("--bound", type=float, default=None,
                         help="fail below this margin in degrees")
+    parser.add_argument("--settle", nargs="+", type=float, metavar="US",
+                        help="print the response to a switch-node step from these times on")
     args = parser.parse_args()
     high = 8
     if args.range:
@@ -116,6 +165,12 @@ def main():
     else:
         parser.error("give five coefficients, --range or --sets")
     counts = args.counts or list(range(1, high + 1))
+    if args.settle:
+        for coefficients in sets:
+            for period in args.periods:
+                for phases in counts:
+                    settle(coefficients, phases, period, args.settle)
+        return
     failed = 0
     for coefficients in sets:
         worst = lowest_margin(coefficients, counts, args.periods)

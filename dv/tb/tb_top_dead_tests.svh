@@ -173,6 +173,10 @@ function automatic int dead_next(int value, int largest);
   return next;
 endfunction
 
+// The loop answers a dead_rise step with a ring of about 40 us, so the 5 mV
+// window opens this long after the last commit of a group.
+localparam real DEAD_SETTLE_US = 60.0;
+
 // Largest step of dead_rise for a rail. A step of d fine steps moves the mean
 // switch-node voltage by Vin d / (32 P), so the limit of P / 5 keeps that near
 // 75 mV, which the loop holds inside the power-good band.
@@ -338,6 +342,7 @@ task automatic test_dead_commit();
 
   // commits at the base load
   dead_commits(24);
+  run_us(DEAD_SETTLE_US);
   check_regulation(rail_used, 10.0, 5.0, "after the first commits");
   for (int r = 0; r < NUM_RAILS; r++) if (rail_used[r]) check_averages(r, 4, 1, 4, "first commits");
 
@@ -348,6 +353,7 @@ task automatic test_dead_commit();
   run_us(20.0);
   dead_band_on = 1'b1;
   dead_commits(24);
+  run_us(DEAD_SETTLE_US);
   check_regulation(rail_used, 10.0, 5.0, "after the load step");
   for (int r = 0; r < NUM_RAILS; r++) if (rail_used[r]) check_averages(r, 4, 1, 4, "after the step");
   dead_watch = 1'b0;
