@@ -1089,6 +1089,16 @@ A phase reading differs from the period average of the phase current by:
   rise the current equals its period average, so the error is the offset times
   the on-time slope (Vin - Vout - I R) / L, about 0.012 A per fine step on the
   bench plant (0.19 A for 16 fine steps).
+- Negative valley. The high interval at the stage begins ``dead_rise`` after the
+  low side turns off at the leading edge. A phase current that is negative
+  there flows through the high-side diode, so the switch node is at Vin and the
+  current rises from the low-side turn-off. The rise is then ``dead_rise``
+  longer than the high interval, and the sample lies ``dead_rise`` / 2 after
+  its centre. The reading is high by up to the slope times ``dead_rise`` / 2
+  (0.73 A per phase at 134 fine steps). A current that reaches zero inside the
+  dead time, or a zero current held there, gives less. The bench adds this term
+  to the high bound of every phase whose plant current fell to zero or below in
+  the plant window, with the largest ``dead_rise`` in force in that window.
 
 We neglect the bend of the current by the DCR (L/R is 500 us against a 2 us
 period). The bench relies on the plant stepping before the ADC model converts

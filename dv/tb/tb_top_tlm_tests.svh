@@ -15,6 +15,8 @@ real tlm_i_high[NUM_RAILS];
 real tlm_joules[NUM_RAILS];
 real tlm_phase_sum[NUM_PHASES];
 real tlm_phase_high[NUM_PHASES];
+real tlm_phase_low[NUM_PHASES];
+int tlm_rise_high[NUM_PHASES];  // largest dead_rise in force, fine steps
 real tlm_sample_low[NUM_RAILS][$];  // output at each error sample, lowest and highest
 real tlm_sample_high[NUM_RAILS][$];  // of the cycles the converter may have taken it in
 
@@ -39,6 +41,8 @@ function automatic void tlm_restart(int rail);
   if (plant.rail_of[p] == rail) begin
     tlm_phase_sum[p]  = 0.0;
     tlm_phase_high[p] = -1.0e9;
+    tlm_phase_low[p] = 1.0e9;
+    tlm_rise_high[p] = dead_rise[p];
     port_amps_sum[p] = 0.0;
     port_amps_count[p] = 0;
   end
@@ -84,6 +88,8 @@ always @(posedge clk) begin
   for (int p = 0; p < NUM_PHASES; p++) begin
     tlm_phase_sum[p] += plant.phase_current[p];
     if (plant.phase_current[p] > tlm_phase_high[p]) tlm_phase_high[p] = plant.phase_current[p];
+    if (plant.phase_current[p] < tlm_phase_low[p]) tlm_phase_low[p] = plant.phase_current[p];
+    if (dead_rise[p] > tlm_rise_high[p]) tlm_rise_high[p] = dead_rise[p];
     if (history_cycles % BLOCK == 0) block_amps[p][block] = 0.0;
     block_amps[p][block] += plant.phase_current[p];
   end
@@ -150,8 +156,12 @@ function automatic span_t phase_reading(int phase, real amps, real volts);
   real late = (rail_used[0] && rail_used[1]) ? 32.0 : 0.0;
   real delay = real'(plant.stage_delay[phase]);
   real fixed = amps * (scale - 1.0) + offset;
+
+  // A current that is not positive at the leading edge starts to rise when the low side
+  // turns off, up to dead_rise before the high interval whose centre is sampled.
+  real rise_early = (tlm_phase_low[phase] <= 0.0) ? real'(tlm_rise_high[phase]) : 0.0;
   error.low  = fixed - 0.5 * gain - IOUT_LSB - slope * (16.0 + delay);
-  error.high = fixed + 0.5 * gain + slope * (16.0 - delay + late);
+  error.high = fixed + 0.5 * gain + slope * (16.0 - delay + late + 0.5 * rise_early);
   return error;
 endfunction
 
