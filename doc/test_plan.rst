@@ -793,14 +793,14 @@ group, because the loop answers a dead-time step slowly. The output capacitor
 and the default coefficients put the response near the LC resonance, so the
 output error after a step of the switch-node voltage peaks at 0.17 of the step
 about 9 us later and rings at about 25 kHz. From 60 us after the step its total
-variation is 0.0045 of the step, at P = 160 and at 643 with eight phases
+variation is at most 0.0045 of the step, at P = 160 and at 643 with eight phases
 (``python3 dv/model/loop_margin.py 20 32000 -31899 63992 0 --counts 8
 --periods 160 643 --settle 60``, the averaged loop of the compensator note
 stepped every clock). ``dead_rise`` stays between 32 and 255, so the mean
 switch-node voltage moves within a range of 223 Vin / (32 P), which is 0.52 V
 at P = 160. Whatever the order and size of the steps, the output 60 us after
 the last one is therefore within 0.52 * 0.0045 = 2.4 mV of its settled value,
-and 2.6 mV of the band are left for the ripple. A window that opens sooner sees
+which leaves 2.6 mV of the window for the ripple. A window that opens sooner sees
 the response itself. In the first runs the window opened 3 us after the last
 commit. On rail 0 of the reduced build, after steps of -22, +1 and -25 fine
 steps within 7 us, it saw the first peak of the ring (0.8206 V). The averaged
