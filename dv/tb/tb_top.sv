@@ -878,6 +878,7 @@ module tb_top
   `include "tb_top_pgood_tests.svh"
   `include "tb_top_dead_tests.svh"
   `include "tb_top_findings_tests.svh"
+  `include "tb_top_light_tests.svh"
 
   initial begin
     for (int r = 0; r < NUM_RAILS; r++) begin
