@@ -458,6 +458,52 @@ Tests
        bump. The step must
        give exactly one insertion and no unload, and the rail must regulate
        within 8 mV 60 us later (design review DR-24).
+   * - ``top_light_restart``
+     - default
+     - Rail 0 alone in automatic mode with the range set, ``n_min`` 1, light
+       load on (``de_ratio`` matched, entry 3 A, exit 15 A), ``ss_slew`` 50 and
+       latch-off, restarted twice at 6 A. A full-scale over-voltage sample stops
+       the rail about 8 cycles after a wrap, and a fault clear 40 cycles after
+       that wrap restarts it. Leaving regulate ends light load at once and the new
+       table applies at the next wrap, so soft start must end inside that
+       period. The first restart runs from forced CCM at one phase as a
+       control. Before the second the rail enters light load at 2 A and stays
+       in it at 6 A, inside the hysteresis. The first PHM_STAT read that begins
+       in regulate must show the light flag of each case (checked), and where
+       the reference ramps, it must reach the boot target in the cycle of the
+       regulate entry. ``rail.start`` must pulse 19
+       cycles after the regulate decision and ``hold`` must rise in the cycle
+       after it. The decision is the last cycle of soft start in the control
+       and the cycle after the apply in the second case (the reference note,
+       "Start preload" and "Integrator hold after soft start"). The edge
+       checker follows both restarts, with the KEEP preload of every apply in
+       regulate. The output must meet the bounds of "Restart under load": the
+       sag bound interpolated at 6 A (13 mV) from run until 40 us after
+       regulate, 6 mV of the DAC code from 20 to 30 us, and power good within
+       20 us of regulate entry, held to the end. The note states them for
+       eight phases, ``ss_slew`` 20, a 3.2 us hiccup and light load off. At
+       20 mV/us the last 8 mV of soft start take 6.4 us, and a load step past
+       the exit level sags the output by more than soft start can make up in
+       one period, so the exit comes from the restart itself. The reduced build
+       has no light load.
+   * - ``top_light_keep_event``
+     - default
+     - Rail 0 alone in automatic mode with the range set, ``n_min`` 3, balance
+       off and the engine armed, at 20 A on three phases. The load steps to
+       270 A 40 cycles before a wrap, so the insertion begins about 33 cycles
+       before it, the phase manager asks for every member and the table applies
+       at that wrap. Its KEEP request must fall inside the event (checked
+       against the entry and exit of the transient monitor) and must be
+       ignored (the compensator note, "Preload"), so the edge checker follows
+       the handback with no preload and every edge register must match. A
+       control repeats the step at full count. Each step must give exactly one
+       insertion, no edge register may reach max on after the settle limit of
+       4 x MAX_TIME cycles, and the output must stay within 6 mV of the DAC
+       code from 27 us after the exit, checked over 60 us. The notes give no
+       settle time. We take the settle limit of the transient note (8 us) and
+       one and a half time constants of the integral corner (19 us), which the
+       compensator note places at 0.63 times the resonance at eight phases
+       (12.7 kHz). The reduced build has no engine.
    * - ``top_prot_during``
      - both
      - Stage flags during load steps, a transient event, a phase add and a bank
