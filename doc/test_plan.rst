@@ -488,8 +488,11 @@ Tests
        has no light load.
    * - ``top_light_keep_event``
      - default
-     - Rail 0 alone in automatic mode with the range set, ``n_min`` 3, balance
-       off and the engine armed, at 20 A on three phases. The load steps to
+     - Rail 0 alone in automatic mode with the range set, ``n_min`` 3 and the
+       engine armed, at 20 A on three phases. The balance stays off, because
+       the edge checker needs equal trims, so the phases that ran before the
+       add keep their surplus and OCP is set to 100 A per phase as in the
+       balance runs. The load steps to
        270 A 40 cycles before a wrap, so the insertion begins about 33 cycles
        before it, the phase manager asks for every member and the table applies
        at that wrap. Its KEEP request must fall inside the event (checked

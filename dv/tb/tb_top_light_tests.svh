@@ -473,6 +473,10 @@ endtask
 task automatic test_light_keep_event();
   rail_used = 2'b01;
   coefficients = range_coefficients(0, 8);
+  // The three phases that ran before the add keep their surplus with the
+  // balance off, which the edge checker needs, so OCP is set as in the
+  // balance runs. The level is not what is tested.
+  use_balance_ocp(0);
   atr_settings[0] = default_atr_setup();
   bring_up();
   order_enable[0] = 1'b1;
