@@ -294,28 +294,35 @@ Missed targets:
 
 Weaknesses:
 
-- Open findings of the design review of the later changes:
-  - A pulse cut by its stage flag is now sampled 2 cycles after the turn-off, so
-    averaged and total OCP see a rail whose every pulse is cut. The unit tests
-    cover it, but no top-level test runs a soft start into a short with
-    `CBC_COUNT` 0 yet (DR-22).
-  - A dead-time commit between the trigger and the turn-on of a short pulse with
-    a long dead time moves the centre after the sample has been requested, and
-    the sample-position check leaves such a pulse out. A commit later in a pulse
-    keeps its trigger on the centre, but no top-level test commits a dead time
-    while the rail runs (DR-26).
 - The integrator hold after soft start ends on a settled error only after 64
   samples in a row within 4 mV. A load whose missing share drives the error
-  through that band in less than 1.6 us keeps the full 12.8 us hold, and no
-  top-level test yet covers the load-line, fast-VID, 20 A near-target or
-  transient-event cases of DR-19, DR-20 and DR-24.
-- A restart within about one period of leaving light load ends soft start with
-  the light table still applied, and its regulate preload and hold wait until
-  the phase manager replaces that table. `ref_smoke` covers the rule, but no
-  top-level test restarts a rail that close to light load.
-- A phase-manager KEEP preload that meets a transient event is dropped, and the
-  handback stands in for it. `comp_unit` covers the rule, and no top-level test
-  checks the on-times of a rail whose count changes inside an event.
+  through that band in less than 1.6 us keeps the full 12.8 us hold.
+  `top_findings_near_target`, `top_findings_cut_short`,
+  `top_findings_atr_regulate`, `top_light_restart` and `top_light_keep_event`
+  cover DR-20, DR-22, DR-24 and the light-flag and KEEP rules at the top level.
+  A start more than 16 codes above its boot target waits for the sag request.
+- A pulse that spans a dead-time commit is rare in `top_dead_commit`, and its
+  exact turn-on check assumes forced CCM. A rise in dead time of more than 34
+  fine steps can end a pulse before its compare, and that pulse is not sampled.
+  Long ADC waits of a cut pulse read a decayed current.
+- The default eight-phase coefficient set peaks at about 1.38 near 34 kHz in
+  closed loop on the bench plant, so a step leaves a ring of about 40 us.
+  `loop_margin` reports the margin at the highest crossover only and does not
+  show that peak. The loop has no feed-forward of a reference move, and the load
+  line counts the charge current of a fast ramp as load.
+- In `top_dead_commit` the error samples came within 43 to 48 mV of the 50 mV
+  band at P = 160 on the seeds run (1 to 10 in the reduced build, 1 to 4 in the
+  default build), because steps of one sign within about 9 us add up. Another
+  seed can leave the band.
+- On one phase in light load the bench plant sits up to about 12 mV from the
+  DAC code at 2 and 6 A. The notes give no band for light load.
+- `top_host_serial_random` leaves TLM_CFG out of its random writes, checks the
+  released SDA from about 80 cycles after a hang starts rather than at the
+  timeout cycle, and its slew monitor allows the largest step of a rail from a
+  fast target.
+- The review-finding tests read the run and state flags of the rail interface
+  by hierarchical name, and `top_findings_cut_short` models the short by
+  presetting the phase currents of the plant.
 - The exponential end of soft start (SS_TAPER 8) adds about 18 us to a soft start
   at 20 mV/us, and the last 8 mV run at 1/16 of the slew rate.
 - A phase added by the phase manager starts from zero current and takes its share
