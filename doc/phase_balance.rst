@@ -623,6 +623,26 @@ at 400 us from 0.62% to 1.13%. The rate therefore stays at 2^-8.
      - 2.64%
      - 4.51%, at 568 us
 
+An on-time carry in the modulator does not lift it either. We tried one that
+fed each phase's offset from the rail mean in one period back into its next
+pulse with the opposite sign, clamped to ``trim_limit`` and cleared during
+transient events. It took the worst period of ``top_phm_balance_gain7`` to
+2.32% (0.81% at 400 us) in both builds. The carry also answers the loop's own
+on-time changes within a period, though, and then acts as a delayed and
+inverted copy of them:
+
+- ``top_phm_range16`` left the 8 mV regulation band at 16 phases (0.7913 to
+  0.8125 V) in both builds,
+- the reduced build of ``top_phm_fast_ramp`` raised ``alert_oe`` in its
+  3 us ramps with ``trim_limit`` 960, although the test injects no fault,
+- ``top_bal_hold_drop`` saw the edges move across a transient event, because
+  the event cleared the carries.
+
+The modulator therefore has no carry, and the offset rule stands. A carry that
+removes only the slow offset pattern would have to filter the deviations over
+several periods so that it stays out of the loop's bandwidth, and we have not
+tried that.
+
 Checks and figures
 ~~~~~~~~~~~~~~~~~~
 

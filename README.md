@@ -277,6 +277,13 @@ and two known cover-point misses reported.
 Failing tests, listed in `dv/known_failures.txt` and reported by `make test`
 without failing it:
 
+- `top_phm_balance_gain7` (both builds): at GAIN_SHIFT 7 the worst period
+  from 400 us to 1 ms is 4.53% from the share against the 4% bound, while the
+  spread at 400 us is 1.35%. An error that toggles by one LSB in step with the
+  ripple moves the on-time of some phases by 39 fine steps, which the
+  proportional term alone must hold, so the phase balance note bounds the gain
+  shift at 5 on the bench plant. A faster integral and an on-time carry in the
+  modulator were tried and are described in the note.
 
 Missed targets:
 
