@@ -669,6 +669,11 @@ task automatic test_bal_hold_drop();
   edges.forget(0);
   rail_timed[0] = 1'b0;
   strict_changes = 1'b0;
+
+  // The window of the last timed sample counted its edges against the mask of
+  // eight, so it must close before the loop mask grows to twelve.
+  cycles(16);
+
   setup[0].n_max = 12;
   update_checker_settings();
   wr(rail_reg(0, R_PHM_CTRL), (32'd12 << 8) | (32'd1 << 16) | (32'd16 << 24));

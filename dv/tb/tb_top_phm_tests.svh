@@ -581,6 +581,10 @@ task automatic balance_case(string what, real temperature, int low_weight_phase)
   rail_timed[0] = 1'b0;
   strict_changes = 1'b0;
 
+  // The window of the last timed sample counted its edges against the mask of
+  // eight, so it must close before the loop mask grows to twelve.
+  cycles(16);
+
   // twelve of the thirteen members; a count change after bring-up preloads
   // the compensator, which the edge checker no longer follows here
   setup[0].n_max = 12;
