@@ -688,10 +688,10 @@ meet the offset rule on the bench plant.
      - pass, with trims over the whole 12-bit range
    * - ``top_bal_target``, ``top_bal_derate``
      - default, min
-     - pass, worst phase 1.29% from its share at 400 us (bound 4%)
+     - pass, worst phase 0.90% from its share at 400 us (bound 4%)
    * - ``top_bal_weight``
      - default, min
-     - pass, 0.82%
+     - pass, 1.17%
    * - ``top_phm_balance``
      - default, min
      - pass, 0.62%
@@ -703,7 +703,7 @@ meet the offset rule on the bench plant.
      - pass, 0.94%
    * - ``top_phm_balance_gain7``
      - default, min
-     - fail, 1.35% at 400 us but 4.53% in the period ending at 674 us, as the
+     - fail, 1.74% at 400 us but 4.26% in the period ending at 668 us, as the
        offset rule predicts for ``gain_shift`` 7
    * - ``top_bal_hold_drop``
      - default, min

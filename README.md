@@ -232,7 +232,7 @@ in both builds.
 | Linear loop, sample to edge register, both rails active | at most 6 cycles | 5 cycles (4 without a coincident sample) | `make test` (`top_*`) |
 | Transient engine, sample to all phases high or blanked | at most 4 cycles plus min off and dead time | 4 cycles | `make test-top_atr_bank_swap`, `top_atr_lost_sample`, `top_atr_unload_low` |
 | Protection, fault pin or over-voltage sample to safe state | at most 3 cycles | 3 cycles | `make test-top_prot_stage_each`, `top_prot_ovp`, `top_prot_short`, `top_cbc_force_cut` |
-| Current balance, 12 phases at 600 A, DCR spread 10% | within 4% of the mean after 400 us | 1.05% | `make test-top_bal_target` |
+| Current balance, 12 phases at 600 A, DCR spread 10% | within 4% of the mean after 400 us | 0.90% | `make test-top_bal_target` |
 | Compensator against the floating-point model | at most 2 LSB | 0.5 LSB over 71,116 on-times | `make test-comp_float` |
 | Line coverage of the RTL, both builds merged | at least 90% | 99.7% | `make coverage` |
 | Branch coverage of the RTL, both builds merged | at least 90% | 98.2% | `make coverage` |
@@ -278,8 +278,8 @@ Failing tests, listed in `dv/known_failures.txt` and reported by `make test`
 without failing it:
 
 - `top_phm_balance_gain7` (both builds): at GAIN_SHIFT 7 the worst period
-  from 400 us to 1 ms is 4.53% from the share against the 4% bound, while the
-  spread at 400 us is 1.35%. An error that toggles by one LSB in step with the
+  from 400 us to 1 ms is 4.26% from the share against the 4% bound, while the
+  spread at 400 us is 1.74%. An error that toggles by one LSB in step with the
   ripple moves the on-time of some phases by 39 fine steps, which the
   proportional term alone must hold, so the phase balance note bounds the gain
   shift at 5 on the bench plant. A faster integral and an on-time carry in the
