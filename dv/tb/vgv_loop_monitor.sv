@@ -30,6 +30,7 @@ module vgv_loop_monitor
   int age[NUM_RAILS];
   int first_change[NUM_RAILS];
   phase_mask_t changed[NUM_RAILS];
+  phase_mask_t mask[NUM_RAILS];  // phases of the rail when its sample opened
   time_t previous[NUM_PHASES];
 
   initial begin
@@ -51,10 +52,10 @@ module vgv_loop_monitor
     else begin
       timed[rail]++;
       histogram[first_change[rail]]++;
-      if (changed[rail] != rail_mask[rail]) begin
+      if (changed[rail] != mask[rail]) begin
         split_updates++;
         tb_error($sformatf(
-                 "rail %0d sample updated phases %04x of %04x", rail, changed[rail], rail_mask[rail]
+                 "rail %0d sample updated phases %04x of %04x", rail, changed[rail], mask[rail]
                  ));
       end
     end
@@ -74,7 +75,7 @@ module vgv_loop_monitor
           for (int r = 0; r < NUM_RAILS; r++) begin
             if (!written_mask[r][p] || !open[r]) continue;
             owned = 1'b1;
-            if (!rail_mask[r][p]) continue;
+            if (!mask[r][p]) continue;
             if (changed[r] == '0) begin
               first_change[r] = age[r];
               if (age[r] > max_latency) max_latency = age[r];
@@ -114,6 +115,7 @@ module vgv_loop_monitor
             opened[r]++;
             age[r] = 0;
             changed[r] = '0;
+            mask[r] = rail_mask[r];
           end
         end
       end
