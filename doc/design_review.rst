@@ -432,7 +432,6 @@ are open.
        hold instead of the forced-CCM duty. A DUTY preload of 0 with the
        integrator free is the simplest candidate, to be checked on the bench
        plant at 0, 2 and 10 A.
-     - A top-level test of light-load entry with eight phases at 0, 2 and
-       10 A that bounds the output against the DAC code and requires power
-       good to stay high. No test yet. ``top_phm_light`` enters light load at
-       one phase and checks no voltage at the entry.
+     - ``top_light_entry_0a``, ``top_light_entry_2a`` and
+       ``top_light_entry_10a`` (default build). With the KEEP preload all
+       three fail and are known failures.

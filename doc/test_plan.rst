@@ -507,6 +507,24 @@ Tests
        one and a half time constants of the integral corner (19 us), which the
        compensator note places at 0.63 times the resonance at eight phases
        (12.7 kHz). The reduced build has no engine.
+   * - ``top_light_entry_0a``, ``top_light_entry_2a``,
+       ``top_light_entry_10a``
+     - default
+     - Rail 0 alone starts from 0 V into 0, 2 or 10 A with eight phases in a
+       fixed count (``auto_en`` 0), ``light_en`` set, ``de_ratio`` matched to
+       the plant, the reset dwell and light levels and the engine not armed.
+       At 10 A the reset entry level (10 A) would leave the entry to the
+       current noise, so that case raises the levels to 12 and 24 A. The
+       light table must be applied within 150 us of regulate entry, and from
+       that apply for 200 us the rail must stay in light load, the engine
+       monitor must count no event, ``pgood`` must stay high, and the output
+       must stay within 50 mV of the DAC code (the reset power-good band of
+       the protection note). Over the last 50 us it must be within 6 mV of
+       the DAC code (the band of the reference note, "Restart under load").
+       The notes give no settle time in diode emulation, where the plant gain
+       falls with the load, so we take 150 us, which leaves room for one slow
+       swing of the loop after the entry (design review DR-31). The reduced
+       build has no light load.
    * - ``top_prot_during``
      - both
      - Stage flags during load steps, a transient event, a phase add and a bank

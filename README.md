@@ -284,6 +284,10 @@ without failing it:
   proportional term alone must hold, so the phase balance note bounds the gain
   shift at 5 on the bench plant. A faster integral and an on-time carry in the
   modulator were tried and are described in the note.
+- `top_light_entry_0a`, `top_light_entry_2a` and `top_light_entry_10a`
+  (default build): the KEEP preload of a light-load entry keeps the forced-CCM
+  duty in diode emulation and pumps the output up, so power good falls or the
+  rail leaves light load on its charge current (DR-31).
 
 Missed targets:
 
