@@ -370,8 +370,8 @@ Three later changes were reviewed in the same way after they were merged:
 - the current sample of a pulse cut by its stage flag.
 
 The cut-pulse sample gave no finding. DR-31 was found while the light-load
-wait was checked, and it does not depend on the changes. The findings below
-are open.
+wait was checked, and it does not depend on the changes. DR-29 is fixed,
+and DR-30 and DR-31 are open.
 
 .. list-table::
    :header-rows: 1
@@ -394,11 +394,12 @@ are open.
        offset, about 45 mV above the reference and past the unload level, and
        the error stays out of the 4 mV band for the whole hold.
      - A late request takes M from the DAC code of its cycle (the reference
-       less the droop), and a target write between the regulate entry and the
+       less the droop), and a target write from the regulate entry to the
        late request gives no hold, as a write in the cycle of the request does.
-     - ``ref_smoke`` (a register and a fast-VID write in the wait, the late
-       preload and the hold against the model) and a top-level restart with
-       light load applied and a write in the wait. No test yet.
+     - ``ref_smoke`` (a register and a fast-VID write in the wait, with the
+       late preload, its duty and the hold against the model) and the
+       reference checker in every test. No top-level restart with light load
+       applied and a write in the wait yet.
    * - DR-30
      - low
      - A KEEP request is dropped only in a cycle with ``active`` high. When

@@ -561,13 +561,20 @@ there in the next cycle. The operands are taken in cycle c:
 
 - M, the measured output register of the rail (``sat(dac - 2 * err)``, 12
   bits at 0.5 mV, the value that pre-bias tracking uses) for a soft-start
-  entry or a sag, or ``sat(target - droop)`` for a regulate entry or a late
-  regulate request, with the
+  entry or a sag, ``sat(target - droop)`` for a regulate entry, with the
   ``target`` register and the droop code of the load line (Load line and DAC),
-  clamped to 0 to 4095,
+  clamped to 0 to 4095, or the DAC code ``rail.dac[r]`` for a late regulate
+  request,
 - U, ``meas.vin`` (12 bits at 10 mV),
 - the low flag ``M + 16 < boot_target`` with ``boot_target`` of cycle c,
   compared without wrap.
+
+A target can be written while the late request waits, and the reference then
+ramps towards it at the slew rate. A 1.0 V target written after a soft start
+to 0.8 V is still about 180 mV above the reference when the request comes, and
+its duty would drive the output above the reference while the integrator is
+held. The late request therefore takes the DAC code, which is the reference
+less the droop, and the loop follows the ramp from there.
 
 A soft-start entry requests a preload when its low flag is set. A sag is a
 cycle c in soft start, with the state in cycle c + 1 still soft start, in
@@ -632,11 +639,15 @@ It is low from cycle k + 1 on after the first cycle k >= c + 1 with one of
   again,
 - the state in cycle k + 1 not regulate (stop or fault).
 
-A target write in cycle c itself gives no hold. 64 samples is 1.6 us at the
-usual sample rate. On the testbench plant the unloaded output leaves the
-band about 0.4 us into regulate and comes back only after 11 us, so the hold
-of that case is unchanged, while at 120 A the error passes through the band
-for about 3 us and the hold ends about 3 us into regulate.
+A target write in cycle c itself gives no hold. For a late request, neither does
+a write in any cycle from the regulate entry to cycle c, because the hold counts
+only writes after c and would keep the integrator through the whole ramp.
+
+64 samples is 1.6 us at the usual sample rate. On the testbench plant the
+unloaded output leaves the band about 0.4 us into regulate and comes back only
+after 11 us, so the hold of that case is unchanged, while at 120 A the error
+passes through the band for about 3 us and the hold ends about 3 us into
+regulate.
 
 A load whose missing share drives the error through the band in less than
 1.6 us keeps the full hold. We keep the rule because the obvious shorter ones

@@ -58,7 +58,10 @@ Tests
        must be seen. Two restarts end soft start with a light table applied.
        The first must make its regulate preload and start its hold only after
        a table without light load is acknowledged, and the second stops first
-       and must make none.
+       and must make none. Two more write a target 200 mV up in that wait, by
+       register and by fast-VID, so the late preload must take the DAC code of
+       its cycle while the reference ramps, and must start no hold (design
+       review DR-29).
    * - ``phm_offsets``
      - both
      - round(kP/N) for every P from 160 to 1067 and N from 1 to 16, against exact

@@ -14,6 +14,7 @@ module vgv_ref_checker
     input logic        [NUM_RAILS-1:0] run,
     input dac_t                        meas_q      [NUM_RAILS],
     input dac_t                        target_q    [NUM_RAILS],
+    input dac_t        [NUM_RAILS-1:0] dac,
     input vt_t                         vin,
     input logic        [NUM_RAILS-1:0] start,
     input duty_t       [NUM_RAILS-1:0] start_duty,
@@ -143,7 +144,8 @@ module vgv_ref_checker
     // A soft-start entry asks for the duty of the measured output when that is below the boot
     // target by more than the margin. A soft start that did not ask at its entry asks once the
     // output falls that far. A regulate entry asks for the target after the load line, or, while
-    // the applied table has light load set, the first later cycle in regulate with it clear.
+    // the applied table has light load set, the first later cycle in regulate with it clear, for
+    // the DAC code of that cycle.
     logic  entry_start;
     logic  entry_regulate;
     logic  entry_late;
@@ -158,6 +160,7 @@ module vgv_ref_checker
     int    since;
     dac_t  measured_q;
     dac_t  target_level_q;
+    dac_t  dac_level_q;
     longint droop_level_q;
     longint regulate_level;
     vt_t   vin_q;
@@ -197,6 +200,7 @@ module vgv_ref_checker
         asked_q          <= 1'b0;
         measured_q       <= '0;
         target_level_q   <= '0;
+        dac_level_q      <= '0;
         droop_level_q    <= 0;
         vin_q            <= '0;
         start_measured_q <= '0;
@@ -206,12 +210,14 @@ module vgv_ref_checker
         since_q        <= (since > START_DELAY) ? START_DELAY + 1 : since;
         measured_q     <= meas_q[r];
         target_level_q <= target_q[r];
+        dac_level_q    <= dac[r];
         droop_level_q  <= longint'(droop_q[r]);
         vin_q          <= vin;
         if (entry_start) asked_q <= low;
         else if (entry_sag) asked_q <= 1'b1;
         if (entry_start || entry_regulate || entry_sag || entry_late) begin
-          start_measured_q <= !(entry_regulate || entry_late) ? measured_q : (regulate_level < 0) ? '0 :
+          start_measured_q <= entry_late ? dac_level_q :
+              !entry_regulate ? measured_q : (regulate_level < 0) ? '0 :
               (regulate_level > 4095) ? '1 : dac_t'(regulate_level);
           start_vin_q      <= vin_q;
           start_wanted_q   <= wanted;
@@ -250,6 +256,7 @@ module vgv_ref_checker
     longint droop_entry;
     longint droop_entry_q;
     logic   write_q;
+    logic   late_write_q;  // a write from the regulate entry to the cycle before
     logic   valid_q;
     err_t   err_q;
     logic   in_band;
@@ -263,7 +270,7 @@ module vgv_ref_checker
 
     always_comb begin
       if (state_q[r] != RAIL_REGULATE) hold_left = 0;
-      else if (regulate_asks) hold_left = write_q ? 0 : HOLD_CYCLES;
+      else if (regulate_asks) hold_left = (write_q || (entry_late && late_write_q)) ? 0 : HOLD_CYCLES;
       else if (write_q || moved || settled) hold_left = 0;
       else if (hold_left_q > 0) hold_left = hold_left_q - 1;
       else hold_left = 0;
@@ -282,6 +289,7 @@ module vgv_ref_checker
         band_count_q  <= 0;
         droop_entry_q <= 0;
         write_q       <= 1'b0;
+        late_write_q  <= 1'b0;
         valid_q       <= 1'b0;
         err_q         <= '0;
       end else begin
@@ -289,6 +297,7 @@ module vgv_ref_checker
         band_count_q  <= band_count;
         droop_entry_q <= droop_entry;
         write_q       <= target_valid[r] || vid_valid[r];
+        late_write_q  <= (!entry_regulate && late_write_q) || write_q;
         valid_q       <= sample_valid[r];
         err_q         <= sample_err[r];
       end
@@ -316,6 +325,7 @@ bind vgv_ref vgv_ref_checker u_ref_checker (
     .run         (rail.run),
     .meas_q      (meas_q),
     .target_q    (target_q),
+    .dac         (rail.dac),
     .vin         (meas.vin),
     .start       (rail.start),
     .start_duty  (rail.start_duty),

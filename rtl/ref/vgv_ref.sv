@@ -84,6 +84,7 @@ module vgv_ref
   droop_t                      droop_entry_q [NUM_RAILS];
   logic                        light_q       [NUM_RAILS];  // applied table in light load
   logic                        late_q        [NUM_RAILS];  // regulate preload waits for CCM
+  logic                        late_write_q  [NUM_RAILS];  // target write in that wait
 
   // ---------------------------------------------------------------------
   // ORDERING BETWEEN RAILS
@@ -362,11 +363,13 @@ module vgv_ref
       assign entry = entry_start || regulate_now || entry_sag;
       assign start_allow = regulate_now ? regulate_ask : (start_room > 0);
 
-      // The regulate preload is the duty of the DAC code after the load line.
+      // The regulate preload is the duty of the DAC code after the load line. A late request
+      // takes the DAC code itself, because the reference may still be ramping to a target
+      // written in the wait.
       assign regulate_diff = (DROOP_W + 2)'({1'b0, target_q[r]}) - (DROOP_W + 2)'(droop_q[r]);
       assign regulate_level = (regulate_diff < 0) ? '0 :
           (regulate_diff > (DROOP_W + 2)'(2 ** DAC_W - 1)) ? '1 : regulate_diff[DAC_W-1:0];
-      assign start_level = regulate_now ? regulate_level : meas_q[r];
+      assign start_level = entry_late ? dac_q[r] : entry_regulate ? regulate_level : meas_q[r];
 
       always_ff @(posedge clk) begin
         if (!rst_n) asked_q[r] <= 1'b0;
@@ -397,6 +400,12 @@ module vgv_ref
       assign band_done = sample.valid[r] && in_band && (band_q[r] == band_t'(HOLD_SAMPLES - 1));
 
       always_ff @(posedge clk) begin
+        if (!rst_n) late_write_q[r] <= 1'b0;
+        else if (entry_regulate) late_write_q[r] <= write;
+        else if (late_q[r]) late_write_q[r] <= late_write_q[r] || write;
+      end
+
+      always_ff @(posedge clk) begin
         if (!rst_n) begin
           hold_q[r]        <= '0;
           band_q[r]        <= '0;
@@ -411,7 +420,8 @@ module vgv_ref
           end
 
           if (state_next != RAIL_REGULATE) hold_q[r] <= '0;
-          else if (regulate_ask) hold_q[r] <= write ? '0 : hold_t'(HOLD_CYCLES);
+          else if (regulate_ask)
+            hold_q[r] <= (write || (entry_late && late_write_q[r])) ? '0 : hold_t'(HOLD_CYCLES);
           else if (write || droop_moved || band_done) hold_q[r] <= '0;
           else if (hold_q[r] != '0) hold_q[r] <= hold_q[r] - 1'b1;
         end
@@ -464,6 +474,7 @@ module vgv_ref
         droop_entry_q[r] <= '0;
         light_q[r]       <= 1'b0;
         late_q[r]        <= 1'b0;
+        late_write_q[r]  <= 1'b0;
       end
     end
 

@@ -125,11 +125,14 @@ module tb_ref_smoke
   // regulate from soft start, with the duty from the target after the load
   // line. Operands are those of the cycle before. While the applied table
   // has light load set, the regulate request waits for the first cycle in
-  // regulate with the flag clear, and the hold starts with it.
+  // regulate with the flag clear, takes the DAC code of that cycle, and the
+  // hold starts with it unless a target was written since the regulate entry.
   dac_t               model_measured_before[NUM_RAILS];  // register of the previous cycle
   dac_t               target_before      [NUM_RAILS];
   dac_t               boot_before        [NUM_RAILS];
   wide_t              droop_before       [NUM_RAILS];
+  dac_t               dac_before         [NUM_RAILS];
+  bit                 late_written       [NUM_RAILS];  // a write in the wait for the late request
   bit                 asked              [NUM_RAILS];  // soft start has made its request
   int                 starts_sag = 0;
   int                 starts_droop = 0;  // regulate preloads below the target
@@ -138,6 +141,8 @@ module tb_ref_smoke
   bit                 regulate_late      [NUM_RAILS];
   int                 starts_late = 0;  // regulate preloads made after light load cleared
   int                 starts_withheld = 0;  // regulate entries with light load applied
+  int                 starts_late_written = 0;  // late preloads after a write in the wait
+  int                 starts_late_ramping = 0;  // late preloads below or above the target
 
   // Integrator hold after soft start, stepped a cycle late from the operands of the cycle before
   hold_state_t        model_hold         [NUM_RAILS];
@@ -164,6 +169,7 @@ module tb_ref_smoke
       ramp_in_t in;
       ref_t next;
       ref_t goal;
+      bit late_entry;
 
       if (!rst_n) begin
         model_vref[r] = '0;
@@ -184,6 +190,8 @@ module tb_ref_smoke
         start_at[r] = -1;
         start_made[r] = 1'b0;
         droop_before[r] = 0;
+        dac_before[r] = '0;
+        late_written[r] = 1'b0;
         asked[r] = 1'b0;
         model_hold[r] = '{left: 0, band: 0, droop: 0, ended: HOLD_RUNS};
         valid_before[r] = 1'b0;
@@ -211,24 +219,35 @@ module tb_ref_smoke
         if (start_at[r] > cycle) starts_replaced++;
         start_at[r] = -1;
         starts_withheld++;
-      end else if (rail.state[r] == RAIL_REGULATE &&
-                   (last_state[r] == RAIL_SOFTSTART || (regulate_late[r] && !light_before[r] &&
-                   last_state[r] == RAIL_REGULATE))) begin
+      end else if (rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_SOFTSTART) begin
         if (start_at[r] > cycle) starts_replaced++;
         start_at[r] = cycle + START_DELAY;
         start_expected[r] = start_duty(regulate_level(target_before[r], droop_before[r]),
                                        vin_before);
         if (droop_before[r] > 0) starts_droop++;
-        if (last_state[r] == RAIL_REGULATE) starts_late++;
+      end else if (rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_REGULATE &&
+                   regulate_late[r] && !light_before[r]) begin
+        if (start_at[r] > cycle) starts_replaced++;
+        start_at[r] = cycle + START_DELAY;
+        start_expected[r] = start_duty(dac_before[r], vin_before);
+        starts_late++;
+        if (late_written[r] || write_vid[r] || write_reg[r]) starts_late_written++;
+        if (dac_before[r] != regulate_level(target_before[r], droop_before[r]))
+          starts_late_ramping++;
       end
 
       // Integrator hold
+      late_entry = rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_REGULATE &&
+          regulate_late[r] && !light_before[r];
       model_hold[r] = hold_step(model_hold[r],
                                 rail.state[r] == RAIL_REGULATE && !light_before[r] &&
-                                (last_state[r] == RAIL_SOFTSTART ||
-                                (regulate_late[r] && last_state[r] == RAIL_REGULATE)),
-                                rail.state[r] == RAIL_REGULATE, write_vid[r] || write_reg[r],
+                                (last_state[r] == RAIL_SOFTSTART || late_entry),
+                                rail.state[r] == RAIL_REGULATE,
+                                write_vid[r] || write_reg[r] || (late_entry && late_written[r]),
                                 droop_before[r], valid_before[r], err_before[r]);
+      if (rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_SOFTSTART)
+        late_written[r] = write_vid[r] || write_reg[r];
+      else if (regulate_late[r]) late_written[r] = late_written[r] || write_vid[r] || write_reg[r];
       if (rail.state[r] != RAIL_REGULATE || (last_state[r] == RAIL_REGULATE && !light_before[r]))
         regulate_late[r] = 1'b0;
       else if (last_state[r] == RAIL_SOFTSTART) regulate_late[r] = light_before[r];
@@ -309,6 +328,7 @@ module tb_ref_smoke
             goal < model_vref[r])
           pause_checks++;
       end
+      dac_before[r]  = model_dac[r];
       model_dac[r]   = dac_from_ref(model_vref[r], model_droop[r], in.state);
       droop_before[r] = model_droop[r];
       model_droop[r] = droop_code(cfg.refc[r].r_ll, model_filter[r]);
@@ -607,8 +627,10 @@ module tb_ref_smoke
     // A restart at the boot target ends soft start at the first update. In the first pass the
     // light table is replaced 300 cycles into regulate, which is when the preload and the hold
     // may come. In the second the rail stops before that and must make no request, and the
-    // restart after it, with the flag clear, preloads at its regulate entry as usual.
-    for (int k = 0; k < 2; k++) begin
+    // restart after it, with the flag clear, preloads at its regulate entry as usual. The last
+    // two passes write a target 200 mV up in the wait, by register and by fast-VID, so the late
+    // preload comes while the reference ramps and must start no hold.
+    for (int k = 0; k < 4; k++) begin
       longint entered;
       int starts_seen;
       apply_light(0, 1'b1);
@@ -621,7 +643,21 @@ module tb_ref_smoke
       while (cycle < entered + 300) begin
         starts_seen += rail.start[0];
         if (rail.hold[0]) fail("light case: hold before the light table was replaced");
-        step(1);
+        if (k >= 2 && cycle == entered + 150) begin
+          if (k == 2) begin
+            cfg.target_valid[0] = 1'b1;
+            cfg.target[0] = REF_CFG_RESET.boot_target + 12'd400;
+          end else begin
+            vid.valid[0] = 1'b1;
+            vid.target[0] = REF_CFG_RESET.boot_target + 12'd400;
+            vid.fast[0] = 1'b0;
+          end
+          step(1);
+          cfg.target_valid[0] = 1'b0;
+          vid.valid[0] = 1'b0;
+        end else begin
+          step(1);
+        end
       end
       if (starts_seen != 0) fail("light case: regulate preload with the light table applied");
       if (k == 1) begin
@@ -639,9 +675,16 @@ module tb_ref_smoke
           starts_seen += rail.start[0];
           step(1);
         end
-        if (starts_seen != 1 || !rail.hold[0])
-          fail($sformatf("light case: %0d preloads and hold %0b after the light table left",
-                         starts_seen, rail.hold[0]));
+        if (starts_seen != 1 || rail.hold[0] != (k < 2))
+          fail($sformatf("light case %0d: %0d preloads and hold %0b after the light table left",
+                         k, starts_seen, rail.hold[0]));
+        if (k >= 2) begin
+          cfg.target_valid[0] = 1'b1;
+          cfg.target[0] = REF_CFG_RESET.boot_target;
+          step(1);
+          cfg.target_valid[0] = 1'b0;
+          wait_settled(0);
+        end
       end
       step(200);
     end
@@ -744,10 +787,11 @@ module tb_ref_smoke
     $display("start requests: %0d checked, %0d full, %0d zero, %0d exact, %0d replaced by a new entry, %0d on a sag, %0d with droop",
              start_checks, starts_full, starts_zero, starts_exact, starts_replaced, starts_sag,
              starts_droop);
-    $display("regulate entries with light load applied %0d, preloads after it cleared %0d",
-             starts_withheld, starts_late);
+    $display("regulate entries with light load applied %0d, preloads after it cleared %0d, %0d of them after a write in the wait, %0d off the target",
+             starts_withheld, starts_late, starts_late_written, starts_late_ramping);
     if (starts_full == 0 || starts_zero == 0 || starts_exact == 0 || starts_replaced == 0 ||
-        starts_sag == 0 || starts_droop == 0 || starts_withheld < 2 || starts_late == 0)
+        starts_sag == 0 || starts_droop == 0 || starts_withheld < 4 || starts_late < 3 ||
+        starts_late_written < 2 || starts_late_ramping < 2)
       fail("a start case was not reached");
     $display("hold checks %0d, ended by a write %0d, a droop move %0d, a settled error %0d, time %0d, leaving regulate %0d",
              hold_checks, hold_count(HOLD_WRITE), hold_count(HOLD_DROOP_MOVE),
