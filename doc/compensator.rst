@@ -487,12 +487,14 @@ A request latches a preload for the rail, and a later request before a frame
 has taken it replaces it. The next frame that starts in or after the cycle of
 the request takes it. A FROZEN frame takes a pending DUTY preload into the
 integrator and keeps the PD filter running on its sample. A KEEP preload does
-not survive a transient event:
+not survive a transient event. In every cycle with atr active[r] high, and
+after the event up to and including the cycle in which the first frame after
+it starts:
 
-* a KEEP request in a cycle with atr active[r] high is ignored, and it does
-  not replace a pending request;
-* a pending KEEP preload is cleared in a cycle with atr active[r] high,
-  unless a frame takes it in that cycle, which only a non-frozen frame does.
+* a KEEP request is ignored, and it does not replace a pending request;
+* a pending KEEP preload is cleared.
+
+The first frame after an event is therefore never a KEEP frame.
 
 The sample of the frame that takes a preload is sent from the state before
 the preload. A request in a cycle with run[r] low is ignored.
@@ -521,7 +523,11 @@ continues from the present output with the PD history of the event. The phase
 manager returns to the full count while an event runs, so its KEEP request
 usually falls inside the event. Taken by the first frame after the event, it
 would move the PD part of the event into the integrator and seed the PD
-history from that one sample.
+history from that one sample. The full-count table of an insertion from light
+load or a shed count can be applied at a wrap in the last cycle of the event,
+or after it and before its first sample (up to 7 cycles after an exit by the
+band), so the KEEP request of the cycle after the ack can also come after the
+event. The window therefore runs to the first frame after the event.
 
 Rail off and stale samples
 --------------------------
@@ -615,14 +621,19 @@ The bound checkers assert the sample-to-on-time timing (2 cycles, 3 for rail
 sample, the anti-windup hold, the cleared state while a rail is off, a DUTY
 or FROZEN frame setting the bounded duty, the first frame after a DUTY
 request taking it, frozen or not, a KEEP frame only after a KEEP request made
-outside an event with no event cycle since, and the neighbour rules above. The reference
+outside an event and after the first frame that follows one, with no event
+cycle since, the first frame after an event never being KEEP, and the
+neighbour rules above. The reference
 checker asserts the cycle and the value of every start preload against its own
 quotient, and ``hold`` in every cycle against its own copy of the rule.
 comp_unit drives ``hold`` in windows of random length, requests start
 preloads and phase-manager KEEP preloads inside transient events and just
 before them, and requires at least one FROZEN frame that takes a duty, one
 NORMAL frame held by ``hold``, one KEEP request ignored in an event and one
-pending KEEP cleared by an event. A
+pending KEEP cleared by an event. It also requests KEEP preloads at every
+offset from the last cycle of an event to 20 cycles after it, and requires one
+ignored after the event, one in the cycle of the first frame after it, and one
+taken later. A
 directed smoke test checks hand-derived on-times for the proportional and
 integral paths, a collision, the clamp with anti-windup, a restart, a preload
 of duty, a freeze and a period change.

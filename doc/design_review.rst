@@ -370,8 +370,8 @@ Three later changes were reviewed in the same way after they were merged:
 - the current sample of a pulse cut by its stage flag.
 
 The cut-pulse sample gave no finding. DR-31 was found while the light-load
-wait was checked, and it does not depend on the changes. DR-29 is fixed,
-and DR-30 and DR-31 are open.
+wait was checked, and it does not depend on the changes. DR-29 and DR-30 are
+fixed, and DR-31 is open.
 
 .. list-table::
    :header-rows: 1
@@ -412,10 +412,14 @@ and DR-30 and DR-31 are open.
        PD history from one sample, the case the KEEP rule was meant to remove.
        At P = 640 this window is about 1% of such events.
      - A KEEP request is also ignored, and a pending one cleared, from the end
-       of an event until the first frame after it has started, so that frame
-       is always the handback.
-     - ``comp_unit`` (KEEP requests in every cycle from the last cycle of an
-       event to the first frame after it, against the model). No test yet.
+       of an event up to and including the cycle in which the first frame
+       after it starts, so that frame is always the handback.
+     - ``comp_unit`` (KEEP requests at every offset from the last cycle of an
+       event to 20 cycles after it, against the model, with one ignored after
+       the event, one in the cycle of the first frame and one taken later
+       required) and the compensator checker in every test, which asserts
+       that the first frame after an event is never KEEP. No top-level test
+       yet.
    * - DR-31
      - medium
      - The wait for a table without light load keeps the forced-CCM duty

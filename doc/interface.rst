@@ -817,8 +817,9 @@ and bank swap, Error responses).
    * - Start preload pending during a transient event of the rail
      - The first frozen frame takes the duty into the integrator and the PD
        filter keeps running, so the handback resumes from that duty with the
-       PD history of the event. A phase-manager KEEP preload waits for the
-       first frame after the event.
+       PD history of the event. A phase-manager KEEP preload requested in the
+       event, or after it up to and including the cycle of the first frame
+       after it, is dropped, so that frame is always the handback.
 
 Latency bounds
 ==============

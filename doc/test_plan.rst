@@ -79,8 +79,12 @@ Tests
        (ignored), just before and inside a transient event (taken by a frozen
        frame), and each kind must be seen. Phase-manager KEEP preloads come just
        before and inside transient events, and both a request ignored in an
-       event and a pending one cleared by an event must be seen. The integrator
-       hold of the reference unit comes in windows of random length.
+       event and a pending one cleared by an event must be seen. KEEP requests
+       also come at every offset from the last cycle of an event to 20 cycles
+       after it, and one ignored after the event, one in the cycle of the first
+       frame after it and one taken later must be seen (design review DR-30).
+       The integrator hold of the reference unit comes in windows of random
+       length.
    * - ``comp_float``
      - default
      - Fixed point against floating point over random coefficients and inputs,

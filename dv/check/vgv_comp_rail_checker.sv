@@ -106,13 +106,20 @@ module vgv_comp_rail_checker
       requested_duty_q && !preload_req
   ) |-> load_duty_q && duty_in_q == requested_q);
 
-  // KEEP DURING AN EVENT
-  // A KEEP frame needs a KEEP request made outside an event and not followed by an event cycle,
-  // a DUTY request or another frame.
+  // KEEP AROUND AN EVENT
+  // A KEEP frame needs a KEEP request made outside an event and after the first frame that
+  // follows one, and not followed by an event cycle, a DUTY request or another frame.
+  logic since_event_q;  // an event has ended and no frame has started since
   logic keep_live;
   logic keep_live_q;
 
-  assign keep_live = !frozen && ((preload_req && !preload_use_duty) ||
+  always_ff @(posedge clk) begin
+    if (!rst_n || !run) since_event_q <= 1'b0;
+    else if (frozen) since_event_q <= 1'b1;
+    else if (start) since_event_q <= 1'b0;
+  end
+
+  assign keep_live = !frozen && !since_event_q && ((preload_req && !preload_use_duty) ||
       (keep_live_q && !preload_req));
 
   always_ff @(posedge clk) begin
@@ -123,6 +130,10 @@ module vgv_comp_rail_checker
   a_keep_outside_event :
   assert property (@(posedge clk) disable iff (!rst_n)
       run && slot_q[1] && (mode_q == MODE_KEEP) |-> $past(keep_live));
+
+  a_handback_not_keep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run && start && !frozen && since_event_q |=> mode_q != MODE_KEEP);
 
   // OFF STATE
   a_off_cleared :

@@ -98,6 +98,8 @@ module vgv_comp_rail
 
   frame_mode_e                start_mode;
   logic                       consume;
+  logic                       after_event_q;  // an event has ended and no frame has started since
+  logic                       keep_blocked;
   logic                       req_kept;  // request latched, a KEEP only outside an event
   logic                       keep_dropped;  // pending KEEP meets an event
   logic                       pending_now;
@@ -166,10 +168,12 @@ module vgv_comp_rail
   // FRAME MODE
   // A frozen frame takes a pending DUTY preload into the integrator and keeps the PD filter
   // running, so that a start preload cannot clear the history of a transient handback later.
-  // A KEEP is dropped while the event runs, because the handback already continues from the
-  // present output and a KEEP after it would replace the PD history of the event.
-  assign req_kept     = preload_req && (preload_use_duty || !start_frozen);
-  assign keep_dropped = start_frozen && pending_q && !pending_use_duty_q;
+  // A KEEP is dropped while the event runs and until the first frame after it has started,
+  // because the handback already continues from the present output and a KEEP in its place
+  // would replace the PD history of the event.
+  assign keep_blocked = start_frozen || after_event_q;
+  assign req_kept     = preload_req && (preload_use_duty || !keep_blocked);
+  assign keep_dropped = keep_blocked && pending_q && !pending_use_duty_q;
   assign pending_now  = req_kept || (pending_q && !keep_dropped);
   assign use_duty_now = req_kept ? preload_use_duty : pending_use_duty_q;
   assign duty_now     = req_kept ? preload_duty : pending_duty_q;
@@ -373,6 +377,12 @@ module vgv_comp_rail
   end
 
   // PRELOAD REQUEST
+  always_ff @(posedge clk) begin
+    if (!rst_n || !run) after_event_q <= 1'b0;
+    else if (start_frozen) after_event_q <= 1'b1;
+    else if (start) after_event_q <= 1'b0;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || !run) begin
       pending_q          <= 1'b0;

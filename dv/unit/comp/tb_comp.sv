@@ -98,6 +98,8 @@ module tb_comp #(
   flight_t flight[NUM_RAILS];
   latest_t latest[NUM_RAILS];
   logic preload_pending[NUM_RAILS];
+  logic handback_due[NUM_RAILS];  // an event has ended and no frame has started since
+  longint event_end[NUM_RAILS];
   logic preload_use[NUM_RAILS];
   duty_t preload_duty[NUM_RAILS];
 
@@ -140,6 +142,9 @@ module tb_comp #(
   int unsigned hits_keep = 0;
   int unsigned keeps_ignored = 0;  // KEEP requests made in an event
   int unsigned keeps_dropped = 0;  // pending KEEPs that met an event
+  int unsigned keeps_before_handback = 0;  // KEEP requests after an event, before its first frame
+  int unsigned keeps_at_handback = 0;  // KEEP requests in the cycle of that frame
+  int unsigned keeps_after_handback = 0;  // KEEP requests taken within 40 cycles of an event end
   int unsigned hits_duty = 0;
   int unsigned starts_taken = 0;
   int unsigned starts_with_phm = 0;
@@ -285,6 +290,8 @@ module tb_comp #(
       flight[r].busy = 1'b0;
       latest[r].valid = 1'b0;
       preload_pending[r] = 1'b0;
+      handback_due[r] = 1'b0;
+      event_end[r] = -1000;
       period_now[r] = 11'd640;
       count[r] = 0;
       table_req[r] = 1'b0;
@@ -454,6 +461,7 @@ module tb_comp #(
       if (!run_now[r]) begin
         model[r] = '0;
         preload_pending[r] = 1'b0;
+        handback_due[r] = 1'b0;
         latest[r].valid = 1'b0;
       end else if (rail_if.start[r]) begin
         // the start preload wins over a phase-manager request in the same cycle
@@ -465,12 +473,18 @@ module tb_comp #(
       end else if (preload_if.req[r] && !preload_if.use_duty[r] && atr_now[r]) begin
         // the handback of the event stands in for a KEEP
         keeps_ignored++;
+      end else if (preload_if.req[r] && !preload_if.use_duty[r] && handback_due[r]) begin
+        // and so it does up to the first frame after the event
+        keeps_before_handback++;
+        if (valid[r]) keeps_at_handback++;
       end else if (preload_if.req[r]) begin
         preload_pending[r] = 1'b1;
         preload_use[r] = preload_if.use_duty[r];
         preload_duty[r] = preload_if.duty[r];
+        if (!preload_if.use_duty[r] && cycle - event_end[r] <= 40) keeps_after_handback++;
       end
-      if (run_now[r] && atr_now[r] && preload_pending[r] && !preload_use[r]) begin
+      if (run_now[r] && (atr_now[r] || handback_due[r]) && preload_pending[r] && !preload_use[r])
+      begin
         preload_pending[r] = 1'b0;
         keeps_dropped++;
       end
@@ -491,6 +505,13 @@ module tb_comp #(
           collisions += valid[0];
           start_sample(1, err[1], valid[0]);
         end
+      end
+
+      if (run_now[r] && atr_now[r]) begin
+        handback_due[r] = 1'b1;
+        event_end[r] = cycle + 1;
+      end else if (run_now[r] && valid[r]) begin
+        handback_due[r] = 1'b0;
       end
     end
 
@@ -683,6 +704,25 @@ module tb_comp #(
     atr_if.settle[r] = 1'b0;
   endtask
 
+  // Phase-manager KEEP requested at the end of a transient event, in its last cycle for an
+  // offset of -1 and that many cycles after it otherwise
+  task automatic end_keep(int r, int offset);
+    atr_now[r] = 1'b1;
+    atr_if.active[r] = 1'b1;
+    steps(rand_range(10, 40));
+    if (offset < 0) preload(r, 1'b0);
+    else step();
+    atr_now[r] = 1'b0;
+    atr_if.active[r] = 1'b0;
+    atr_if.settle[r] = 1'b1;
+    if (offset >= 0) begin
+      steps(offset);
+      preload(r, 1'b0);
+    end
+    steps(rand_range(0, 40));
+    atr_if.settle[r] = 1'b0;
+  endtask
+
   // Integrator hold of the reference unit after soft start
   task automatic start_hold(int r, int length);
     rail_if.hold[r] = 1'b1;
@@ -788,6 +828,7 @@ module tb_comp #(
     OP_HOLD,
     OP_EVENT_PRELOAD,
     OP_EVENT_KEEP,
+    OP_END_KEEP,
     OP_RESET
   } op_e;
 
@@ -813,6 +854,7 @@ module tb_comp #(
         OP_HOLD:    start_hold(op_a, op_b);
         OP_EVENT_PRELOAD: event_preload(op_a, op_b[0]);
         OP_EVENT_KEEP: event_keep(op_a, op_b[0]);
+        OP_END_KEEP: end_keep(op_a, op_b);
         default:    reset_dut(op_a);
       endcase
       op_busy = 1'b0;
@@ -907,6 +949,12 @@ module tb_comp #(
       run(OP_TRAFFIC, rand_range(20, 120), 1000000);
     end
 
+    begin_phase("phase-manager preload at the end of an event");
+    for (int k = 0; k < 88; k++) begin
+      run(OP_END_KEEP, RAIL1_EN ? k % 2 : 0, (k / 2) % 22 - 1);
+      run(OP_TRAFFIC, rand_range(20, 120), 1000000);
+    end
+
     begin_phase("hold after soft start");
     for (int k = 0; k < 8; k++) begin
       run(OP_START, k % 2, 0);
@@ -983,11 +1031,14 @@ module tb_comp #(
              hits_frozen_duty, hits_start_hold);
     $display("KEEP requests in an event %0d, pending KEEPs dropped by an event %0d",
              keeps_ignored, keeps_dropped);
+    $display("KEEP requests after an event before its first frame %0d, in that frame's cycle %0d, taken later %0d",
+             keeps_before_handback, keeps_at_handback, keeps_after_handback);
     if (hits_hi == 0 || hits_zero == 0 || hits_skip == 0 || hits_hold == 0 || hits_bound == 0 ||
         hits_keep == 0 || hits_duty == 0 || hits_frozen == 0 || swap_with_atr == 0 ||
         applies < 3 || (RAIL1_EN && collisions == 0) || apply_in_flight == 0 || next_checked == 0 ||
         starts_taken == 0 || starts_with_phm == 0 || starts_lost == 0 || hits_frozen_duty == 0 ||
-        hits_start_hold == 0 || keeps_ignored == 0 || keeps_dropped == 0)
+        hits_start_hold == 0 || keeps_ignored == 0 || keeps_dropped == 0 ||
+        keeps_before_handback == 0 || keeps_at_handback == 0 || keeps_after_handback == 0)
       fail("a required case was not reached");
 
     if (errors != 0) begin
