@@ -435,8 +435,11 @@ fixed, and DR-31 is open.
        ``light_en`` clear stays within 32 mV above and 4 mV below.
      - Open. A light-load entry must preload a duty that diode emulation can
        hold instead of the forced-CCM duty. A DUTY preload of 0 with the
-       integrator free is the simplest candidate, to be checked on the bench
-       plant at 0, 2 and 10 A.
+       integrator free is the simplest candidate. We tried it: power good
+       held at 0, 2 and 10 A (the output within 31 mV below and 14 mV above
+       the DAC code) and the 2 and 10 A cases met the 6 mV band, but the 0 A
+       case ended 8.9 mV high and ``top_vid_down_light`` lost its
+       falling-ramp pause in the default build, so the change was not taken.
      - ``top_light_entry_0a``, ``top_light_entry_2a`` and
        ``top_light_entry_10a`` (default build). With the KEEP preload all
        three fail and are known failures.
