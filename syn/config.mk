@@ -25,3 +25,9 @@ export PLACE_DENSITY       = 0.55
 # left -1.1 ps at BC on vgv_phm. A margin of 20 ps makes the repair cover the
 # BC corner, whose hold paths run about 20 ps faster.
 export HOLD_SLACK_MARGIN   = 20
+
+# The gate unit has 2,428 pins on about 7,000 cells, so its die is set by the
+# pin positions on its edge rather than by its cells.
+ifeq ($(VGV_UNIT),vgv_gate)
+export CORE_UTILIZATION    = 20
+endif

@@ -67,26 +67,34 @@ unless the known issues say otherwise:
   the load-line droop when soft start ends and the phases leave diode
   emulation. The integrator then holds for up to 12.8 us, until the target moves
   or the error settles. A start near its boot target takes its first preload
-  only once a load pulls the output 8 mV below it (`ref_smoke`,
-  `top_restart_loaded`, `top_restart_charged`, `top_prot_random`).
+  only once a load pulls the output 8 mV below it, and a start that ends with
+  light load still applied takes its regulate preload from the DAC code once
+  the phases leave diode emulation (`ref_smoke`, `top_restart_loaded`,
+  `top_restart_charged`, `top_prot_random`, `top_findings_near_target`,
+  `top_light_restart`).
 - Compensator (PID with two extra poles) on one fast path for both rails, bit-exact
   against the reference model, with anti-windup, integrator bounds, preload,
-  freeze and handback, and a period change prepared ahead of the wrap
-  (`comp_unit`, `comp_smoke`, `comp_float`, `top_bank_swap`, `top_swap_wrap`).
+  freeze and handback, and a period change prepared ahead of the wrap. A KEEP
+  preload met by a transient event, or made before the first frame after it,
+  is dropped so that the handback stands (`comp_unit`, `comp_smoke`,
+  `comp_float`, `top_bank_swap`, `top_swap_wrap`, `top_light_keep_event`).
   The compensator note gives the coefficient set for a
   rail that runs a range of phase counts, and `loop_margin` checks its margin.
 - Modulator with trailing-edge modulation, in-cycle update, min on, min off, max
   duty and skip of short pulses, and an output stage with programmable dead time,
   three-state commands, fine codes and a fast path for a forced phase
   (`dpwm_unit`, `dpwm_smoke`, `dpwm_corners`, and `dpwm_dead`, which sweeps dead
-  time, min on and min off at the pins in single fine steps).
+  time, min on and min off at the pins in single fine steps, and
+  `top_dead_commit`, which commits dead times at chosen points of the period on
+  both running rails).
 - Transient engine with level and slope detection, all-phase force and blanking,
   exit band, maximum time, lockout, re-arm of the levels by hysteresis, and a
   handback that keeps the PD filter running through the event and holds the
   integrator until the error settles (`atr_unit`, `top_atr_steps`,
   `top_atr_both_rails`, `top_atr_unload_tri`, `top_atr_unload_low`,
   `top_atr_directed`, `top_atr_bank_swap`, `top_atr_lost_sample`,
-  `top_atr_stale_pins`, `top_atr_soft_start`, `top_atr_short_force`).
+  `top_atr_stale_pins`, `top_atr_soft_start`, `top_atr_short_force`,
+  `top_findings_atr_regulate`).
 - Phase manager with adds that jump in one table to the count the rail current
   needs, drops one phase at a time after a dwell, light load with pulse skipping
   and diode emulation and an exit to the full count, and interleaved offsets
@@ -119,7 +127,7 @@ unless the known issues say otherwise:
   `top_prot_each_fault`, `top_prot_fault_each`, `top_prot_log_overflow`,
   `top_prot_during`, `top_restart_charged`, `top_ovp_high_side_short`,
   `top_vid_down_light`, `top_pgood_delay`, `top_pgood_step`, `top_pgood_filter`,
-  `top_pgood_fault`).
+  `top_pgood_fault`, `top_findings_cut_short`).
 - Telemetry: averaged Vout, Iout and Pout with programmable windows, peaks,
   valleys and a saturating energy count (`top_tlm_average`, `top_tlm_peak`,
   `top_tlm_energy`, `top_host_tlm_cfg`, `tlm_avg_unit`, `tlm_energy_unit`).
@@ -169,10 +177,10 @@ wired into `vgv_top`, but the block is not signed off:
 | Item | State on this landing |
 | --- | --- |
 | Lint, test, coverage, elaboration, formal and mutants, both builds | run by `.ci/run` on this landing (figures below), with the failing tests of the known issues |
-| Layout unit by unit (`make pnr`) | `vgv_bal` laid out and passing at both corners. The other ten units were not run, because one unit took about two and a half hours on the shared machine |
-| Full-size synthesis (`make synth`) | run on the RTL before this landing's changes (186,321 cells, +620 ps), not on this RTL |
-| Gate-level run from X (`make gls`) | passed on the netlist of that synthesis, not on this RTL |
-| Design review of the later changes | done (DR-18 to DR-28 of the design review), five findings open |
+| Layout unit by unit (`make pnr`) | two of eleven units run. `vgv_bal` passes at both corners (run on earlier RTL of the unit, which has not changed since, and before the hold margin of `syn/config.mk`). `vgv_phm` routed with no DRC and no unrouted net but missed BC hold by 1.1 ps on the first run; the second run, with the hold margin, passes at both corners. The other nine units were not run, because one unit takes one and a half to two and a half hours on the shared machine |
+| Full-size synthesis (`make synth`) | @@SYNTH@@ |
+| Gate-level run from X (`make gls`) | @@GLS@@ |
+| Design review of the later changes | DR-18 to DR-31 of the design review. DR-31 (a light-load entry with eight phases pumps the output) is open, and so are the findings that the failing tests below name |
 
 ## Sign-off
 
@@ -237,29 +245,28 @@ in both builds.
 | Line coverage of the RTL, both builds merged | at least 90% | 99.7% | `make coverage` |
 | Branch coverage of the RTL, both builds merged | at least 90% | 98.2% | `make coverage` |
 | Formal proofs | every proof closes | 7 of 7 full proofs, 34 of 34 deliberate faults caught | `make formal`, `make formal-faults` |
-| Timing after synthesis, slow corner, default build | 320 MHz, no negative setup slack | +620 ps worst slack | `make synth` |
-| Cells after synthesis, default build | 50,000 to 70,000 expected by the architecture | 186,321 | `make synth` |
-| Synthesized netlist started from X in Icarus, control outputs from the first cycle after reset | every one known | every one known in each of 25,838 cycles | `make gls` |
-| Synthesized netlist in closed loop, one rail soft-started to 0.8 V | in band, safe state at n+3 | 0.7963 to 0.8028 V at no load, stage flag to tri-state at n+3, pin signature equal to the RTL run | `make gls` |
+| Timing after synthesis, slow corner, default build | 320 MHz, no negative setup slack | @@WS@@ | `make synth` |
+| Cells after synthesis, default build | 50,000 to 70,000 expected by the architecture | @@CELLS@@ | `make synth` |
+| Layout per unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | two of eleven units run, see the table below | `make pnr-UNIT` |
+| Synthesized netlist started from X in Icarus, control outputs from the first cycle after reset | every one known | every one known in each of 30,958 cycles | `make gls` |
+| Synthesized netlist in closed loop, one rail soft-started to 0.8 V | in band, safe state at n+3 | 0.7983 to 0.8009 V at no load, stage flag to tri-state at n+3, pin signature equal to the RTL run | `make gls` |
 
-Cells per unit from `make synth` on this landing: comp 35,193, dpwm 34,792,
-bal 22,489, host 20,246, afe 16,574, phm 14,529, tlm 11,991, prot 11,854,
-ref 7,942, gate 7,213 and 3,498 in the top. That is 5,690 cells above the
-180,631 of the previous synthesis run, which was made before the last landing's
-phase-manager changes, and most of the rise is in phm (3,695) and bal (1,218,
-the 12-bit trim and 36-bit integrators). The worst path runs from the reset
-input to PREADY, which is gated by the reset.
+@@SYNTHTEXT@@
 
-The synthesis figures are from the flow's synthesis and OpenSTA at the WC corner
-with an ideal clock and no wire load, run on the RTL of this landing. A second
-`make synth` for the gate-level run, with `VGV_UNIT` at its default, gave the
-same cells per unit and worst slack (+619.64 ps) in 34 minutes at `JOBS=3` on a
-machine shared with other jobs. The reduced build was not synthesized.
+Layout figures per unit, from `syn/pnr_report.py` after `make pnr-UNIT`
+(slack in ps, area in um2):
 
-The gate-level run simulates 25,838 cycles after reset. On that machine it
-took 31 to 32 minutes (about 14 cycles per second) after 35 s of compile, and
-`make gls JOBS=3` took 34.5 minutes in all, of which the RTL reference took
-110 s to build and 3 s to run. Both runs passed with the same pin signature.
+| Unit | WC setup | WC hold | BC setup | BC hold | Unrouted | DRC | Cells | Area | Result | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| vgv_bal | +514.6 | +30.4 | +603.3 | +1.2 | 0 | 0 | 22,581 | 2979.1 | pass | `make pnr-bal` |
+| vgv_phm, first run | +413.9 | +18.6 | +547.7 | -1.1 | 0 | 0 | 16,299 | 2203.7 | fails BC hold | `make pnr-phm` |
+| vgv_phm, second run, hold margin 20 ps | +415.4 | +63.8 | +547.7 | +18.4 | 0 | 0 | 16,428 | 2213.1 | pass | `make pnr-phm` |
+The first `vgv_phm` run repaired hold at the WC corner only and left one input
+path (`cfg.pwm` to the snapshot of the period) 1.1 ps short at BC. The flow now
+repairs hold with a margin of 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`),
+which is not a relaxed clock. The `vgv_bal` row predates that setting. The
+other nine units (afe, ref, comp, dpwm, atr, gate, prot, tlm and host) were not
+laid out.
 
 Coverage counts Verilator's line and branch points in `rtl/` over the passing
 tests of both builds. Verilator counts procedural statements only, so continuous
@@ -287,11 +294,25 @@ without failing it:
 - `top_light_entry_0a`, `top_light_entry_2a` and `top_light_entry_10a`
   (default build): the KEEP preload of a light-load entry keeps the forced-CCM
   duty in diode emulation and pumps the output up, so power good falls or the
-  rail leaves light load on its charge current (DR-31).
+  rail leaves light load on its charge current (DR-31). A DUTY preload of 0
+  at the entry held power good in all three cases but left 0 A 8.9 mV high and
+  broke `top_vid_down_light`, so it was not taken (design review).
+- `top_findings_hold_step` (both builds): every load-line and fast-VID move
+  settles after 25 to 30 us against the 10 us that the test plan derives, inside
+  the integrator hold and after it alike, and in the default build the fast-VID
+  +200 mV move at 50 mV/us fires the transient engine two or three times by
+  level. The hold is not the cause. The eight-phase coefficient set that the
+  test runs peaks at about 1.38 near 34 kHz in closed loop (about 10 us of
+  decay), the load line takes the 250 A charge current of the ramp into 5 mF as
+  load, and the loop has no feed-forward of a reference move. With the range
+  set the load-line steps settle within 1 us, and an experimental feed-forward
+  of the reference move into the integrator brought the fast-VID moves to
+  8.2 us. Neither is in this landing, and the test-plan bound (1.5 time
+  constants) is weaker reasoning than the 10 us suggests.
 
 Missed targets:
 
-- Area: 186,321 cells against the 50,000 to 70,000 the architecture expects,
+- Area: @@CELLS@@ cells against the 50,000 to 70,000 the architecture expects,
   after two attempts (the register file, then the compensator sums, the balance
   mean and error width and the modulator's reload operands). What remains is in
   the function as specified: the compensator's 18 by 36 lanes, a diode-emulation
@@ -376,7 +397,11 @@ Weaknesses:
   of one phase. The I2C and fast-VID ports stay idle in it, and rail 1, the
   transient engine, the phase manager and the load step (unless `+load_step` is
   given) are not exercised on the netlist. It also leaves out the linear-loop
-  latency, which needs the edge registers inside the modulator.
+  latency, which needs the edge registers inside the modulator. On its own
+  simple plant the gate-level bench reads the output 34 mV above the 0.8 V
+  target at the status poll that first shows soft start done, in the netlist
+  and the RTL run alike. It checks the band only at no load after that, so the
+  soft-start overshoot is bounded by the start tests of the main bench only.
 - The platform's BC libraries for the XOR, XNOR and half-adder cells describe
   their timing arcs differently from the WC ones, and OpenSTA warns that it finds
   no matching arc (STA-1111) whenever it reads both corners. We have not checked
