@@ -257,7 +257,7 @@ no safe request reached a phase of the rail, and no leading edge of the rail
 was skipped or delayed by min off. In a settled period every active phase
 fires exactly one leading edge, at count ``offset``, and the edges come in
 ascending phase order. Successive edges, including the step from the last to
-the first of the next period, are g apart with |g N - P| < N, which is one
+the first of the next period, are g apart with abs(g N - P) < N, which is one
 coarse count of 360/N degrees.
 
 Diode-emulation current scaling
@@ -413,7 +413,7 @@ Per rail, over the phases that take part:
 
 - gain-corrected current G_k = sat12((I_k * ``bal_gain``\ :sub:`k`) >>> 9),
 - S = sum of G_k (16 bits signed), W = sum of w_k (13 bits),
-- error e_k = G_k * W - w_k * S (25 bits signed, since |G_k W| and |w_k S| are
+- error e_k = G_k * W - w_k * S (25 bits signed, since abs(G_k W) and abs(w_k S) are
   each below 2^23).
 
 The errors of the active phases of a rail sum to exactly zero in every round,

@@ -1106,15 +1106,16 @@ are in the known-failure list with their reasons.
    * - ``top_bal_target``
      - pass
      - pass
-     - balance_spread 1.05 %
+     - balance_spread 0.90 %
    * - ``top_bal_derate``
      - pass
      - pass
-     - balance_spread 1.05 %
+     - balance_spread 0.90 %
    * - ``top_bal_weight``
      - pass
      - pass
-     - balance_spread 0.88 %
+     - balance_spread 1.17 %
+
 It also runs the protection monitor and a power-good and alert check:
 
 - Every stage flag must put its phase in TRI by n+3 and keep it there while the
@@ -1274,12 +1275,9 @@ Invariants
      - In place.
    * - After any add or drop, phases fire in order with spacing within one coarse
        count of 360/N once settled.
-     - Phase order and spacing in the pin checker, against round(kP/N).
-     - In place at a fixed phase count, and in the phase manager tests across
-       every applied table, off for two periods after an apply or a skipped
-       pulse. The checker of the settled rule in the phase manager tests is separate.
      - Phase order and spacing in the pin checker, against round(kP/N) at a fixed
-       count and, where the count changes, on every settled round it learns.
+       count and, where the count changes, on every settled round it learns. The
+       checker of the settled rule in the phase manager tests is separate.
      - In place.
 
 Targets
@@ -1311,8 +1309,7 @@ worst case is printed as a ``MEASURE`` line by ``make test``.
    * - Current balance within 4% after 400 us.
      - 12 phases at 600 A with a DCR spread of plus and minus 10% in the plant. Every
        phase current within 4% of the mean at 400 us of simulated time.
-     - ``top_phm_balance``.
-     - ``top_bal_target``.
+     - ``top_bal_target``, ``top_phm_balance``.
 
 Corner cases
 ------------
