@@ -177,9 +177,9 @@ wired into `vgv_top`, but the block is not signed off:
 | Item | State on this landing |
 | --- | --- |
 | Lint, test, coverage, elaboration, formal and mutants, both builds | run by `.ci/run` on this landing (figures below), with the failing tests of the known issues |
-| Layout unit by unit (`make pnr`) | two of eleven units run. `vgv_bal` passes at both corners (run on earlier RTL of the unit, which has not changed since, and before the hold margin of `syn/config.mk`). `vgv_phm` routed with no DRC and no unrouted net but missed BC hold by 1.1 ps on the first run; the second run, with the hold margin, passes at both corners. The other nine units were not run, because one unit takes one and a half to two and a half hours on the shared machine |
-| Full-size synthesis (`make synth`) | @@SYNTH@@ |
-| Gate-level run from X (`make gls`) | @@GLS@@ |
+| Layout unit by unit (`make pnr`) | three of eleven units run. `vgv_bal` passes at both corners (run on earlier RTL of the unit, which has not changed since, and before the hold margin of `syn/config.mk`). `vgv_phm` routed with no DRC and no unrouted net but missed BC hold by 1.1 ps on the first run; the second run, with the hold margin, passes at both corners. `vgv_gate` passes at both corners with its die sized for its 2,428 pins. The other eight units were not run, because one unit takes one and a half to two and a half hours on the shared machine |
+| Full-size synthesis (`make synth`) | run on the RTL of this landing: 196,225 cells and +630.7 ps worst setup slack at the WC corner |
+| Gate-level run from X (`make gls`) | passed on the netlist of that synthesis: every control output known in each of 30,958 cycles after reset, and the same pin signature as the RTL run |
 | Design review of the later changes | DR-18 to DR-31 of the design review. DR-31 (a light-load entry with eight phases pumps the output) is open, and so are the findings that the failing tests below name |
 
 ## Sign-off
@@ -242,16 +242,31 @@ in both builds.
 | Protection, fault pin or over-voltage sample to safe state | at most 3 cycles | 3 cycles | `make test-top_prot_stage_each`, `top_prot_ovp`, `top_prot_short`, `top_cbc_force_cut` |
 | Current balance, 12 phases at 600 A, DCR spread 10% | within 4% of the mean after 400 us | 0.90% | `make test-top_bal_target` |
 | Compensator against the floating-point model | at most 2 LSB | 0.5 LSB over 71,116 on-times | `make test-comp_float` |
-| Line coverage of the RTL, both builds merged | at least 90% | 99.7% | `make coverage` |
-| Branch coverage of the RTL, both builds merged | at least 90% | 98.2% | `make coverage` |
+| Line coverage of the RTL, both builds merged | at least 90% | 99.2% | `make coverage` |
+| Branch coverage of the RTL, both builds merged | at least 90% | 98.0% | `make coverage` |
 | Formal proofs | every proof closes | 7 of 7 full proofs, 34 of 34 deliberate faults caught | `make formal`, `make formal-faults` |
-| Timing after synthesis, slow corner, default build | 320 MHz, no negative setup slack | @@WS@@ | `make synth` |
-| Cells after synthesis, default build | 50,000 to 70,000 expected by the architecture | @@CELLS@@ | `make synth` |
-| Layout per unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | two of eleven units run, see the table below | `make pnr-UNIT` |
+| Timing after synthesis, slow corner, default build | 320 MHz, no negative setup slack | +630.7 ps worst slack | `make synth` |
+| Cells after synthesis, default build | 50,000 to 70,000 expected by the architecture | 196,225 | `make synth` |
+| Layout per unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | three of eleven units run, see the table below | `make pnr-UNIT` |
 | Synthesized netlist started from X in Icarus, control outputs from the first cycle after reset | every one known | every one known in each of 30,958 cycles | `make gls` |
 | Synthesized netlist in closed loop, one rail soft-started to 0.8 V | in band, safe state at n+3 | 0.7983 to 0.8009 V at no load, stage flag to tri-state at n+3, pin signature equal to the RTL run | `make gls` |
 
-@@SYNTHTEXT@@
+Cells per unit from `make synth` on this landing: dpwm 36,723, comp 35,628,
+host 22,245, bal 21,643, afe 16,799, phm 14,466, ref 13,249, prot 12,286,
+tlm 12,241, gate 7,393 and 3,552 in the top. That is 9,904 cells above the
+186,321 of the earlier synthesis run, made before the review-finding work, and
+most of the rise is in ref (5,307), host (1,999) and dpwm (1,931), which took
+the restoring divider of the start preload and the integrator hold, the bus
+timeout and the glitch filters, and the sample of a cut pulse. The worst path runs from
+the reset input to PREADY, which is gated by the reset.
+
+The synthesis figures are from the flow's synthesis and OpenSTA at the WC corner
+with an ideal clock and no wire load. `make synth JOBS=2` took 17 minutes on a
+machine shared with other jobs. The reduced build was not synthesized.
+
+The gate-level run simulates 30,958 cycles after reset on that netlist, and
+`make gls JOBS=2` took 30 minutes in all on the same machine, most of it in
+Icarus. The RTL reference and the netlist passed with the same pin signature.
 
 Layout figures per unit, from `syn/pnr_report.py` after `make pnr-UNIT`
 (slack in ps, area in um2):
@@ -261,23 +276,28 @@ Layout figures per unit, from `syn/pnr_report.py` after `make pnr-UNIT`
 | vgv_bal | +514.6 | +30.4 | +603.3 | +1.2 | 0 | 0 | 22,581 | 2979.1 | pass | `make pnr-bal` |
 | vgv_phm, first run | +413.9 | +18.6 | +547.7 | -1.1 | 0 | 0 | 16,299 | 2203.7 | fails BC hold | `make pnr-phm` |
 | vgv_phm, second run, hold margin 20 ps | +415.4 | +63.8 | +547.7 | +18.4 | 0 | 0 | 16,428 | 2213.1 | pass | `make pnr-phm` |
+| vgv_gate, core utilization 20% | +684.4 | +48.6 | +1102.5 | +11.6 | 0 | 0 | 7,673 | 827.3 | pass | `make pnr-gate` |
 The first `vgv_phm` run repaired hold at the WC corner only and left one input
 path (`cfg.pwm` to the snapshot of the period) 1.1 ps short at BC. The flow now
 repairs hold with a margin of 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`),
-which is not a relaxed clock. The `vgv_bal` row predates that setting. The
-other nine units (afe, ref, comp, dpwm, atr, gate, prot, tlm and host) were not
-laid out.
+which is not a relaxed clock. The `vgv_bal` row predates that setting. The first
+`vgv_gate` run stopped at pin placement, because its 2,428 pins need a longer
+die edge than 45% utilization gives, so the config sets 20% for that unit. The
+other eight units (afe, ref, comp, dpwm, atr, prot, tlm and host) were not laid
+out.
 
 Coverage counts Verilator's line and branch points in `rtl/` over the passing
 tests of both builds. Verilator counts procedural statements only, so continuous
 assignments are not in the line figure, and a failing test adds no counts. The
 cover points of the test plan are listed with their counts by `make coverage`.
 
-`.ci/run` from a clean clone with an empty HOME took 13.5 minutes on an 8-core
-machine, otherwise idle: lint 7 s, test 645 s (each of the two top benches takes
-about 7 minutes to build), coverage 3 s, elaboration 10 s, formal 11 s and
-mutants 132 s. It passed, with 186 passing tests and the two known failing tests
-and two known cover-point misses reported.
+`.ci/run` from a clean clone with an empty HOME took 20 minutes on an 8-core
+machine that was running a layout, a synthesis and other builds at the same
+time: lint 9 s, test 1016 s (the two top benches take most of it to build),
+coverage 3 s, elaboration 10 s, formal 9 s and mutants 141 s. It passed, with
+219 passing tests and the seven known failing tests reported. `make
+formal-faults`, which is outside CI, caught 34 of 34 deliberate faults on this
+RTL.
 
 ## Known issues
 
@@ -304,15 +324,17 @@ without failing it:
   level. The hold is not the cause. The eight-phase coefficient set that the
   test runs peaks at about 1.38 near 34 kHz in closed loop (about 10 us of
   decay), the load line takes the 250 A charge current of the ramp into 5 mF as
-  load, and the loop has no feed-forward of a reference move. With the range
-  set the load-line steps settle within 1 us, and an experimental feed-forward
-  of the reference move into the integrator brought the fast-VID moves to
-  8.2 us. Neither is in this landing, and the test-plan bound (1.5 time
-  constants) is weaker reasoning than the 10 us suggests.
+  load, and the loop has no feed-forward of a reference move. In trial runs
+  outside the suite the range set settled the load-line steps within 1 us, and
+  with an experimental feed-forward of the reference move into the integrator
+  the first fast-VID move settled in 8.2 us. Neither is in this landing. The
+  test plan takes its 10 us as 1.5 time constants of the integral path, which
+  brings an error down to 22% only, so the bound holds only for moves that
+  leave less than about 27 mV.
 
 Missed targets:
 
-- Area: @@CELLS@@ cells against the 50,000 to 70,000 the architecture expects,
+- Area: 196,225 cells against the 50,000 to 70,000 the architecture expects,
   after two attempts (the register file, then the compensator sums, the balance
   mean and error width and the modulator's reload operands). What remains is in
   the function as specified: the compensator's 18 by 36 lanes, a diode-emulation
@@ -321,8 +343,8 @@ Missed targets:
   one cycle), the balance's normalizing multiply, the shadow and active register
   copies, and the front end's rail sums, which are formed again from all 16 phase
   currents every cycle. Layout past 40,000 cells must run at reduced sizes or
-  unit by unit. `make pnr` runs the units, and the figures of a finished unit
-  are not in this README yet.
+  unit by unit. `make pnr` runs the units, and the units laid out so far are
+  in the layout table under Measured results.
 
 Weaknesses:
 
@@ -337,6 +359,10 @@ Weaknesses:
   exact turn-on check assumes forced CCM. A rise in dead time of more than 34
   fine steps can end a pulse before its compare, and that pulse is not sampled.
   Long ADC waits of a cut pulse read a decayed current.
+- DR-29 (a target write in the wait for the late regulate preload) and DR-30
+  (a KEEP request just after a transient event) are checked by `ref_smoke` and
+  `comp_unit` against their models and by the bound checkers, but no top-level
+  test makes either case.
 - The default eight-phase coefficient set peaks at about 1.38 near 34 kHz in
   closed loop on the bench plant, so a step leaves a ring of about 40 us.
   `loop_margin` reports the margin at the highest crossover only and does not
