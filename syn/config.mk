@@ -31,3 +31,8 @@ export HOLD_SLACK_MARGIN   = 20
 ifeq ($(VGV_UNIT),vgv_gate)
 export CORE_UTILIZATION    = 20
 endif
+
+# The telemetry unit has 2,878 pins, which need a die edge of about 276 um.
+ifeq ($(VGV_UNIT),vgv_tlm)
+export CORE_UTILIZATION    = 30
+endif

@@ -282,9 +282,10 @@ path (`cfg.pwm` to the snapshot of the period) 1.1 ps short at BC. The flow now
 repairs hold with a margin of 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`),
 which is not a relaxed clock. The `vgv_bal` row predates that setting. The first
 `vgv_gate` run stopped at pin placement, because its 2,428 pins need a longer
-die edge than 45% utilization gives, so the config sets 20% for that unit. The
-other eight units (afe, ref, comp, dpwm, atr, prot, tlm and host) were not laid
-out.
+die edge than 45% utilization gives, so the config sets 20% for that unit. A
+first `vgv_tlm` run stopped at pin placement in the same way (2,878 pins), and
+the config now sets 30% for it, which has not been run yet. The other seven
+units (afe, ref, comp, dpwm, atr, prot and host) were not laid out.
 
 Coverage counts Verilator's line and branch points in `rtl/` over the passing
 tests of both builds. Verilator counts procedural statements only, so continuous
