@@ -177,7 +177,7 @@ wired into `vgv_top`, but the block is not signed off:
 | Item | State on this landing |
 | --- | --- |
 | Lint, test, coverage, elaboration, formal and mutants, both builds | run by `.ci/run` on this landing (figures below), with the failing tests of the known issues |
-| Layout unit by unit (`make pnr`) | three of eleven units run. `vgv_bal` passes at both corners (run on earlier RTL of the unit, which has not changed since, and before the hold margin of `syn/config.mk`). `vgv_phm` routed with no DRC and no unrouted net but missed BC hold by 1.1 ps on the first run; the second run, with the hold margin, passes at both corners. `vgv_gate` passes at both corners with its die sized for its 2,428 pins. `vgv_tlm` stopped at pin placement on its first run, and the other seven units were not run, because one unit takes one and a half to two and a half hours on the shared machine |
+| Layout unit by unit (`make pnr`) | three of eleven units run. `vgv_bal` passes at both corners (run on earlier RTL of the unit, which has not changed since, and before the hold margin of `syn/config.mk`). `vgv_phm` routed with no DRC and no unrouted net but missed BC hold by 1.1 ps on the first run; the second run, with the hold margin, passes at both corners. `vgv_gate` passes at both corners with its die sized for its 2,428 pins. `vgv_tlm` stopped at pin placement on its first run, and the other seven units were not run, because a unit of 15,000 cells or more takes one and a half to two and a half hours on the shared machine |
 | Full-size synthesis (`make synth`) | run on the RTL of this landing: 196,225 cells and +630.7 ps worst setup slack at the WC corner |
 | Gate-level run from X (`make gls`) | passed on the netlist of that synthesis: every control output known in each of 30,958 cycles after reset, and the same pin signature as the RTL run |
 | Design review of the later changes | DR-18 to DR-31 of the design review. DR-31 (a light-load entry with eight phases pumps the output) is open, and so are the findings that the failing tests below name |
