@@ -292,11 +292,11 @@ tests of both builds. Verilator counts procedural statements only, so continuous
 assignments are not in the line figure, and a failing test adds no counts. The
 cover points of the test plan are listed with their counts by `make coverage`.
 
-`.ci/run` from a clean clone with an empty HOME took 20 minutes on an 8-core
-machine that was running a layout, a synthesis and other builds at the same
-time: lint 9 s, test 1016 s (the two top benches take most of it to build),
-coverage 3 s, elaboration 10 s, formal 9 s and mutants 141 s. It passed, with
-219 passing tests and the seven known failing tests reported. `make
+`.ci/run` from a clean clone with an empty HOME took 16 minutes on an 8-core
+machine that was running a layout at the same time: lint 6 s, test 790 s (the
+two top benches take most of it to build), coverage 3 s, elaboration 9 s,
+formal 10 s and mutants 117 s. It passed, with 219 passing tests and the seven
+known failing tests reported. `make
 formal-faults`, which is outside CI, caught 34 of 34 deliberate faults on this
 RTL.
 
