@@ -296,9 +296,8 @@ cover points of the test plan are listed with their counts by `make coverage`.
 machine that was running a layout at the same time: lint 6 s, test 790 s (the
 two top benches take most of it to build), coverage 3 s, elaboration 9 s,
 formal 10 s and mutants 117 s. It passed, with 219 passing tests and the seven
-known failing tests reported. `make
-formal-faults`, which is outside CI, caught 34 of 34 deliberate faults on this
-RTL.
+known failing tests reported. `make formal-faults`, which is outside CI,
+caught 34 of 34 deliberate faults on this RTL.
 
 ## Known issues
 
