@@ -1930,7 +1930,10 @@ compensator note, and checks:
 - a stage flag raised early in a pulse of phase 3 takes it to tri-state in
   cycle n+3, the pulse does not start again in that period, and the output then
   stays within 10 mV;
-- every phase of the rail fires.
+- every phase of the rail fires;
+- from the enable to the end the output never passes the DAC code by more
+  than the reset power-good band of 50 mV (protection note), which bounds the
+  end of soft start.
 
 The bench drives filler data from fixed generators rather than ``$urandom``, so
 both simulators see the same stimulus. It prints a signature of every command
@@ -1945,8 +1948,7 @@ Not yet tested
 
 - The light-load current scaling and the late-result counter of ``vgv_afe`` are
   reached by ``top_phm_light`` but not compared with a model.
-- Layout of the units. ``make pnr`` is set up, and no unit has been reported
-  from it yet.
+- Layout of the units that the README's layout table does not list.
 - On the netlist: rail 1, the transient engine, the phase manager, I2C and
   fast-VID traffic, and the linear-loop latency.
 

@@ -27,6 +27,7 @@ module tb_gls;
   localparam int LOAD_AMPS = 60;
   localparam real BAND_MV = 6.0;
   localparam real CUT_BAND_MV = 10.0;  // one pulse of eight cut short
+  localparam real PGOOD_BAND_MV = 50.0;  // reset power-good band
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -526,6 +527,16 @@ module tb_gls;
                      vout_max, band_mv, expected));
   endtask
 
+  // OVERSHOOT
+  // From the enable to the end the output must not pass the DAC code by more
+  // than the power-good band, which bounds the end of soft start.
+  bit overshoot_armed = 0;
+  real overshoot_mv = -1.0e9;
+
+  always @(negedge clk)
+    if (overshoot_armed && vout * 1000.0 - real'(dac_code[11:0]) * 0.5 > overshoot_mv)
+      overshoot_mv = vout * 1000.0 - real'(dac_code[11:0]) * 0.5;
+
   // TRACE
   // +trace=N prints the output every N cycles.
   int trace_cycles = 0;
@@ -596,6 +607,7 @@ module tb_gls;
     // enable once the first Vin result is in, then soft start
     repeat (200) @(posedge clk);
     wr(rail_reg(0, R_CTRL), 32'b1);
+    overshoot_armed = 1;
     $display("rail 0 enabled at cycle %0d", cycle);
     do begin
       repeat (200) @(posedge clk);
@@ -625,6 +637,9 @@ module tb_gls;
     if (pgood !== 2'b01) fail($sformatf("pgood is %b at the end, expected 01", pgood));
     for (int p = 0; p < RAIL_PHASES; p++)
     if (pulses[p] == 0) fail($sformatf("phase %0d never fired", p));
+    $display("largest output above the DAC code after the enable: %.1f mV", overshoot_mv);
+    if (overshoot_mv > PGOOD_BAND_MV)
+      fail($sformatf("output %.1f mV above the DAC code, past the power-good band", overshoot_mv));
 
     $display("%0d cycles after reset, pin signature %08x over %0d command changes",
              cycle - start_cycle, signature, changes);
