@@ -38,7 +38,7 @@ export CORE_UTILIZATION    = 30
 endif
 
 # The transient engine has 2,222 pins on a small core, so its die is set by a
-# perimeter of about 213 um rather than by its cells.
+# perimeter of about 220 um rather than by its cells.
 ifeq ($(VGV_UNIT),vgv_atr)
-export CORE_UTILIZATION    = 7
+export CORE_UTILIZATION    = 6
 endif
