@@ -42,3 +42,8 @@ endif
 ifeq ($(VGV_UNIT),vgv_atr)
 export CORE_UTILIZATION    = 6
 endif
+
+# The protection unit has 2,862 pins, which need a die perimeter of about 275 um.
+ifeq ($(VGV_UNIT),vgv_prot)
+export CORE_UTILIZATION    = 33
+endif
