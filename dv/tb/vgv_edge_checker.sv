@@ -210,7 +210,8 @@ module vgv_edge_checker
   // the request cycle on takes it, a frozen one as well. The frame of a port
   // sample starts a cycle after the port, and a request while run is low is
   // lost. The integrator hold after soft start comes from the reference unit,
-  // whose checker follows it.
+  // whose checker follows it. A late request takes the DAC code of its cycle,
+  // which the reference may have moved by a slew step since the entry.
   bit     start_due    [NUM_RAILS] = '{default: 1'b0};  // an entry waits for its request cycle
   longint start_due_at [NUM_RAILS];
   duty_t  start_due_value[NUM_RAILS];
@@ -221,6 +222,7 @@ module vgv_edge_checker
   rail_state_e state_seen[NUM_RAILS] = '{default: RAIL_OFF};
   dac_t   boot_seen    [NUM_RAILS] = '{default: '0};
   wide_t  droop_seen   [NUM_RAILS] = '{default: 0};
+  dac_t   dac_model    [NUM_RAILS][2];  // DAC code of this cycle and the one before
   bit     start_pending[NUM_RAILS] = '{default: 1'b0};
   longint start_from   [NUM_RAILS];  // first port cycle whose frame takes the request
   longint start_until  [NUM_RAILS];  // run fell here, so later frames do not
@@ -489,6 +491,7 @@ module vgv_edge_checker
         start_due[r] = regulate_now ? (entry_late || !light_seen[r]) : low;
         start_due_at[r] = cycle + longint'(START_DELAY);
         start_due_value[r] = start_duty(
+            entry_late ? dac_model[r][1] :
             regulate_now ? regulate_level(vref[r], droop_seen[r]) : measured[r][1], vin_before);
       end
       if (state[r] != RAIL_REGULATE || entry_late) regulate_late[r] = 1'b0;
@@ -509,6 +512,8 @@ module vgv_edge_checker
       state_seen[r] = state[r];
       boot_seen[r] = refc[r].boot_target;
       droop_seen[r] = wide_t'(droop[r]);
+      dac_model[r][1] = dac_model[r][0];
+      dac_model[r][0] = regulate_level(vref[r], wide_t'(droop[r]));
       measured[r][1] = measured[r][0];
       measured[r][0] = vout_code(dac[r], sample_reg[r]);
     end
@@ -540,6 +545,7 @@ module vgv_edge_checker
         state_seen[r] = RAIL_OFF;
         boot_seen[r] = '0;
         droop_seen[r] = 0;
+        dac_model[r] = '{default: '0};
       end
     end else begin
       track_start();
