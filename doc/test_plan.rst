@@ -532,6 +532,75 @@ Tests
        falls with the load, so we take 150 us, which leaves room for one slow
        swing of the loop after the entry (design review DR-31). The reduced
        build has no light load.
+   * - ``top_review_target_wait``
+     - default
+     - The second restart of ``top_light_restart`` (light table applied when
+       soft start ends at 0.8 V, 6 A), with the engine armed at its default
+       levels and the dwell raised to 255 periods while each case is watched,
+       so that no drop changes the count. A target of 1.0 V is written in the
+       wait for the table without light load: by a TARGET write in the first
+       cycle seen in regulate, and by a SET_TARGET frame placed to arrive 24
+       cycles before the apply. The case must be made (checked): the light
+       table at the entry, the apply at the next wrap after the entry, and the
+       write (the first APB access cycle m, arriving at m + 1, or n + 5 and
+       n + 6 for edge 23 at n) between the entry and the late request, the
+       cycle after the apply. ``rail.start`` must pulse 19 cycles after the
+       request and ``hold`` must stay low throughout, both read by hierarchical
+       name. The edge checker follows the late preload from the DAC code of its
+       cycle. The target register takes the write at the end of its arrival
+       cycle and an update shows its move one cycle after it reads the
+       register, so the reference must first move 2 to 9 cycles after the
+       arrival, and then by exactly one step of 10 x 3277 per update until it
+       lands on 1.0 V (800 updates). The engine monitor must count no event
+       (ATR_STAT is read back against it), every error sample from the entry on
+       must be within the power-good band of 50 mV, and ``pgood`` must be up
+       within 20 us of the entry and stay up. From the restart note we take the
+       sag bound at 6 A (13 mV) from run until 40 us after regulate, and 6 mV
+       of the DAC code for 10 us from 20 us after the reference reaches its
+       target. The note counts those 20 us from the regulate entry, where soft
+       start has just landed the reference on the boot target, so we count them
+       from the update that lands it on 1.0 V, about 20 us after the write. The
+       notes give no bound for a ramp in regulate. The power-good band is the
+       one the rail must keep for ``pgood``, and the unload level of 40 mV is
+       the tighter bound above the reference, where the fault of the finding
+       left the output about 45 mV high (design review DR-29). The reduced
+       build has no light load.
+   * - ``top_review_keep_exit``
+     - default
+     - Rail 0 alone as in ``top_review_target_wait``, with the dwell at 1, in
+       light load at 2 A on one phase. A step to 200 A puts 40 mV across the
+       0.2 mOhm ESR at the next sample, past the slope level of 20 mV, so the
+       engine fires on the sample after the step and the phase manager asks for
+       the full count without light load. That table applies at the first wrap
+       at which it is ready, at least 27 cycles after the entry sample by the
+       build, offer and ready rules of the reference and compensator notes, and
+       entries closer than 32 cycles to the wrap are skipped. Error samples
+       come every 8 cycles and the period of 640 is a multiple of 8, so the
+       apply falls from the last cycle x - 1 of the event to the first frame
+       after it exactly when the exit sample is the last sample before the
+       wrap. A first step measures the event length, and then eight passes
+       place the entry sample one sample early, on that point and one sample
+       late, each from the length of the step before. Each pass delays the
+       error samples of the rail by one cycle (one interval of 9 cycles, inside
+       the stale window of 12), so the passes move the apply through the eight
+       cycles of the window. The bench decides the fate of every KEEP request
+       q, the cycle after an apply that changes the count or the light flag in
+       regulate, by the compensator note ("Preload"), from the engine monitor's
+       event (active from n + 2 to x - 1) and the accepted port samples:
+       ignored in the event, ignored from x up to the cycle in which the first
+       frame after the event starts (its port sample plus one), taken otherwise
+       by the first frame that starts at or after q, or cleared if that frame
+       is frozen. The edge checker is given that one frame only, so a KEEP
+       frame where the handback belongs is a mismatch at the next on-time. At
+       least one step must apply the table at the exit, and the log prints how
+       many did and at which cycles of the window. Each step must give exactly
+       one insertion and no unload while the load is held (2 us), its table
+       must have the full count and no light flag, and the rail must return to
+       light load within 300 us. After the steps the rail runs 60 us at 20 A
+       and must then stay within 6 mV of the DAC code for 10 us, and ATR_STAT
+       is read back against the monitor (design review DR-30). The reduced
+       build has neither the engine nor light load, so the case cannot be made
+       there.
    * - ``top_prot_during``
      - both
      - Stage flags during load steps, a transient event, a phase add and a bank
