@@ -398,8 +398,8 @@ fixed, and DR-31 is open.
        late request gives no hold, as a write in the cycle of the request does.
      - ``ref_smoke`` (a register and a fast-VID write in the wait, with the
        late preload, its duty and the hold against the model) and the
-       reference checker in every test. No top-level restart with light load
-       applied and a write in the wait yet.
+       reference checker in every test. ``top_review_target_wait`` makes the
+       case at the top level with a register and a fast-VID write.
    * - DR-30
      - low
      - A KEEP request is dropped only in a cycle with ``active`` high. When
@@ -418,8 +418,9 @@ fixed, and DR-31 is open.
        event to 20 cycles after it, against the model, with one ignored after
        the event, one in the cycle of the first frame and one taken later
        required) and the compensator checker in every test, which asserts
-       that the first frame after an event is never KEEP. No top-level test
-       yet.
+       that the first frame after an event is never KEEP.
+       ``top_review_keep_exit`` applies the full-count table of an insertion
+       from light load across that window at the top level.
    * - DR-31
      - medium
      - The wait for a table without light load keeps the forced-CCM duty

@@ -71,13 +71,14 @@ unless the known issues say otherwise:
   light load still applied takes its regulate preload from the DAC code once
   the phases leave diode emulation (`ref_smoke`, `top_restart_loaded`,
   `top_restart_charged`, `top_prot_random`, `top_findings_near_target`,
-  `top_light_restart`).
+  `top_light_restart`, `top_review_target_wait`).
 - Compensator (PID with two extra poles) on one fast path for both rails, bit-exact
   against the reference model, with anti-windup, integrator bounds, preload,
   freeze and handback, and a period change prepared ahead of the wrap. A KEEP
   preload met by a transient event, or made before the first frame after it,
   is dropped so that the handback stands (`comp_unit`, `comp_smoke`,
-  `comp_float`, `top_bank_swap`, `top_swap_wrap`, `top_light_keep_event`).
+  `comp_float`, `top_bank_swap`, `top_swap_wrap`, `top_light_keep_event`,
+  `top_review_keep_exit`).
   The compensator note gives the coefficient set for a
   rail that runs a range of phase counts, and `loop_margin` checks its margin.
 - Modulator with trailing-edge modulation, in-cycle update, min on, min off, max
@@ -360,9 +361,12 @@ Weaknesses:
   fine steps can end a pulse before its compare, and that pulse is not sampled.
   Long ADC waits of a cut pulse read a decayed current.
 - DR-29 (a target write in the wait for the late regulate preload) and DR-30
-  (a KEEP request just after a transient event) are checked by `ref_smoke` and
-  `comp_unit` against their models and by the bound checkers, but no top-level
-  test makes either case.
+  (a KEEP request just after a transient event) are made at the top level in
+  the default build only (`top_review_target_wait`, `top_review_keep_exit`),
+  because the reduced build has neither light load nor the engine. The bench
+  decides the fate of each KEEP request from the engine monitor and the port
+  samples. The notes give no bound for a ramp in regulate, so the target test
+  counts the band of a restart from the end of the ramp.
 - The default eight-phase coefficient set peaks at about 1.38 near 34 kHz in
   closed loop on the bench plant, so a step leaves a ring of about 40 us.
   `loop_margin` reports the margin at the highest crossover only and does not
@@ -378,8 +382,8 @@ Weaknesses:
   released SDA from about 80 cycles after a hang starts rather than at the
   timeout cycle, and its slew monitor allows the largest step of a rail from a
   fast target.
-- The review-finding tests read the run and state flags of the rail interface
-  by hierarchical name, and `top_findings_cut_short` models the short by
+- The review-finding tests read the flags of the rail interface and the table
+  handshake by hierarchical name, and `top_findings_cut_short` models the short by
   presetting the phase currents of the plant.
 - The exponential end of soft start (SS_TAPER 8) adds about 18 us to a soft start
   at 20 mV/us, and the last 8 mV run at 1/16 of the slew rate.
