@@ -591,16 +591,18 @@ Tests
        frame after the event starts (its port sample plus one), taken otherwise
        by the first frame that starts at or after q, or cleared if that frame
        is frozen. The edge checker is given that one frame only, so a KEEP
-       frame where the handback belongs is a mismatch at the next on-time. At
-       least one step must apply the table at the exit, and the log prints how
-       many did and at which cycles of the window. Each step must give exactly
-       one insertion and no unload while the load is held (2 us), its table
-       must have the full count and no light flag, and the rail must return to
-       light load within 300 us. After the steps the rail runs 60 us at 20 A
-       and must then stay within 6 mV of the DAC code for 10 us, and ATR_STAT
-       is read back against the monitor (design review DR-30). The reduced
-       build has neither the engine nor light load, so the case cannot be made
-       there.
+       frame where the handback belongs is a mismatch at the next on-time. In a
+       trial run outside the suite, with the bench told to expect the KEEP at
+       that frame instead, the first such step gave a mismatch of 22 fine
+       steps. At least one step must apply the table at the exit, and the log
+       prints how many did and at which cycles of the window. Each step must
+       give exactly one insertion and no unload while the load is held (2 us),
+       its table must have the full count and no light flag, and the rail must
+       return to light load within 300 us. After the steps the rail runs 60 us
+       at 20 A and must then stay within 6 mV of the DAC code for 10 us, and
+       ATR_STAT is read back against the monitor (design review DR-30). The
+       reduced build has neither the engine nor light load, so the case cannot
+       be made there.
    * - ``top_prot_during``
      - both
      - Stage flags during load steps, a transient event, a phase add and a bank

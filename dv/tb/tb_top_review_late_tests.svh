@@ -509,9 +509,12 @@ task automatic keep_exit_run(string what, int shift, inout longint length, outpu
   run_us(EXIT_REST_US);
 endtask
 
-// A sample one cycle late moves the grid without a stale window.
+// A sample one cycle late moves the grid without a stale window. The phase is
+// changed at a falling edge, because at the rising edge that shows a sample the
+// converter may already test the next cycle against it.
 task automatic delay_sample_grid();
   do @(posedge clk); while (!err_valid[0]);
+  @(negedge clk);
   err_adc.sample_phase[0] = (err_adc.sample_phase[0] + 1) % err_adc.sample_period[0];
   do @(posedge clk); while (!err_valid[0]);
   @(posedge clk);
