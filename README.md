@@ -383,8 +383,8 @@ Weaknesses:
   timeout cycle, and its slew monitor allows the largest step of a rail from a
   fast target.
 - The review-finding tests read the flags of the rail interface and the table
-  handshake by hierarchical name, and `top_findings_cut_short` models the short by
-  presetting the phase currents of the plant.
+  handshake by hierarchical name, and `top_findings_cut_short` models the short
+  by presetting the phase currents of the plant.
 - The exponential end of soft start (SS_TAPER 8) adds about 18 us to a soft start
   at 20 mV/us, and the last 8 mV run at 1/16 of the slew rate.
 - A phase added by the phase manager starts from zero current and takes its share
