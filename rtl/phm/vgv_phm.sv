@@ -37,24 +37,29 @@ module vgv_phm
       vgv_phm_rail #(
           .LIGHT_LOAD_EN(LIGHT_LOAD_EN)
       ) u_rail (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .cfg        (cfg.phm[r]),
-          .members    (members),
-          .run        (rail.run[r]),
-          .ss_done    (rail.ss_done[r]),
-          .atr_active (atr.active[r]),
-          .full_phases(atr.full_phases[r]),
-          .wrap       (ontime.wrap[r]),
-          .rail_cur   (meas.rail_cur[r]),
-          .table_req  (tbl.req[r]),
-          .table_ack  (tbl.ack[r] && tbl.req[r]),
-          .table_count(tbl.count[r]),
-          .table_light(tbl.light[r]),
-          .count_req  (count_req),
-          .light_req  (light_req),
-          .preload_req(preload.req[r]),
-          .stat       (stat.phm[r])
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .cfg             (cfg.phm[r]),
+          .members         (members),
+          .run             (rail.run[r]),
+          .ss_done         (rail.ss_done[r]),
+          .atr_active      (atr.active[r]),
+          .full_phases     (atr.full_phases[r]),
+          .wrap            (ontime.wrap[r]),
+          .rail_cur        (meas.rail_cur[r]),
+          .table_req       (tbl.req[r]),
+          .table_ack       (tbl.ack[r] && tbl.req[r]),
+          .table_count     (tbl.count[r]),
+          .table_light     (tbl.light[r]),
+          .table_recip     (tbl.recip[r]),
+          .min_on          (cfg.pwm[r].min_on),
+          .dead_rise       (cfg.pwm[r].dead_rise),
+          .count_req       (count_req),
+          .light_req       (light_req),
+          .preload_req     (preload.req[r]),
+          .preload_use_duty(preload.use_duty[r]),
+          .preload_duty    (preload.duty[r]),
+          .stat            (stat.phm[r])
       );
 
       vgv_phm_table u_table (
@@ -76,17 +81,19 @@ module vgv_phm
           .shadow_offset (offer_offset[r])
       );
     end else begin : g_off
-      assign tbl.req[r]       = 1'b0;
-      assign tbl.period[r]    = '0;
-      assign tbl.mask[r]      = '0;
-      assign tbl.count[r]     = '0;
-      assign tbl.light[r]     = 1'b0;
-      assign tbl.recip[r]     = '0;
-      assign offer[r]         = 1'b0;
-      assign offer_members[r] = '0;
-      assign offer_offset[r]  = '0;
-      assign preload.req[r]   = 1'b0;
-      assign stat.phm[r]      = '0;
+      assign tbl.req[r]          = 1'b0;
+      assign tbl.period[r]       = '0;
+      assign tbl.mask[r]         = '0;
+      assign tbl.count[r]        = '0;
+      assign tbl.light[r]        = 1'b0;
+      assign tbl.recip[r]        = '0;
+      assign offer[r]            = 1'b0;
+      assign offer_members[r]    = '0;
+      assign offer_offset[r]     = '0;
+      assign preload.req[r]      = 1'b0;
+      assign preload.use_duty[r] = 1'b0;
+      assign preload.duty[r]     = '0;
+      assign stat.phm[r]         = '0;
     end
   end
 
@@ -103,9 +110,5 @@ module vgv_phm
       end
     end
   end
-
-  // PRELOAD, KEEP RULE
-  assign preload.use_duty = '0;
-  assign preload.duty     = '0;
 
 endmodule

@@ -16,10 +16,13 @@ module vgv_phm_rail
     input cur_sum_t    rail_cur,
 
     // TABLE HANDSHAKE
-    input logic       table_req,
-    input logic       table_ack,
-    input phase_cnt_t table_count,
-    input logic       table_light,
+    input logic             table_req,
+    input logic             table_ack,
+    input phase_cnt_t       table_count,
+    input logic             table_light,
+    input recip_p_t         table_recip,
+    input logic       [7:0] min_on,
+    input dead_t            dead_rise,
 
     // REQUEST TO THE BUILDER
     output phase_cnt_t count_req,
@@ -27,6 +30,8 @@ module vgv_phm_rail
 
     // APPLIED TABLE
     output logic      preload_req,
+    output logic      preload_use_duty,
+    output duty_t     preload_duty,
     output phm_stat_t stat
 );
 
@@ -34,6 +39,9 @@ module vgv_phm_rail
   localparam int unsigned LEVEL_W = 12;
   localparam int unsigned THR_W = LEVEL_W + PHASE_CNT_W;
   localparam int unsigned CMP_W = THR_W + 1;
+  localparam int unsigned PULSE_W = 14;  // min_on * 32 + dead_rise
+  localparam int unsigned PRODUCT_W = PULSE_W + RECIP_P_W + 1;
+  localparam int unsigned ENTRY_SHIFT = 9;  // duty = fine steps * recip / 2^9
 
   typedef enum logic [1:0] {
     KIND_NONE,
@@ -61,6 +69,34 @@ module vgv_phm_rail
   end
 
   // ---------------------------------------------------------------------
+  // LIGHT-LOAD ENTRY DUTY
+  // Duty of the minimum pulse at the period of the offered table, rounded up
+  // so that the first on-time after the preload still fires. The table is
+  // held from its request to its ack, so the three stages settle in time.
+  // ---------------------------------------------------------------------
+  logic  [  PULSE_W-1:0] min_pulse_q;
+  logic  [  RECIP_P_W:0] recip_up_q;
+  logic  [PRODUCT_W-1:0] product_q;
+  logic  [PRODUCT_W-1:0] rounded;
+  duty_t                 entry_duty_q;
+
+  assign rounded = (product_q + PRODUCT_W'((1 << ENTRY_SHIFT) - 1)) >> ENTRY_SHIFT;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      min_pulse_q  <= '0;
+      recip_up_q   <= '0;
+      product_q    <= '0;
+      entry_duty_q <= '0;
+    end else begin
+      min_pulse_q  <= (PULSE_W'(min_on) << FINE_W) + PULSE_W'(dead_rise);
+      recip_up_q   <= (RECIP_P_W + 1)'(table_recip) + 1'b1;
+      product_q    <= PRODUCT_W'(min_pulse_q) * PRODUCT_W'(recip_up_q);
+      entry_duty_q <= (rounded > PRODUCT_W'({DUTY_W{1'b1}})) ? '1 : DUTY_W'(rounded);
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // APPLIED TABLE
   // ---------------------------------------------------------------------
   phase_cnt_t       count_q;
@@ -70,13 +106,17 @@ module vgv_phm_rail
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count_q       <= '0;
-      light_q       <= 1'b0;
-      add_events_q  <= '0;
-      drop_events_q <= '0;
-      preload_req   <= 1'b0;
+      count_q          <= '0;
+      light_q          <= 1'b0;
+      add_events_q     <= '0;
+      drop_events_q    <= '0;
+      preload_req      <= 1'b0;
+      preload_use_duty <= 1'b0;
+      preload_duty     <= '0;
     end else begin
       preload_req <= 1'b0;
+      preload_use_duty <= 1'b0;
+      preload_duty <= '0;
       // A table that starts from no phase, or leaves none, is a start or a
       // stop of the rail, not a change of its phase count.
       if (table_ack) begin
@@ -84,6 +124,12 @@ module vgv_phm_rail
         light_q <= table_light;
         if (count_q != '0 && table_count != '0) begin
           preload_req <= ss_done && ((table_count != count_q) || (table_light != light_q));
+          // A light-load entry inside a transient event keeps KEEP, which the
+          // compensator drops, because the full-count table follows at once.
+          if (table_light && !light_q && !atr_active) begin
+            preload_use_duty <= 1'b1;
+            preload_duty     <= entry_duty_q;
+          end
           if (table_count > count_q && add_events_q != '1) add_events_q <= add_events_q + 1'b1;
           if (table_count < count_q && drop_events_q != '1) begin
             drop_events_q <= drop_events_q + 1'b1;
