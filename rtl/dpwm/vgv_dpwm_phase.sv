@@ -15,6 +15,7 @@ module vgv_dpwm_phase
     input logic         blank,
     input logic         blank_low,
     input logic         de_mode,    // soft start or light load
+    input logic         light,      // light load of the applied table
     input time_t        edge_time,
     input dead_t        dead_rise,
     input logic  [ 7:0] de_ratio,
@@ -156,7 +157,9 @@ module vgv_dpwm_phase
       end
     end else if (lead_next) begin
       state_next = PWM_HIGH;
-    end else if (!active || de_end || (blank_fall && de_mode)) begin
+    end else if (!active || de_end || (blank_fall && de_mode) || (skip_event && light)) begin
+      // A phase that last fired in forced CCM would keep its low side on through the
+      // skipped periods after a light-load entry and sink current, so a skip ends it.
       state_next = PWM_TRI;
     end
   end

@@ -70,6 +70,7 @@ module tb_dpwm #(
     logic                      rst_n;
     logic [NUM_RAILS-1:0]      run;
     logic [NUM_RAILS-1:0]      de;
+    logic [NUM_RAILS-1:0]      light;
     logic [NUM_RAILS-1:0]      force_on;
     logic [NUM_RAILS-1:0]      blank;
     logic [NUM_RAILS-1:0]      blank_low;
@@ -154,6 +155,7 @@ module tb_dpwm #(
   // Coverage
   int unsigned pulses = 0;
   int unsigned skips = 0;
+  int unsigned light_skips = 0;  // skips in light load that ended a LOW rest
   int unsigned moved_edges = 0;
   int unsigned passed_edges = 0;
   int unsigned mid_by_half = 0;
@@ -344,6 +346,7 @@ module tb_dpwm #(
       prev.pwm[r] = cfg_if.pwm[r];
       prev.run[r] = rail_if.run[r];
       prev.de[r]  = !rail_if.ss_done[r] || light_now[r];
+      prev.light[r] = light_now[r];
     end
     force_before = prev.force_on;
     prev.force_on = atr_if.force_on;
@@ -580,6 +583,14 @@ module tb_dpwm #(
     if (pwm_if.lead[k] || pwm_if.skipped[k]) pending[k] = 1'b0;
     if (prev.force_on[r] || prev.blank[r]) pending[k] = 1'b0;
     if (pwm_if.skipped[k]) skips++;
+
+    // A skip in light load ends a LOW rest
+    if (exact && pwm_if.skipped[k] && prev.light[r]) begin
+      if (pwm_if.state[k] !== PWM_TRI)
+        fail($sformatf("phase %0d state %0d after a skip in light load", k, pwm_if.state[k]));
+      if (de_pending[k] || prev.state[k] == PWM_LOW) light_skips++;
+      de_pending[k] = 1'b0;
+    end
 
     // Trailing edge from the edge register of the previous cycle
     if (high_before) begin
@@ -1224,8 +1235,20 @@ module tb_dpwm #(
 
     begin_phase("light load");
     if (LIGHT_LOAD_EN) begin
+      automatic int unsigned kept = base_ontime[1];
       table_for(1, 11'd400, rail_phases(1), 1'b1);
       run(OP_PERIODS, 4);
+
+      // skips right after an entry, with the phases still LOW from forced CCM
+      table_for(1, 11'd400, rail_phases(1));
+      run(OP_PERIODS, 2);
+      base_ontime[1] = 100;
+      run(OP_PERIODS, 1);
+      table_for(1, 11'd400, rail_phases(1), 1'b1);
+      run(OP_PERIODS, 2);
+      base_ontime[1] = kept;
+      run(OP_PERIODS, 2);
+      if (light_skips == 0) fail("no skip in light load ended a LOW rest");
     end
     table_for(1, 11'd400, rail_phases(1));
     run(OP_PERIODS, 2);
@@ -1241,6 +1264,7 @@ module tb_dpwm #(
 
     $display("pulses %0d, skipped %0d, edges passed %0d, mid-on by half %0d, by trail %0d", pulses,
              skips, passed_edges, mid_by_half, mid_by_trail);
+    $display("skips in light load that ended a LOW rest %0d", light_skips);
     $display("applies %0d, reloads checked %0d, DE returns %0d, safe %0d, forced %0d, blanked %0d",
              applies, reloads_checked, de_returns, safe_events, forced, blanked);
     $display("edges at max on %0d, at min %0d, turn-ons %0d", max_on_hits, min_edge_hits, turn_ons);
