@@ -15,6 +15,10 @@ module vgv_phm_checker
     input coarse_t     [NUM_PHASES-1:0] offset,
     input logic        [ NUM_RAILS-1:0] light,
     input logic        [ NUM_RAILS-1:0] preload_req,
+    input logic        [ NUM_RAILS-1:0] preload_use_duty,
+    input duty_t       [ NUM_RAILS-1:0] preload_duty,
+    input pwm_cfg_t    [ NUM_RAILS-1:0] pwm,
+    input logic        [ NUM_RAILS-1:0] atr_active,
     input phase_cnt_t  [ NUM_RAILS-1:0] applied_count,
     input logic        [ NUM_RAILS-1:0] applied_light,
     input phase_cfg_t  [NUM_PHASES-1:0] phase_cfg,
@@ -35,6 +39,18 @@ module vgv_phm_checker
   localparam int unsigned TABLE_SETUP = 6;  // pending period steady in the compensator
 
   phase_mask_t members[NUM_RAILS];
+
+  // Preload duty of a light-load entry: the minimum pulse at the period of
+  // the table, rounded up from floor(2^20 / P)
+  function automatic duty_t entry_duty(pwm_cfg_t pwm_cfg, coarse_t table_period);
+    longint unsigned recip;
+    longint unsigned pulse = 64'(pwm_cfg.min_on) * 32 + 64'(pwm_cfg.dead_rise);
+    longint unsigned duty;
+    if (table_period == '0) return '0;
+    recip = 64'(1 << 20) / 64'(table_period);
+    duty  = (pulse * (recip + 1) + 511) >> 9;
+    return (duty > 65535) ? 16'hFFFF : duty_t'(duty);
+  endfunction
 
   always_comb begin
     for (int r = 0; r < NUM_RAILS; r++) begin
@@ -103,6 +119,23 @@ module vgv_phm_checker
         (count[r] != applied_count[r] || light[r] != applied_light[r]) |=> preload_req[r])
     else $error("rail %0d: count or mode changed without a preload", r);
 
+    a_preload_kind :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        preload_req[r] |-> preload_use_duty[r] == $past(
+        light[r] && !applied_light[r] && !atr_active[r]
+    ))
+    else
+      $error(
+          "rail %0d: preload kind %0b against the light-load entry rule", r, preload_use_duty[r]
+      );
+
+    a_preload_duty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        preload_req[r] |-> preload_duty[r] == (preload_use_duty[r] ? $past(
+        entry_duty(pwm[r], period[r])
+    ) : '0))
+    else $error("rail %0d: preload duty %0d", r, preload_duty[r]);
+
     a_light_built :
     assert property (@(posedge clk) disable iff (!rst_n) req[r] && light[r] |-> LIGHT_LOAD_EN)
     else $error("rail %0d: light-load table without light load", r);
@@ -133,19 +166,23 @@ endmodule
 bind vgv_phm vgv_phm_checker #(
     .LIGHT_LOAD_EN(LIGHT_LOAD_EN)
 ) u_phm_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .req          (tbl.req),
-    .ready        (tbl.ready),
-    .ack          (tbl.ack),
-    .period       (tbl.period),
-    .mask         (tbl.mask),
-    .count        (tbl.count),
-    .offset       (tbl.offset),
-    .light        (tbl.light),
-    .preload_req  (preload.req),
-    .applied_count({stat.phm[1].count, stat.phm[0].count}),
-    .applied_light({stat.phm[1].light, stat.phm[0].light}),
-    .phase_cfg    (cfg.phase),
-    .ss_done      (rail.ss_done)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .req             (tbl.req),
+    .ready           (tbl.ready),
+    .ack             (tbl.ack),
+    .period          (tbl.period),
+    .mask            (tbl.mask),
+    .count           (tbl.count),
+    .offset          (tbl.offset),
+    .light           (tbl.light),
+    .preload_req     (preload.req),
+    .preload_use_duty(preload.use_duty),
+    .preload_duty    (preload.duty),
+    .pwm             (cfg.pwm),
+    .atr_active      (atr.active),
+    .applied_count   ({stat.phm[1].count, stat.phm[0].count}),
+    .applied_light   ({stat.phm[1].light, stat.phm[0].light}),
+    .phase_cfg       (cfg.phase),
+    .ss_done         (rail.ss_done)
 );

@@ -57,6 +57,15 @@
         !phm_drop_due(filtered, count, drop_level, limits);
   endfunction
 
+  // Duty of the preload at a light-load entry: the minimum pulse at the period of the table,
+  // from the table's floor(2^20 / P) and rounded up
+  function automatic duty_t phm_entry_duty(int unsigned min_on, int unsigned dead_rise,
+                                           int unsigned period);
+    longint unsigned recip = 64'(1 << 20) / 64'(period);
+    longint unsigned duty = (64'(32 * min_on + dead_rise) * (recip + 1) + 511) >> 9;
+    return (duty > 65535) ? 16'hFFFF : duty_t'(duty);
+  endfunction
+
   // Leading edge of the k-th active phase, as the table builder places it
   function automatic int unsigned phm_offset(int unsigned k, int unsigned count, int unsigned period);
     return (2 * k * period + count) / (2 * count);

@@ -17,9 +17,11 @@ localparam real KEEP_SETTLE_US = 19.0;  // 1.5 time constants of the integral co
 
 // TABLE APPLIES OF RAIL 0
 // Every apply is recorded, and one that changes the count or the light flag of
-// a regulating rail is a KEEP request in the next cycle. With keep_follow set
-// the edge checker takes such a request at the next frame, unless the cycle of
-// the request falls in a transient event, where the compensator ignores it.
+// a regulating rail is a preload request in the next cycle, DUTY at a
+// light-load entry outside a transient event and KEEP otherwise. With
+// keep_follow set the edge checker takes such a request at the next frame,
+// unless the cycle of the request falls in a transient event, where the
+// compensator ignores the KEEP.
 longint table_ack_cycle = -1;
 int table_count = 0;
 bit table_light = 1'b0;
@@ -27,7 +29,7 @@ bit keep_follow = 1'b0;
 longint keep_requests = 0;
 longint keep_in_event_cycle = -1;  // last request that met an event
 
-task automatic follow_keep(longint ack);
+task automatic follow_keep(longint ack, bit entry);
   bit first;
   @(posedge clk);
   first = atr_in_event[0];
@@ -40,7 +42,10 @@ task automatic follow_keep(longint ack);
     keep_in_event_cycle = ack + 1;
     return;
   end
-  edges.expect_preload(0);
+  if (entry)
+    edges.expect_preload(0, 1'b1, vgv_model_pkg::phm_entry_duty(
+                         setup[0].min_on, setup[0].dead_rise, setup[0].period));
+  else edges.expect_preload(0);
   repeat (16) @(posedge clk);
   edges.preload_done(0);
 endtask
@@ -59,13 +64,14 @@ initial
       automatic bit light = dut.table_if.light[0];
       automatic bit keep = (count != table_count || light != table_light) && count != 0 &&
           table_count != 0 && dut.rail_if.ss_done[0];
+      automatic bit entry = light && !table_light;
       table_ack_cycle = ended_cycle();
       table_count = count;
       table_light = light;
       if (keep) keep_requests++;
       if (keep && keep_follow)
         fork
-          follow_keep(table_ack_cycle);
+          follow_keep(table_ack_cycle, entry);
         join_none
     end
   end

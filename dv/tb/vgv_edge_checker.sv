@@ -53,6 +53,8 @@ module vgv_edge_checker
   longint      start_deadline [NUM_RAILS];  // last port cycle at which run may rise
   longint      change_latest  [NUM_RAILS];  // first port cycle that must see the change
   bit          preload_open   [NUM_RAILS] = '{default: 1'b0};  // a KEEP preload may come
+  bit          preload_duty   [NUM_RAILS] = '{default: 1'b0};  // that preload is DUTY instead
+  duty_t       preload_value  [NUM_RAILS] = '{default: '0};
   int          err_trim       [NUM_RAILS] = '{default: 0};  // offset trim of the front end
   int          vin_gain = 1024;
   int          vin_offset = 0;
@@ -169,10 +171,13 @@ module vgv_edge_checker
     change_open[rail] = 1'b0;
   endfunction
 
-  // A phase-count or mode change preloads the compensator (KEEP) at a frame
-  // the tables decide, so every sample until preload_done may be the one.
-  function automatic void expect_preload(int rail);
-    preload_open[rail] = 1'b1;
+  // A phase-count or mode change preloads the compensator (KEEP, or DUTY at a
+  // light-load entry) at a frame the tables decide, so every sample until
+  // preload_done may be the one.
+  function automatic void expect_preload(int rail, bit use_duty = 1'b0, duty_t duty = '0);
+    preload_open[rail]  = 1'b1;
+    preload_duty[rail]  = use_duty;
+    preload_value[rail] = duty;
   endfunction
 
   function automatic void preload_done(int rail);
@@ -303,7 +308,9 @@ module vgv_edge_checker
         options.push_back(frozen_frame ? freeze(rail, c, raw, taken, start_value[rail]) :
                               advance(rail, c, raw, mode, settle_frame, start_value[rail]));
         if (preload_open[rail] && !c.preloaded && !frozen_frame) begin
-          automatic candidate_t keep = advance(rail, c, raw, FRAME_KEEP);
+          automatic candidate_t keep = advance(
+              rail, c, raw, preload_duty[rail] ? FRAME_DUTY : FRAME_KEEP, 1'b0, preload_value[rail]
+          );
           keep.preloaded = 1'b1;
           options.push_back(keep);
         end
