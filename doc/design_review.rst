@@ -370,8 +370,8 @@ Three later changes were reviewed in the same way after they were merged:
 - the current sample of a pulse cut by its stage flag.
 
 The cut-pulse sample gave no finding. DR-31 was found while the light-load
-wait was checked, and it does not depend on the changes. DR-29 and DR-30 are
-fixed, and DR-31 is open.
+wait was checked, and it does not depend on the changes. DR-29, DR-30 and
+DR-31 are fixed.
 
 .. list-table::
    :header-rows: 1
@@ -433,13 +433,20 @@ fixed, and DR-31 is open.
        passed the exit level, forced CCM took the output to 80 mV below the
        DAC code, and power good fell 32 us after the apply. The same start with
        ``light_en`` clear stays within 32 mV above and 4 mV below.
-     - Open. A light-load entry must preload a duty that diode emulation can
-       hold instead of the forced-CCM duty. A DUTY preload of 0 with the
-       integrator free is the simplest candidate. We tried it: power good
-       held at 0, 2 and 10 A (the output within 31 mV below and 14 mV above
-       the DAC code) and the 2 and 10 A cases met the 6 mV band, but the 0 A
-       case ended 8.9 mV high and ``top_vid_down_light`` lost its
-       falling-ramp pause in the default build, so the change was not taken.
+     - A light-load entry requests a DUTY preload of the minimum pulse at the
+       period of the table instead of KEEP, so every phase fires once in
+       diode emulation and the integrator winds up from below the duty that
+       the load needs. In light load a skipped leading edge also ends a LOW
+       rest. A DUTY preload of 0 had been tried alone. Its skipped on-times
+       left the phases that last fired in forced CCM on their low sides, the
+       output fell 19 mV at 0 A and ended 8.9 mV high after the integrator
+       caught up, and in ``top_vid_down_light`` those phases sank the charge
+       of the falling ramp, so it no longer paused. With both changes the
+       output stays within 23.1 mV below and 10.3 mV above the DAC
+       code at 0, 2 and 10 A, power good holds, and over the last 50 us the
+       output is within 4.8 mV of it.
      - ``top_light_entry_0a``, ``top_light_entry_2a`` and
-       ``top_light_entry_10a`` (default build). With the KEEP preload all
-       three fail and are known failures.
+       ``top_light_entry_10a`` (default build), ``top_vid_down_light``, the
+       phase-manager checker in every test (kind and duty of every preload),
+       ``top_light_restart`` (the edge checker takes the DUTY preload of the
+       entry) and ``dpwm_unit`` (a skip in light load ends in TRI).

@@ -215,8 +215,9 @@ in the first cycle, the crossing cycle or later, in which all of these hold:
 
 When it fires and the rail's skip flag is clear, the state is HIGH with fine
 code 0, ``lead[k]`` is high and the local count starts at 0. When it fires
-and the skip flag is set, the state is unchanged, ``skipped[k]`` is high and
-no pulse is made. Either way the pending edge is cleared, so one crossing
+and the skip flag is set, ``skipped[k]`` is high and no pulse is made. The
+state is unchanged, except that in light load a LOW state becomes TRI (Off
+states). Either way the pending edge is cleared, so one crossing
 gives at most one pulse. A pulse that is still high at the next crossing
 therefore delays that period's leading edge until the pulse has ended and min
 off has passed.
@@ -352,6 +353,13 @@ TRI after reset and while the rail's ``run`` is low or the phase is disabled,
 and stays TRI until the first real pulse. A skipped period leaves the off
 state as it is, so soft start from 0 V and a rail held near zero duty do not
 pull the output down.
+
+In light load (the light flag of the applied table set in the cycle of the
+skipped leading edge) a skipped period ends a LOW rest, and the state is TRI
+from the next cycle, with fine code 0. A phase whose last pulse ended in forced
+CCM would otherwise keep its low side on through every skipped period after a
+light-load entry, and its current would reverse and discharge the output.
+Soft start and stop keep the rule above.
 
 The rail is in diode-emulation (DE) mode while ``rail_if.ss_done[r]`` is low
 (soft start) or the light flag of its applied table is set. In DE mode the low

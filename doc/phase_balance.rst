@@ -223,12 +223,112 @@ Compensator preload
 
 When a table is applied whose count or light flag differs from the table
 before it, neither table has a count of 0 and the rail is in regulate
-(``ss_done``), ``preload.req[r]`` is high in the cycle after the ack, with
-``use_duty`` 0. A table with no phase, or one that follows it, starts or stops
-the rail, and a table applied in soft start can only be the first table of
-the rail's phases, so neither gets a preload. This is the KEEP rule that the compensator also uses to hand
-back after a transient event, so the next on-time continues from the present
-one without a bump. ``duty`` is driven 0.
+(``ss_done``), ``preload.req[r]`` is high in the cycle after the ack. A table
+with no phase, or one that follows it, starts or stops the rail, and a table
+applied in soft start can only be the first table of the rail's phases, so
+neither gets a preload. The kind of the request depends on the change:
+
+- A light-load entry (a table with the light flag set after one without it)
+  whose ack comes with ``atr_if.active[r]`` low requests DUTY, with
+  ``use_duty`` 1 and the entry duty below.
+- Every other change requests KEEP, with ``use_duty`` 0 and ``duty`` 0. This
+  is the rule that the compensator also uses to hand back after a transient
+  event, so the next on-time continues from the present one without a bump.
+
+An entry acked during a transient event keeps KEEP, which the compensator
+drops, because the event has already cleared the requested light flag and
+the full-count table follows at the next wrap.
+
+The entry duty is the duty of the minimum pulse at the period of the applied
+table, rounded up:
+
+``duty = min(65535, ceil((32 min_on + dead_rise) (recip + 1) / 2^9))``
+
+with ``min_on`` and ``dead_rise`` of the rail's pwm record in force at the ack
+and ``recip`` = floor(2^20 / P) of the table. Because P (recip + 1) > 2^20,
+the on-time P duty / 2^11 that the compensator forms from it is never below
+the minimum pulse, so the first on-time after the preload fires unless the
+error is negative. The duty is formed every cycle in three register stages
+from the table on offer, which is held from its request to its ack. At
+P = 640 with the reset ``min_on`` and ``dead_rise`` it is 513 (0.78%).
+
+Why the minimum pulse
+~~~~~~~~~~~~~~~~~~~~~
+
+In forced CCM the loop holds the output with about Vout / Vin. In diode
+emulation every pulse starts from zero current, so the charge of a pulse grows
+with the square of its on-time and the duty that holds a light load is far
+lower and depends on the load. On the bench plant with eight phases at 0.8 V
+it is about 1.2% at 2 A and 2.7% at 10 A, against 6.7% in forced CCM. The gain
+from duty to output current falls with the load as well, so the loop removes
+an excess of duty only slowly, and with no load an overshoot stays, because
+diode emulation cannot sink current. A KEEP at the entry therefore pumps the
+output up. With eight phases at 2 A it rose 55 mV above the DAC code, the
+charge current passed the exit level, forced CCM took the output 87 mV below
+the DAC code and power good fell.
+
+The phase manager knows neither the inductance nor the load well enough to
+form the duty of diode emulation, so the entry takes the lowest duty that
+still fires, which is at or below that duty at every load that fires pulses.
+Every phase then fires at its first leading edge after the entry, its low
+interval ends by the diode-emulation rule, and the integrator winds up the
+rest. A DUTY preload of 0 was tried first. Its on-times were skipped, the
+phases that had last fired in forced CCM kept their low sides on through the
+skipped periods, and their currents reversed (down to -24 A per phase at no
+load). The output fell 19 mV and the integrator wound up on the sag, which
+left the unloaded output 8.9 mV high for good. The modulator now ends a LOW
+rest at a skipped leading edge in light load (Modulator and output stage, Off
+states), which also keeps a falling reference ramp from being followed by
+such phases right after an entry.
+
+The CCM ripple still leaves a dip at the entry, because the phases enter
+diode emulation at their valley currents, which are negative below half the
+ripple. The light-load entry tests (``top_light_entry_0a``, ``_2a`` and
+``_10a``) start eight phases on the bench plant with the reset dwell and light
+levels (12 A entry for the 10 A case) and gave, from the apply of the light
+table over 200 us:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Load
+     - Preload
+     - Output against the DAC code
+     - Last 50 us
+     - Result
+   * - 0 A
+     - KEEP
+     - -0.20 to +62.48 mV
+     - +62.22 mV
+     - ``pgood`` fell
+   * - 0 A
+     - minimum pulse
+     - -9.64 to +5.06 mV
+     - +4.80 mV
+     - ``pgood`` held
+   * - 2 A
+     - KEEP
+     - -86.71 to +54.64 mV
+     - -84.88 to +54.21 mV
+     - exit on current, ``pgood`` fell
+   * - 2 A
+     - minimum pulse
+     - -6.15 to +3.25 mV
+     - -2.16 to +1.33 mV
+     - ``pgood`` held
+   * - 10 A
+     - KEEP
+     - -62.39 to +42.60 mV
+     - -4.14 to +15.04 mV
+     - exit on current
+   * - 10 A
+     - minimum pulse
+     - -23.12 to +10.27 mV
+     - -1.73 to +2.97 mV
+     - ``pgood`` held
+
+With no load the one pulse per phase and the integrator's answer to the dip
+leave the output a few millivolts high, which it keeps.
 
 Phase manager status
 --------------------

@@ -738,7 +738,8 @@ Ports
      - phase table and ``req`` per rail, ``ack`` in
    * - ``preload`` (vgv_preload_if.phm)
      - out
-     - KEEP preload after a change of count or light flag
+     - preload after a change of count or light flag, DUTY at a light-load
+       entry and KEEP otherwise
    * - ``meas``, ``atr``, ``rail`` (sink modports)
      - in
      - ``rail_cur``, transient state, ``run`` and ``ss_done``
