@@ -180,7 +180,7 @@ wired into `vgv_top`, but the block is not signed off:
 | Layout unit by unit (`make pnr`) | three of eleven units run. `vgv_bal` passes at both corners (run on earlier RTL of the unit, which has not changed since, and before the hold margin of `syn/config.mk`). `vgv_phm` routed with no DRC and no unrouted net but missed BC hold by 1.1 ps on the first run; the second run, with the hold margin, passes at both corners. `vgv_gate` passes at both corners with its die sized for its 2,428 pins. `vgv_tlm` stopped at pin placement on its first run, and the other seven units were not run, because a unit of 15,000 cells or more takes one and a half to two and a half hours on the shared machine |
 | Full-size synthesis (`make synth`) | run on the RTL of this landing: 196,225 cells and +630.7 ps worst setup slack at the WC corner |
 | Gate-level run from X (`make gls`) | passed on the netlist of that synthesis: every control output known in each of 30,958 cycles after reset, and the same pin signature as the RTL run |
-| Design review of the later changes | DR-18 to DR-31 of the design review. DR-31 (a light-load entry with eight phases pumps the output) is open, and so are the findings that the failing tests below name |
+| Design review of the later changes | DR-18 to DR-31 of the design review. The findings that the failing tests below name are open |
 
 ## Sign-off
 
@@ -311,12 +311,6 @@ without failing it:
   proportional term alone must hold, so the phase balance note bounds the gain
   shift at 5 on the bench plant. A faster integral and an on-time carry in the
   modulator were tried and are described in the note.
-- `top_light_entry_0a`, `top_light_entry_2a` and `top_light_entry_10a`
-  (default build): the KEEP preload of a light-load entry keeps the forced-CCM
-  duty in diode emulation and pumps the output up, so power good falls or the
-  rail leaves light load on its charge current (DR-31). A DUTY preload of 0
-  at the entry held power good in all three cases but left 0 A 8.9 mV high and
-  broke `top_vid_down_light`, so it was not taken (design review).
 - `top_findings_hold_step` (both builds): every load-line and fast-VID move
   settles after 25 to 30 us against the 10 us that the test plan derives, inside
   the integrator hold and after it alike, and in the default build the fast-VID
