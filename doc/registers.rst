@@ -244,7 +244,7 @@ Offset   Register         Type  Purpose
 0x28     PWM_DEAD         SH    dead times
 0x2C     REF_TARGET       SH    boot target and slew rates
 0x30     REF_LL           SH    load line
-0x34     REF_SEQ          SH    power-up ordering
+0x34     REF_SEQ          SH    power-up ordering and ramp shaping
 0x38     AFE              SH    error trim and stale detection
 0x3C     COMP_INT         SH    integrator bounds
 0x40     PHM_CTRL         SH    phase count
@@ -318,6 +318,7 @@ REF_LL           19:16  LL_FILTER       SH      3
 REF_SEQ          15:0   SEQ_DELAY       SH      0      256 cycles
 REF_SEQ          16     SEQ_AFTER       SH      0
 REF_SEQ          23:20  SS_TAPER        SH      8      soft-start taper shift, 0 plain
+REF_SEQ          27:24  VID_TAPER       SH      0      regulate taper shift, 0 plain
 AFE              7:0    ERR_OFFSET      SH      0      signed mV
 AFE              15:8   STALE_WINDOW    SH      12     8 to 255 cycles
 AFE              23:16  SENSE_COUNT     SH      8

@@ -397,8 +397,10 @@ configuration of the previous cycle.
 In soft start the step is shaped so that the reference approaches the
 target along an exponential, and the charge current of the output capacitor
 dies away over several loop time constants instead of stopping in one update.
-With s the soft-start step above, k = ``ss_taper``, T = {``target``, 16 zero
-bits} and V = ``vref_q``, an update in soft start computes
+Regulate ramps are shaped by the same rule with a shift of their own. With s
+the step of the table above, k = ``ss_taper`` in soft start and ``vid_taper``
+in regulate, T = {``target``, 16 zero bits} and V = ``vref_q``, an update in
+soft start or regulate computes
 
 - the taper t = (T >> k) - (V >> k), a signed difference of the two shifted
   values (not the shifted difference),
@@ -410,12 +412,25 @@ the reference becomes T, otherwise it moves by exactly m toward T. Since m
 is never above s, the reference still moves by at most one slew step per
 update. With k = 0 the taper equals the distance, so the ramp is the plain
 ramp of the table. k is taken from the configuration of the previous cycle,
-as the slew code is. At the reset value k = 8 the taper takes over 256 steps
-(128 mV at 20 mV/us) before the target, with a time constant of 256 updates
-(6.4 us), and the last 16 s of the distance (8 mV at 20 mV/us) are covered at
-s / 16. A start that finds the output at the target still ends soft start at
-the first update. The shaping applies in soft start only. Regulate and stop
-ramp at the plain step.
+as the slew code is, and the state of the update cycle selects the shift. At
+the reset value ``ss_taper`` = 8 the taper takes over 256 steps (128 mV at
+20 mV/us) before the target, with a time constant of 256 updates (6.4 us),
+and the last 16 s of the distance (8 mV at 20 mV/us) are covered at s / 16.
+A start that finds the output at the target still ends soft start at the
+first update. ``vid_taper`` resets to 0, so regulate ramps are plain until
+it is written. Stop always ramps at the plain step.
+
+A fast ramp carries the charge current of the output capacitor, which only
+the output voltage across the inductors can remove once the ramp stops. On
+the testbench plant a ramp at 50 mV/us charges 5 mF with 250 A, and at 1.0 V
+across 100 nH / 8 that current falls by 80 A/us, so a plain ramp that stops in
+one update leaves the output about 80 mV past its target, twice the unload
+level of the transient engine in the testbench. With ``vid_taper`` = 6 the
+reference leaves the plain step 64 steps before the target, slows with a time
+constant of 64 updates (1.6 us), and covers the last 4 steps at s / 16. A
+shaped regulate ramp of more than 64 steps therefore ends about 4.4 us later
+than a plain one at any slew rate, and ``ramp_busy`` and ``settled`` follow
+the shaped ramp.
 
 Pre-bias tracking keeps the reference at the measured output while the rail
 is off, so that the error stays in range and soft start begins from the

@@ -154,6 +154,7 @@ package vgv_pkg;
     logic        seq_after;  // rail 1 waits for rail 0 power-good
     logic [15:0] seq_delay;  // units of 256 cycles
     logic [3:0]  ss_taper;  // soft-start taper shift, 0 for the plain ramp
+    logic [3:0]  vid_taper;  // regulate taper shift, 0 for the plain ramp
   } ref_cfg_t;
 
   // Sense front end per rail
@@ -286,7 +287,8 @@ package vgv_pkg;
       ll_filter: 4'd3,
       seq_after: 1'b0,
       seq_delay: 16'd0,
-      ss_taper: 4'd8
+      ss_taper: 4'd8,
+      vid_taper: 4'd0
   };
 
   localparam afe_rail_cfg_t AFE_RAIL_CFG_RESET = '{

@@ -217,6 +217,7 @@ package vgv_regs_pkg;
   localparam field_t RAIL_REF_SEQ_SEQ_DELAY = '{lsb: 0, width: 16};
   localparam field_t RAIL_REF_SEQ_SEQ_AFTER = '{lsb: 16, width: 1};
   localparam field_t RAIL_REF_SEQ_SS_TAPER = '{lsb: 20, width: 4};
+  localparam field_t RAIL_REF_SEQ_VID_TAPER = '{lsb: 24, width: 4};
   localparam field_t RAIL_AFE_ERR_OFFSET = '{lsb: 0, width: 8};
   localparam field_t RAIL_AFE_STALE_WINDOW = '{lsb: 8, width: 8};
   localparam field_t RAIL_AFE_SENSE_COUNT = '{lsb: 16, width: 8};
@@ -585,6 +586,7 @@ package vgv_regs_pkg;
     w[widx(RAIL_REF_SEQ)][RAIL_REF_SEQ_SEQ_DELAY.lsb+:16] = c.refc.seq_delay;
     w[widx(RAIL_REF_SEQ)][RAIL_REF_SEQ_SEQ_AFTER.lsb+:1] = c.refc.seq_after;
     w[widx(RAIL_REF_SEQ)][RAIL_REF_SEQ_SS_TAPER.lsb+:4] = c.refc.ss_taper;
+    w[widx(RAIL_REF_SEQ)][RAIL_REF_SEQ_VID_TAPER.lsb+:4] = c.refc.vid_taper;
 
     w[widx(RAIL_AFE)][RAIL_AFE_ERR_OFFSET.lsb+:8] = c.afe_rail.err_offset;
     w[widx(RAIL_AFE)][RAIL_AFE_STALE_WINDOW.lsb+:8] = c.afe_rail.stale_window;
@@ -646,6 +648,7 @@ package vgv_regs_pkg;
     c.refc.seq_delay = w[widx(RAIL_REF_SEQ)][RAIL_REF_SEQ_SEQ_DELAY.lsb+:16];
     c.refc.seq_after = w[widx(RAIL_REF_SEQ)][RAIL_REF_SEQ_SEQ_AFTER.lsb+:1];
     c.refc.ss_taper = w[widx(RAIL_REF_SEQ)][RAIL_REF_SEQ_SS_TAPER.lsb+:4];
+    c.refc.vid_taper = w[widx(RAIL_REF_SEQ)][RAIL_REF_SEQ_VID_TAPER.lsb+:4];
 
     c.afe_rail.err_offset = w[widx(RAIL_AFE)][RAIL_AFE_ERR_OFFSET.lsb+:8];
     c.afe_rail.stale_window = w[widx(RAIL_AFE)][RAIL_AFE_STALE_WINDOW.lsb+:8];
