@@ -71,7 +71,7 @@ module vgv_ref
   logic                        settled_q     [NUM_RAILS];
   step_t                       step_ss_q     [NUM_RAILS];
   step_t                       step_reg_q    [NUM_RAILS];
-  logic        [          3:0] taper_q       [NUM_RAILS];
+  logic        [          3:0] taper_q       [NUM_RAILS];  // shift of the state in this cycle
   dac_t                        meas_q        [NUM_RAILS];  // measured output in DAC codes
   filt_t                       filt_q        [NUM_RAILS];
   droop_t                      droop_q       [NUM_RAILS];
@@ -175,10 +175,10 @@ module vgv_ref
 
       assign hold = tracking ? sample.stale[r] : (falling && ($signed(sample.err[r]) < FALL_PAUSE));
 
-      // SOFT-START TAPER
+      // RAMP TAPER
       // The taper is the difference of the shifted values, so the move and every compare are
       // three-operand sums beside the distance instead of a shift after it.
-      assign shaped = (state_q[r] == RAIL_SOFTSTART);
+      assign shaped = state_q[r] inside {RAIL_SOFTSTART, RAIL_REGULATE};
       assign target_part = ramp_target >> taper_q[r];
       assign vref_part = vref_q[r] >> taper_q[r];
       assign floor_step = step >> FLOOR_SHIFT;
@@ -324,7 +324,8 @@ module vgv_ref
         end else begin
           step_ss_q[r]  <= slew_step(cfg.refc[r].ss_slew);
           step_reg_q[r] <= slew_step(cfg.refc[r].slew);
-          taper_q[r]    <= cfg.refc[r].ss_taper;
+          taper_q[r]    <= (state_next == RAIL_REGULATE) ? cfg.refc[r].vid_taper :
+              cfg.refc[r].ss_taper;
           if (measured < 0) meas_q[r] <= '0;
           else if (measured > MEAS_W'(2 ** DAC_W - 1)) meas_q[r] <= '1;
           else meas_q[r] <= measured[DAC_W-1:0];
