@@ -842,7 +842,7 @@ belongs to the verification tests.
    * - ``ref_smoke``
      - default, min
      - pre-bias tracking, soft start time and its shaped end, ramp update
-       counts, fast-VID, a reversal with the load line, falling-ramp pause,
+       counts, shaped regulate ramps, fast-VID, a reversal with the load line, falling-ramp pause,
        shutdown, rail 1 ordering, reset in soft start, and in every cycle the
        reference and DAC code against the reference model
      - pass

@@ -46,8 +46,9 @@ Tests
        backpressure, tag check, trim, Vin and temperature.
    * - ``ref_smoke``
      - both
-     - Ramps, soft start with its shaped end, pre-bias tracking, falling-ramp
-       pause, load line, sequencing. In every cycle the reference and the DAC
+     - Ramps, soft start with its shaped end, shaped regulate ramps (a fast and
+       a register ramp and a reversal inside the taper), pre-bias tracking,
+       falling-ramp pause, load line, sequencing. In every cycle the reference and the DAC
        code of both rails are compared with the reference model's ramp,
        load-line and DAC functions, and the start request and its duty with the
        model's Vout/Vin. Vin is driven so that the duty is exact, saturated and

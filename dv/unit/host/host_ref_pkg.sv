@@ -106,7 +106,7 @@ package host_ref_pkg;
       add("PWM_DEAD", 'h28, r, 0, SH, ALWAYS, '{0, 8, 32, 8, 8, 32});
       add("REF_TARGET", 'h2C, r, 0, SH, ALWAYS, '{0, 12, 1600, 16, 6, 10, 24, 6, 5});
       add("REF_LL", 'h30, r, 0, SH, ALWAYS, '{0, 10, 0, 16, 4, 3});
-      add("REF_SEQ", 'h34, r, 0, SH, ALWAYS, '{0, 16, 0, 16, 1, 0, 20, 4, 8});
+      add("REF_SEQ", 'h34, r, 0, SH, ALWAYS, '{0, 16, 0, 16, 1, 0, 20, 4, 8, 24, 4, 0});
       add("AFE", 'h38, r, 0, SH, ALWAYS, '{0, 8, 0, 8, 8, 12, 16, 8, 8});
       add("COMP_INT", 'h3C, r, 0, SH, ALWAYS, '{0, 16, 0, 16, 16, 12288});
       add("PHM_CTRL", 'h40, r, 0, SH, ALWAYS, '{0, 1, 0, 8, 5, 8, 16, 5, 1, 24, 8, 16});

@@ -493,6 +493,7 @@ module tb_host
       expect_eq(cfg.refc[k].seq_delay, bits(w, 0, 16), "refc.seq_delay");
       expect_eq(cfg.refc[k].seq_after, bits(w, 16, 1), "refc.seq_after");
       expect_eq(cfg.refc[k].ss_taper, bits(w, 20, 4), "refc.ss_taper");
+      expect_eq(cfg.refc[k].vid_taper, bits(w, 24, 4), "refc.vid_taper");
       w = m_act[rail_addr(k, 'h38)];
       expect_eq($unsigned(cfg.afe_rail[k].err_offset), bits(w, 0, 8), "afe_rail.err_offset");
       expect_eq(cfg.afe_rail[k].stale_window, bits(w, 8, 8), "afe_rail.stale_window");

@@ -392,16 +392,28 @@ module tb_ref_smoke
 
   // Write a target and count reference moves until the settled strobe
   task automatic ramp_to(input int r, input int target, input bit use_vid, input bit fast,
-                         input int slew_code);
+                         input int slew_code, input int taper = 0);
     longint distance;
     longint expected_moves;
     int moves = 0;
     int waited = 0;
     ref_t last;
+    ref_t walk;
+    ref_t goal;
     distance = longint'(target) * 65536 - longint'(u_ref.vref_q[r]);
     if (distance < 0) distance = -distance;
     expected_moves = (distance + longint'(slew_code) * SLEW_UNIT - 1) /
         (longint'(slew_code) * SLEW_UNIT);
+    if (taper != 0) begin
+      walk = u_ref.vref_q[r];
+      goal = {dac_t'(target), REF_FRAC_W'(0)};
+      expected_moves = 0;
+      while (walk != goal) begin
+        walk = ramp_toward(walk, goal, taper_step(walk, goal, longint'(slew_code) * SLEW_UNIT,
+                                                  4'(taper)));
+        expected_moves++;
+      end
+    end
     if (use_vid) begin
       vid.valid[r]  = 1'b1;
       vid.target[r] = dac_t'(target);
@@ -547,6 +559,24 @@ module tb_ref_smoke
     load_current = 0;
     cfg.refc[0].r_ll = 10'd0;
     step(200);
+
+    // SHAPED REGULATE RAMPS
+    // Fast and register ramps with the regulate taper, then a write that reverses a shaped
+    // ramp inside its taper
+    cfg.refc[0].vid_taper = 4'd6;
+    step(1);
+    ramp_to(0, 2000, 1, 1, SLEW_MAX, 6);
+    ramp_to(0, 1700, 0, 0, REF_CFG_RESET.slew, 6);
+    vid.valid[0]  = 1'b1;
+    vid.target[0] = 12'd1900;
+    vid.fast[0]   = 1'b1;
+    step(1);
+    vid.valid[0] = 1'b0;
+    vid.fast[0]  = 1'b0;
+    step(8 * 120);
+    ramp_to(0, 1800, 1, 1, SLEW_MAX, 6);
+    cfg.refc[0].vid_taper = 4'd0;
+    step(1);
 
     // FALLING RAMP PAUSES BELOW -128 mV
     err_forced[0]   = -200;
