@@ -38,7 +38,6 @@ package vgv_model_pkg;
     dac_t        measured;  // registered sat(dac - 2 err) of the previous cycle
     err_t        err;       // sample register
     logic        stale;
-    logic [3:0]  taper;     // ss_taper of the previous cycle
   } ramp_in_t;
 
   function automatic wide_t ramp_step_size(int unsigned slew_code);
@@ -57,7 +56,7 @@ package vgv_model_pkg;
     return ref_t'(now - step);
   endfunction
 
-  // Soft-start step: the distance of the shifted reference and target, held
+  // Shaped step: the distance of the shifted reference and target, held
   // between s/16 and s. The shift is applied to each value before the
   // difference, so the low bits of the two do not cancel.
   function automatic wide_t taper_step(ref_t vref, ref_t target, wide_t step, logic [3:0] taper);
@@ -71,12 +70,22 @@ package vgv_model_pkg;
     return distance;
   endfunction
 
+  // Taper shift of an update, from the state of the update cycle
+  function automatic logic [3:0] taper_shift(rail_state_e state, ref_cfg_t cfg);
+    case (state)
+      RAIL_SOFTSTART: return cfg.ss_taper;
+      RAIL_REGULATE: return cfg.vid_taper;
+      default: return '0;
+    endcase
+  endfunction
+
   // Measured output in DAC LSB, also the absolute voltage seen by protection
   function automatic dac_t vout_code(dac_t dac, err_t err);
     return dac_t'(clamp_range(wide_t'(dac) - 2 * wide_t'(err), 0, (1 << DAC_W) - 1));
   endfunction
 
-  // Reference after one update (every eighth cycle)
+  // Reference after one update (every eighth cycle), with cfg the configuration of the previous
+  // cycle
   function automatic ref_t ramp_update(ref_t vref, ramp_in_t in, ref_cfg_t cfg);
     ref_t        goal;
     int unsigned slew;
@@ -106,7 +115,8 @@ package vgv_model_pkg;
     if (in.stale && !(in.state inside {RAIL_SOFTSTART, RAIL_REGULATE, RAIL_STOP})) return vref;
 
     step = ramp_step_size(slew);
-    if (in.state == RAIL_SOFTSTART) step = taper_step(vref, goal, step, in.taper);
+    if (in.state inside {RAIL_SOFTSTART, RAIL_REGULATE})
+      step = taper_step(vref, goal, step, taper_shift(in.state, cfg));
     next = ramp_toward(vref, goal, step);
 
     if (ramp_paused(vref, next, in)) return vref;

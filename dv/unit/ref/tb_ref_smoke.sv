@@ -316,7 +316,6 @@ module tb_ref_smoke
       in.measured = model_measured[r];
       in.err = sample.err[r];
       in.stale = sample.stale[r];
-      in.taper = model_cfg[r].ss_taper;
       next = model_vref[r];
       model_reached[r] = 1'b0;
       if (tick) begin
