@@ -59,9 +59,10 @@ unless the known issues say otherwise:
   trim and rail sums, diode-emulation current scaling, late results counted and
   not used, Vin and temperature polling (`afe_smoke`, `top_afe_late`,
   `top_cover_accept_age`, `top_cover_iadc_full`).
-- Reference with slew-limited ramps, soft start with an exponential end, pre-bias
-  tracking, the falling-ramp pause, load line and rail ordering after power good,
-  checked every cycle against the reference model (`ref_smoke`, `top_vid`,
+- Reference with slew-limited ramps, soft start with an exponential end, an
+  optional exponential end for regulate ramps (VID_TAPER), pre-bias tracking,
+  the falling-ramp pause, load line and rail ordering after power good, checked
+  every cycle against the reference model (`ref_smoke`, `top_vid`,
   `top_prot_global`). A rail that starts on a charged output is preloaded with
   Vout/Vin from a restoring divider, and again with the duty of its target less
   the load-line droop when soft start ends and the phases leave diode
