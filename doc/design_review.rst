@@ -451,3 +451,113 @@ DR-31 are fixed.
        phase-manager checker in every test (kind and duty of every preload),
        ``top_light_restart`` (the edge checker takes the DUTY preload of the
        entry) and ``dpwm_unit`` (a skip in light load ends in TRI).
+
+Review of the light-load entry preload and the shaped regulate ramps
+--------------------------------------------------------------------
+
+Two later changes were reviewed in the same way:
+
+- the DUTY preload of the minimum pulse at a light-load entry, with the
+  skipped leading edge that ends a LOW rest in light load, after it was
+  merged,
+- the shaped regulate ramps with their own taper shift (``vid_taper``),
+  before they were merged.
+
+We worked the entry through acks around the start and the end of a transient
+event, a bank swap, a period change and a ``min_on`` or ``dead_rise`` commit at
+the ack, a stop from light load, a fault or hiccup with the preload pending and
+load steps in the periods after the entry. A trial bench outside the suite
+stepped the load at set offsets from the offer of the light table. The bank
+swap, the period change, the commit (which lands at the wrap of the ack and is
+seen only after it), the stop and the reset gave no finding. The shaped ramps
+were worked through writes from both sources and a reversal inside the taper,
+the falling-ramp pause, a load-line move, a ``vid_taper`` commit in a ramp, a
+stop from a shaped ramp, every shift, and ``ramp_busy``, ``settled`` and power
+good over the added time. Only the larger shifts gave a finding. DR-33 was
+found while the entry was checked, and it does not depend on the changes.
+DR-32 to DR-35 are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 32 30 24
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-32
+     - high
+     - Eight phases at 2 A, ``light_en`` set, ``auto_en`` 0, the reset light
+       levels and dwell, the engine armed at its reset levels and P = 640.
+       The light request is taken at a wrap W and its table is offered. A
+       250 A step 20 to 500 cycles after the offer starts an insertion that
+       ends by the band within 100 cycles, before the ack at W + 640. The
+       event has cleared the requested light flag, but ``active`` is low at
+       the ack, so the request is DUTY with the minimum pulse (513). Its
+       frame sets the integrator to 0.78% and clears the PD history of the
+       event, and the rail runs a period in diode emulation under the new
+       load before the full-count table follows. In the trial bench all seven
+       step times got the DUTY and 4 to 7 insertions, and in four of them
+       averaged OCP at its reset level shut the rail down 23 to 43 us after
+       the step. With the step at 560 or 600 cycles the event covers the ack,
+       the request is KEEP and the rail recovers after one insertion. An event
+       that starts between the DUTY request and its frame does the same
+       through the first frozen frame, which takes a pending DUTY.
+     - Open. Request DUTY only when the requested light flag still stands at
+       the ack and no exit on current is taken at that wrap, and KEEP
+       otherwise. The compensator clears a pending phase-manager DUTY when an
+       event starts, as it does a KEEP, and the start preload keeps its rule.
+       The kind rule of the phase-manager checker changes with it.
+     - No test yet.
+   * - DR-33
+     - high
+     - The same rail with a 250 A step from 5 cycles to 100 us after the light
+       table has applied. The integrator that the event holds and hands back
+       is the duty of diode emulation, and after every exit the on-time
+       restarts from 230 to 360 fine steps, against about 1450 that the load
+       needs in forced CCM. The output sags back to the insertion level within
+       about 10 us and the engine fires again. Over 14 step times the engine
+       fired 3 to 10 times, and in nine of them averaged OCP shut the rail
+       down 26 to 52 us after the step and power good fell. The same step
+       without light load gave one insertion. A 60 A step gave 15 insertions
+       in 80 us, against none without light load. Because the entry now
+       preloads the minimum pulse, this holds from the first period after
+       the entry.
+     - Open. A light-load exit, by an event or on current, requests a DUTY
+       preload of the forced-CCM duty of the DAC code over Vin, which the
+       reference unit already forms for the start preload. The first frame
+       after the request takes it, frozen or not, so the handback resumes
+       from that duty.
+     - No test yet. The light-load tests leave light load only on steps of
+       40 A ramped over 2 us or more.
+   * - DR-34
+     - low
+     - An entry acked in cycle a with ``active`` low, with an event that
+       starts from a + 1 up to the first frame after the request. The
+       compensator takes the DUTY in the first frozen frame. The light tests
+       take the kind from the event state of the request cycle a + 1 and
+       report a request at the edge of an event as an error, and the edge
+       checker lets only a frame that is not frozen take a phase-manager
+       preload. Such a run fails although the design follows the
+       specification.
+     - Open. The light tests take the kind from ``active`` at the ack, and a
+       frozen frame of the edge checker takes a phase-manager DUTY as it
+       takes a start preload.
+     - No test yet.
+   * - DR-35
+     - low
+     - ``vid_taper`` takes 0 to 15, but the added time is given for 6 only.
+       The shaped step starts about 2^k steps before the target and never
+       falls below s / 16, so a ramp ends up to about 2.8 x 2^k updates
+       later, and at most 16 times slower than the plain ramp. Recomputed
+       from the rule at ``vid_taper`` = 15, a 100 mV register ramp at the
+       reset slew of 10 mV/us takes 160 us instead of 10 us, a 50 mV ramp at
+       1 mV/us runs at 0.0625 mV/us for 803 us, and a 100 mV fast-VID move
+       at 50 mV/us takes 32 us instead of 2 us. At 9 the register ramp takes
+       45 us. ``ramp_busy``, ``settled`` and the fast-VID alert follow that
+       time. ``ss_taper`` has the same range.
+     - Open. Limit both shifts to 0 to 8 (a larger value acts as 8), or give
+       the added time of each shift in the register table so that the host
+       can bound its wait.
+     - No test yet. ``ref_smoke`` runs the shift of 6 only.
