@@ -548,7 +548,8 @@ Tests
        cycle after the apply. ``rail.start`` must pulse 19 cycles after the
        request and ``hold`` must stay low throughout, both read by hierarchical
        name. The edge checker follows the late preload from the DAC code of its
-       cycle. The target register takes the write at the end of its arrival
+       cycle, and the preload of every other apply in regulate as in
+       ``top_review_keep_exit``. The target register takes the write at the end of its arrival
        cycle and an update shows its move one cycle after it reads the
        register, so the reference must first move 2 to 9 cycles after the
        arrival, and then by exactly one step of 10 x 3277 per update until it
@@ -592,7 +593,15 @@ Tests
        frame after the event starts (its port sample plus one), taken otherwise
        by the first frame that starts at or after q, or cleared if that frame
        is frozen. The edge checker is given that one frame only, so a KEEP
-       frame where the handback belongs is a mismatch at the next on-time. In a
+       frame where the handback belongs is a mismatch at the next on-time. A light-load entry acked
+       outside an event is a DUTY request instead, of the minimum-pulse duty
+       of the phase balance note ("Compensator preload"). The bench computes
+       the duty from the formula of the note, the first frame that starts at
+       or after q must take it (a frozen one is reported, because the edge
+       checker follows a preload only in a frame that runs), and the edge
+       checker is given that frame only. These requests are counted apart from
+       the KEEP requests, and both tests must see at least one taken. The KEEP
+       request of the full-count table after an insertion is unchanged. In a
        trial run outside the suite, with the bench told to expect the KEEP at
        that frame instead, the first such step gave a mismatch of 22 fine
        steps. At least one step must apply the table at the exit, and the log

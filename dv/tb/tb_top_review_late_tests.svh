@@ -16,13 +16,15 @@ localparam int EXIT_READY_MIN = 32;  // entry sample to the wrap that can apply 
 localparam int EXIT_SHIFTS = 3;  // -1 to +1 samples around the predicted hit
 localparam int EXIT_PASSES = 8;  // one per position of the sample grid against the wraps
 
-// KEEP REQUESTS OF RAIL 0 BY THE PRELOAD RULE
+// PRELOAD REQUESTS OF RAIL 0
 // An apply that changes the count or the light flag of a regulating rail is a
-// KEEP request q in the cycle after its ack. It is ignored in an event and
-// from the exit up to the cycle in which the first frame after it starts, and
-// otherwise the first frame that starts at or after q takes it, unless that
-// frame is frozen. The edge checker is given that one frame only, so a KEEP
-// frame anywhere else is a mismatch.
+// preload request q in the cycle after its ack. A light-load entry acked
+// outside an event requests DUTY with the minimum-pulse duty, and the first
+// frame that starts at or after q takes it. Every other request is KEEP. A
+// KEEP is ignored in an event and from the exit up to the cycle in which the
+// first frame after it starts, and otherwise the first frame that starts at
+// or after q takes it, unless that frame is frozen. The edge checker is given
+// that one frame only, so a preload frame anywhere else is a mismatch.
 typedef enum int {
   KEEP_TAKEN,
   KEEP_IN_EVENT,
@@ -34,6 +36,7 @@ typedef struct {
   longint ack;
   int count;
   bit light;
+  bit duty;  // DUTY at a light-load entry
   keep_fate_e fate;
   longint exit_cycle;  // x of the last event, -1 before any
   longint take;  // port cycle of the frame that takes it
@@ -43,8 +46,9 @@ bit review_follow = 1'b0;
 int review_count = 0;
 bit review_light = 1'b0;
 longint review_fates[4] = '{default: 0};
-keep_record_t review_last = '{ack: -1, count: 0, light: 1'b0, fate: KEEP_TAKEN, exit_cycle: -1,
-                              take: -1};
+longint review_entry_duties = 0;  // DUTY requests taken
+keep_record_t review_last = '{ack: -1, count: 0, light: 1'b0, duty: 1'b0, fate: KEEP_TAKEN,
+                              exit_cycle: -1, take: -1};
 
 // Accepted port samples of rail 0, with the frozen flag the edge checker uses
 longint review_ports[$];
@@ -71,7 +75,7 @@ endfunction
 
 // The checker compares a sample at the posedge that ends n+4, so the window is
 // opened and closed at falling edges to stay clear of that evaluation.
-task automatic review_keep(keep_record_t record);
+task automatic review_keep(keep_record_t record, bit light_entry);
   longint request = record.ack + 1;
   longint entry;
   longint exit_cycle;
@@ -83,6 +87,37 @@ task automatic review_keep(keep_record_t record);
   exit_cycle = atr_mon.last_exit[0];
   record.exit_cycle = (exit_cycle > entry) ? exit_cycle : -1;
   after_exit = (record.exit_cycle >= 0) ? first_port_from(record.exit_cycle - 1) : -1;
+  record.duty = light_entry &&
+      !(entry >= 0 && record.ack >= entry + 2 && (exit_cycle <= entry || record.ack < exit_cycle));
+
+  // entry DUTY
+  if (record.duty) begin
+    automatic duty_t duty = vgv_model_pkg::phm_entry_duty(setup[0].min_on, setup[0].dead_rise,
+                                                          setup[0].period);
+    do begin
+      take = first_port_from(request - 1);
+      if (take < 0) @(negedge clk);
+    end while (take < 0);
+    record.take = review_ports[take];
+    review_last = record;
+    // The edge checker follows a preload only in a frame that runs, so a DUTY
+    // taken by a frozen frame is reported rather than left to a later mismatch.
+    if (review_frozen[take]) begin
+      tb_error($sformatf("DUTY request of cycle %0d is taken by a frozen frame, which the bench does not follow",
+                         request));
+      return;
+    end
+    review_entry_duties++;
+    while (ended_cycle() < record.take + 1) @(posedge clk);
+    @(negedge clk);
+    edges.expect_preload(0, 1'b1, duty);
+    while (ended_cycle() < record.take + 4) @(posedge clk);
+    @(negedge clk);
+    edges.preload_done(0);
+    return;
+  end
+
+  // KEEP
   if (entry >= 0 && request >= entry + 2 && (exit_cycle <= entry || request < exit_cycle))
     record.fate = KEEP_IN_EVENT;
   else if (record.exit_cycle >= 0 && request >= record.exit_cycle &&
@@ -118,19 +153,22 @@ initial
     if (dut.table_if.ack[0] && dut.table_if.req[0]) begin
       automatic keep_record_t record;
       automatic bit keep;
+      automatic bit light_entry;
       record.ack = ended_cycle();
       record.count = int'(dut.table_if.count[0]);
       record.light = dut.table_if.light[0];
+      record.duty = 1'b0;
       record.fate = KEEP_TAKEN;
       record.exit_cycle = -1;
       record.take = -1;
       keep = (record.count != review_count || record.light != review_light) &&
           record.count != 0 && review_count != 0 && dut.rail_if.ss_done[0];
+      light_entry = record.light && !review_light;
       review_count = record.count;
       review_light = record.light;
       if (keep && review_follow)
         fork
-          review_keep(record);
+          review_keep(record, light_entry);
         join_none
     end
   end
@@ -429,6 +467,9 @@ task automatic test_review_target_wait();
   $display("KEEP requests: %0d taken, %0d in an event, %0d at an exit, %0d cleared",
            review_fates[KEEP_TAKEN], review_fates[KEEP_IN_EVENT], review_fates[KEEP_AT_EXIT],
            review_fates[KEEP_CLEARED]);
+  $display("DUTY requests at a light-load entry: %0d taken, duty %0d", review_entry_duties,
+           vgv_model_pkg::phm_entry_duty(setup[0].min_on, setup[0].dead_rise, setup[0].period));
+  if (review_entry_duties == 0) tb_error("no light-load entry in regulate made a DUTY request");
 endtask
 
 // KEEP REQUEST AT THE END OF AN EVENT
@@ -552,6 +593,9 @@ task automatic test_review_keep_exit();
   $display("KEEP requests: %0d taken, %0d in an event, %0d at an exit, %0d cleared",
            review_fates[KEEP_TAKEN], review_fates[KEEP_IN_EVENT], review_fates[KEEP_AT_EXIT],
            review_fates[KEEP_CLEARED]);
+  $display("DUTY requests at a light-load entry: %0d taken, duty %0d", review_entry_duties,
+           vgv_model_pkg::phm_entry_duty(setup[0].min_on, setup[0].dead_rise, setup[0].period));
+  if (review_entry_duties == 0) tb_error("no light-load entry in regulate made a DUTY request");
   $display("MEASURE keep at an event exit: %0d of %0d steps applied the table from the last cycle of the event to the first frame after it",
            hits, runs);
   $display("applies at the exit, at x%s", hit_list);
