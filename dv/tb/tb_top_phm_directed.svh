@@ -294,11 +294,9 @@ task automatic test_phm_balance_weight();
 endtask
 `VGV_TEST(phm_balance_weight)
 
-// Gain shift 7, where the proportional term alone holds a phase hit by the
-// on-time step of the voltage loop several amperes from its share. The spread
-// is checked at 400 us and then over every period up to 1 ms, because the
-// trims of a slow integrator swing over about 160 us.
-task automatic test_phm_balance_gain7();
+// Balance run that is also checked over every period from 400 us to 1 ms,
+// because the trims of a slow integrator swing over about 160 us.
+task automatic balance_window_run(string what, int gain_shift);
   int weight[NUM_PHASES] = '{default: 128};
   real average[NUM_PHASES];
   real spread;
@@ -307,7 +305,7 @@ task automatic test_phm_balance_gain7();
   longint worst_at;
   longint window_end = reset_end_cycle + longint'(1000.0 * CYCLES_PER_US);
 
-  balance_run("balance, gain shift 7", weight, 2047, 0, 40.0, spread, 7);
+  balance_run(what, weight, 2047, 0, 40.0, spread, gain_shift);
   worst = spread;
   worst_at = ended_cycle();
 
@@ -320,14 +318,45 @@ task automatic test_phm_balance_gain7();
     end
   end
 
-  $display("balance, gain shift 7: worst phase %.2f %% from its share up to %.1f us, at %.1f us",
-           worst, real'(ended_cycle() - reset_end_cycle) / CYCLES_PER_US,
+  $display("%s: worst phase %.2f %% from its share up to %.1f us, at %.1f us", what, worst,
+           real'(ended_cycle() - reset_end_cycle) / CYCLES_PER_US,
            real'(worst_at - reset_end_cycle) / CYCLES_PER_US);
   if (worst > BAL_SPREAD_BOUND)
-    tb_error($sformatf("balance, gain shift 7: a phase is %.2f %% from its share (bound %.1f %%)",
-                       worst, BAL_SPREAD_BOUND));
+    tb_error($sformatf("%s: a phase is %.2f %% from its share (bound %.1f %%)", what, worst,
+                       BAL_SPREAD_BOUND));
+endtask
+
+// Default set with its second pole placed at pole_hz, which the default set
+// leaves at zero. The PD gains are scaled by 1 - pole, so the loop gain below
+// the pole is kept and the step of one error LSB shrinks by the same factor.
+function automatic coefficients_t ripple_filtered(coefficients_t c, real pole_hz);
+  localparam real TWO_PI = 6.283185307179586;
+  real pole = $exp(-TWO_PI * pole_hz * real'(SAMPLE_DIV) * CLK_PERIOD_S);
+  real first = real'(c.a1) / 65536.0;
+  c.b0 = int'(real'(c.b0) * (1.0 - pole));
+  c.b1 = int'(real'(c.b1) * (1.0 - pole));
+  c.a1 = int'((first + pole) * 65536.0);
+  c.a2 = int'(-first * pole * 65536.0);
+  return c;
+endfunction
+
+// Gain shift 7 with the default set, where the proportional term alone holds
+// a phase hit by the on-time step of the voltage loop several amperes from
+// its share.
+task automatic test_phm_balance_gain7();
+  balance_window_run("balance, gain shift 7", 7);
 endtask
 `VGV_TEST(phm_balance_gain7)
+
+// The same with the second pole of the default set at 1 MHz, below the
+// error pattern that the phase offsets lock to the samples.
+task automatic test_phm_balance_gain7_filtered();
+  coefficients = ripple_filtered(default_coefficients(), 1.0e6);
+  $display("filtered set %0d %0d %0d %0d %0d", coefficients.ki, coefficients.b0, coefficients.b1,
+           coefficients.a1, coefficients.a2);
+  balance_window_run("balance, gain shift 7, filtered set", 7);
+endtask
+`VGV_TEST(phm_balance_gain7_filtered)
 
 // Slow ramps over the full range on one rail of 16 phases, then fast ones.
 // The slow ramps rise at most 2 A/us, which the adds follow from one phase.
