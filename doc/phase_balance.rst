@@ -585,7 +585,9 @@ The user picks g so that
 
 where dI is the largest deviation from the share that the application allows,
 and programs ``trim_limit`` above q_v. This rule bounds g from above, and the
-rule under "Gains for automatic mode" bounds it from below.
+rule under "Gains for automatic mode" bounds it from below. A set that places
+its second pole below the error pattern has a smaller kf and q_v, as described
+under "Error pattern and the second pole".
 
 .. list-table::
    :header-rows: 1
@@ -743,6 +745,88 @@ removes only the slow offset pattern would have to filter the deviations over
 several periods so that it stays out of the loop's bandwidth, and we have not
 tried that.
 
+Error pattern and the second pole
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a third look we recorded, on the ``top_phm_balance_gain7`` bench, every
+trailing edge of the rail with its edge register, its trim and the error
+sample that last moved it, in windows of 10 us from 200 us to 1 ms. The
+records confirm the cause given above, with one correction:
+
+- The error samples read 0 or -1 (0 in 90 to 97% of a window). The -1
+  samples fall near the ripple peaks just before trailing edges.
+- At P = 640 the offsets of 12 phases fall at 0, 5 and 3 modulo the
+  eight-cycle sample grid, and the grid repeats every period, so the sample
+  that sets a trailing edge is 7, 4 or 10 cycles old for phase k modulo 3.
+- A phase whose setting sample reads -1 ends its pulse q_v early. The
+  voltage-loop part of its edge (edge less trim) was 1384 fine steps against
+  1423 for the other phases.
+- The hits do not follow the three groups of the sample grid. They fall on
+  the phases with the largest positive trims: phases 3 to 6 at 340 us and
+  680 us with trims of 9 to 25, phase 4 alone at 440 us and 600 us with a
+  trim of about 22. We read this as the trim lengthening the pulse and
+  raising the ripple at that phase's own edge, which keeps the hit there, but
+  we did not record the ripple itself. The pattern returned about every
+  170 us.
+- The figure depends on the initial state. With three random initial states
+  the worst period was 4.2 to 5.0% and the spread at 400 us 1.0 to 3.5%.
+
+The compensator's extra poles do not attenuate the pattern. The default set
+(ki, b0, b1, a1, a2) = (20, 32000, -31899, 63992, 0) has its first pole at
+152 kHz and leaves the second at zero (a2 = 0). The first pole only ends the
+rise of the PD gain, and above it the PD section is flat at b0, so the
+compensator gain is 1.01 kf at 2 MHz and above. The pattern lies there,
+because the sample grid and the offsets repeat every 160 cycles (2 MHz) and
+the ripple runs at 6 MHz. The step that one sample causes at once is kf e whatever the
+poles, because D[n] = kf e[n] + S[n], and this is the q_v of the offset rule.
+
+The fix therefore lies in the coefficient set, which can already place the
+second pole. A pole at z = p, with b0 and b1 scaled by 1 - p, keeps the loop
+gain below the pole and scales kf, and with it q_v, by 1 - p. With p at
+1 MHz (p = 0.8546) the default set becomes (20, 4652, -4637, 120001, -54690),
+with kf = 4672 and q_v = 5.7 fine steps at P = 640. By loop_margin the margin
+at P = 640 falls from 70.6 to 65.2 degrees at 12 phases and from 64.1 to
+60.2 degrees at eight. The offset rule then allows ``gain_shift`` up to 8 on
+the bench plant. A toggle still reaches the edges, but it moves a hit phase
+by about 11 fine steps, which a trim of about 5 holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set at ``gain_shift`` 7
+     - Worst phase at 400 us
+     - Worst period, 400 us to 1 ms
+   * - default set, three initial states (default build)
+     - 1.0 to 3.5%
+     - 4.2 to 5.0%
+   * - second pole at 1.4 MHz, q_v 7.8 (default build)
+     - 0.49%
+     - 1.08%
+   * - second pole at 1 MHz, q_v 5.7, two initial states (default build)
+     - 0.64 to 0.84%
+     - 0.84 to 0.86%
+   * - second pole at 1 MHz, ``top_phm_balance_gain7_filtered`` (both builds)
+     - 0.47%
+     - 0.80%, at 592 us
+   * - second pole at 0.67 MHz, q_v 3.9 (default build)
+     - 0.41%
+     - 0.66%
+
+The rows marked default build were run outside the suite, on a bench with
+the records added, which changes the random initial state. There the 1 MHz
+set also took ``top_phm_balance`` (``gain_shift`` 5) to 0.23% at 400 us.
+``top_phm_balance_gain7`` keeps the default set and fails as before, because
+every other top-level test runs that set and we did not change it.
+
+We did not change the RTL. A trailing edge that took its duty from a sample in
+a consistent position would need samples that follow each phase, which the
+error port at one eighth of the clock does not give, or an edge that ignores
+later samples, which the in-cycle update forbids. A filter ahead of the fast
+path would repeat the second pole in fixed form and change the modelled
+compensator. A set whose second pole sits well below the pattern frequency
+of the application is the user's remedy, and the q_v of the offset rule is
+that of the set in use.
+
 Checks and figures
 ~~~~~~~~~~~~~~~~~~
 
@@ -805,6 +889,10 @@ meet the offset rule on the bench plant.
      - default, min
      - fail, 1.74% at 400 us but 4.26% in the period ending at 668 us, as the
        offset rule predicts for ``gain_shift`` 7
+   * - ``top_phm_balance_gain7_filtered``
+     - default, min
+     - pass, 0.47% at 400 us and 0.80% in the worst period, at 592 us, with
+       the second pole of the default set at 1 MHz
    * - ``top_bal_hold_drop``
      - default, min
      - pass

@@ -315,6 +315,11 @@ Tests
      - both
      - The current-balance target: 12 phases at 600 A with a DCR spread of plus
        and minus 10%, every phase within 4% of its share 400 us after reset.
+   * - ``top_phm_balance_gain7``, ``top_phm_balance_gain7_filtered``
+     - both
+     - The same run at ``gain_shift`` 7, checked at 400 us and in every period
+       up to 1 ms, with the default coefficient set and with its second pole
+       at 1 MHz.
    * - ``top_phm_balance_derate``, ``top_phm_balance_weight``
      - default
      - The same run with a uniform derate above the temperature knee, and with
