@@ -816,7 +816,11 @@ The rows marked default build were run outside the suite, on a bench with
 the records added, which changes the random initial state. There the 1 MHz
 set also took ``top_phm_balance`` (``gain_shift`` 5) to 0.23% at 400 us.
 ``top_phm_balance_gain7`` keeps the default set and fails as before, because
-every other top-level test runs that set and we did not change it.
+every other top-level test runs that set and we did not change it. In a trial
+outside the suite with the 1 MHz set as the bench default, twelve top-level
+tests of the loop, the transient engine, the balance and the phase manager
+passed in the default build, and the load-step peak of rail 0 grew by 0.6 mV
+to 72.6 mV.
 
 We did not change the RTL. A trailing edge that took its duty from a sample in
 a consistent position would need samples that follow each phase, which the
@@ -878,13 +882,13 @@ meet the offset rule on the bench plant.
      - pass, 1.17%
    * - ``top_phm_balance``
      - default, min
-     - pass, 0.62%
+     - pass, 0.46%
    * - ``top_phm_balance_derate``
      - default
-     - pass, 0.62%
+     - pass, 0.46%
    * - ``top_phm_balance_weight``
      - default
-     - pass, 0.94%
+     - pass, 1.20%
    * - ``top_phm_balance_gain7``
      - default, min
      - fail, 1.74% at 400 us but 4.26% in the period ending at 668 us, as the
