@@ -35,17 +35,33 @@ def plant(freq, phases, period):
     return VIN * filter_gain * np.exp(-s * delay)
 
 
+FREQ = np.logspace(2, 6.5, 40000)
+
+
+def loop_gain(coefficients, phases, period):
+    return compensator(FREQ, coefficients) * plant(FREQ, phases, period)
+
+
 def margin(coefficients, phases, period):
     """Highest crossover in Hz and its phase margin in degrees."""
-    freq = np.logspace(2, 6.5, 40000)
-    loop = compensator(freq, coefficients) * plant(freq, phases, period)
+    loop = loop_gain(coefficients, phases, period)
     gain = np.abs(loop)
     phase = np.degrees(np.unwrap(np.angle(loop)))
     crossings = np.nonzero((gain[:-1] >= 1.0) & (gain[1:] < 1.0))[0]
     if len(crossings) == 0:
         return None, None
     k = crossings[-1]
-    return freq[k], phase[k] + 180.0
+    return FREQ[k], phase[k] + 180.0
+
+
+# A margin holds at the highest crossover only, while the closed-loop peak
+# also shows a loop that rings below it.
+def closed_peak(coefficients, phases, period):
+    """Frequency in Hz and height of the peak of abs(L / (1 + L))."""
+    loop = loop_gain(coefficients, phases, period)
+    closed = np.abs(loop / (1 + loop))
+    k = int(np.argmax(closed))
+    return FREQ[k], closed[k]
 
 
 # Output error after a 1 V step of the mean switch-node voltage, stepped every
@@ -122,26 +138,30 @@ def read_sets(path):
     return sets
 
 
-# Lowest margin of one set over the counts and periods, None when a loop
-# has no crossover
+# Lowest margin and highest closed-loop peak of one set over the counts and
+# periods, margin None when a loop has no crossover
 def lowest_margin(coefficients, counts, periods):
     print("set", *coefficients)
     worst = None
+    highest = 0.0
     for period in periods:
         for phases in counts:
             freq, degrees = margin(coefficients, phases, period)
             if freq is None:
                 print(f"P {period} N {phases}: no crossover")
-                return None
-            print(f"P {period} N {phases}: crossover {freq / 1e3:.1f} kHz, margin {degrees:.1f} deg")
+                return None, None
+            peak_freq, peak = closed_peak(coefficients, phases, period)
+            print(f"P {period} N {phases}: crossover {freq / 1e3:.1f} kHz, margin {degrees:.1f} deg,"
+                  f" closed-loop peak {peak:.3f} at {peak_freq / 1e3:.1f} kHz")
             if worst is None or degrees < worst:
                 worst = degrees
-    print(f"lowest margin {worst:.1f} deg")
-    return worst
+            highest = max(highest, peak)
+    print(f"lowest margin {worst:.1f} deg, highest closed-loop peak {highest:.3f}")
+    return worst, highest
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Phase margin of a coefficient set per count")
+    parser = argparse.ArgumentParser(description="Phase margin and closed-loop peak of a coefficient set per count")
     parser.add_argument("set", nargs="*", type=int, help="ki b0 b1 a1 a2")
     parser.add_argument("--range", type=int, metavar="HIGH",
                         help="use the range set for counts 1 to HIGH")
@@ -151,6 +171,8 @@ def main():
     parser.add_argument("--periods", nargs="+", type=int, default=[640, 1067])
     parser.add_argument("--bound", type=float, default=None,
                         help="fail below this margin in degrees")
+    parser.add_argument("--peak", type=float, default=None,
+                        help="fail above this closed-loop peak")
     parser.add_argument("--settle", nargs="+", type=float, metavar="US",
                         help="print the response to a switch-node step from these times on")
     args = parser.parse_args()
@@ -173,9 +195,12 @@ def main():
         return
     failed = 0
     for coefficients in sets:
-        worst = lowest_margin(coefficients, counts, args.periods)
+        worst, highest = lowest_margin(coefficients, counts, args.periods)
         if args.bound is not None and (worst is None or worst < args.bound):
             print(f"below the bound of {args.bound:.0f} deg")
+            failed += 1
+        if args.peak is not None and (highest is None or highest > args.peak):
+            print(f"closed-loop peak above the bound of {args.peak:.2f}")
             failed += 1
     if failed:
         raise SystemExit(1)
