@@ -822,6 +822,20 @@ tests of the loop, the transient engine, the balance and the phase manager
 passed in the default build, and the load-step peak of rail 0 grew by 0.6 mV
 to 72.6 mV.
 
+A full ``make test`` was then run with a set that uses both poles as the bench
+default: (20, 7253, -7235, 120229, -54884), with its zero pair at 18 kHz,
+poles at 129 kHz and 1 MHz and a closed-loop peak of 1.14 at eight phases.
+``top_phm_balance_gain7`` passed in both builds (0.72% at 400 us, worst period
+1.04%), but eight runs that pass with the one-pole set failed: averaged OCP
+shut the rail down in ``top_atr_steps`` (default) and ``top_atr_both_rails``
+(reduced), ``top_swap_wrap`` (reduced) left its 5 mV band after a swap,
+``top_pgood_step`` no longer drove the error out of the power-good band,
+pre-bias tracking did not resume in ``top_lost_sample`` (both builds),
+``top_restart_charged`` saw a phase current of -8.25 A, and
+``top_prot_short`` (reduced) moved the reference by two steps. The bench
+default therefore stays the one-pole set, and a two-pole set that keeps
+these tests is open (README known issues).
+
 We did not change the RTL. A trailing edge that took its duty from a sample in
 a consistent position would need samples that follow each phase, which the
 error port at one eighth of the clock does not give, or an edge that ignores
