@@ -229,15 +229,22 @@ applied in soft start can only be the first table of the rail's phases, so
 neither gets a preload. The kind of the request depends on the change:
 
 - A light-load entry (a table with the light flag set after one without it)
-  whose ack comes with ``atr_if.active[r]`` low requests DUTY, with
-  ``use_duty`` 1 and the entry duty below.
+  requests DUTY, with ``use_duty`` 1 and the entry duty below, when its ack
+  comes with ``atr_if.active[r]`` low and the requested light flag is still 1
+  in the cycle after the ack, which is the cycle of the request.
 - Every other change requests KEEP, with ``use_duty`` 0 and ``duty`` 0. This
   is the rule that the compensator also uses to hand back after a transient
   event, so the next on-time continues from the present one without a bump.
 
-An entry acked during a transient event keeps KEEP, which the compensator
-drops, because the event has already cleared the requested light flag and
-the full-count table follows at the next wrap.
+The requested flag is still 1 after the ack only if it was 1 in the ack cycle
+and none of the exit conditions under "Entry and exit" held in that cycle,
+so an exit on current at the wrap of the ack also gives KEEP. An entry whose
+requested flag has been cleared gets KEEP because the full-count table follows
+at the next wrap, and the present duty is the one to continue from. This
+covers an entry acked during a transient event, whose KEEP the compensator
+drops, and an entry whose table was offered before an event that ended before
+the ack. A DUTY in that second case would replace the integrator and the PD
+history that the event handed back with the minimum pulse.
 
 The entry duty is the duty of the minimum pulse at the period of the applied
 table, rounded up:

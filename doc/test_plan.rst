@@ -485,7 +485,8 @@ Tests
        and the cycle after the apply in the second case (the reference note,
        "Start preload" and "Integrator hold after soft start"). The edge
        checker follows both restarts, with the preload of every apply in
-       regulate (DUTY at the light-load entry, KEEP otherwise). The output must meet the bounds of "Restart under load": the
+       regulate (DUTY or KEEP as in "Compensator preload" of the phase
+       manager note). The output must meet the bounds of "Restart under load": the
        sag bound interpolated at 6 A (13 mV) from run until 40 us after
        regulate, 6 mV of the DAC code from 20 to 30 us, and power good within
        20 us of regulate entry, held to the end. The note states them for
