@@ -24,3 +24,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/prot/vgv_prot.sv" -match "*'on_rail'[31:
 // With LIGHT_LOAD_EN at 0 the diode-emulation scaling is not built, so its
 // inputs have no reader
 lint_off -rule UNUSEDSIGNAL -file "*rtl/afe/vgv_afe_scale.sv" -match "*Signal is not used*"
+
+// With RAIL1_EN at 0 the rail-1 light request is tied off and only the bound
+// checker reads it
+lint_off -rule UNUSEDSIGNAL -file "*rtl/phm/vgv_phm.sv" -match "*'light_req'[1]*"

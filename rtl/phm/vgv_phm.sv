@@ -20,13 +20,13 @@ module vgv_phm
   phase_mask_t                  offer_members[NUM_RAILS];
   coarse_t     [NUM_PHASES-1:0] offer_offset [NUM_RAILS];
   logic        [ NUM_RAILS-1:0] offer;
+  logic        [ NUM_RAILS-1:0] light_req;
 
   // TABLE BUILDERS
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
     if (r == 0 || RAIL1_EN) begin : g_on
       phase_mask_t members;
       phase_cnt_t  count_req;
-      logic        light_req;
 
       always_comb begin
         for (int p = 0; p < NUM_PHASES; p++) begin
@@ -55,7 +55,7 @@ module vgv_phm
           .min_on          (cfg.pwm[r].min_on),
           .dead_rise       (cfg.pwm[r].dead_rise),
           .count_req       (count_req),
-          .light_req       (light_req),
+          .light_req       (light_req[r]),
           .preload_req     (preload.req[r]),
           .preload_use_duty(preload.use_duty[r]),
           .preload_duty    (preload.duty[r]),
@@ -67,7 +67,7 @@ module vgv_phm
           .rst_n         (rst_n),
           .period        (cfg.pwm[r].period),
           .count_req     (count_req),
-          .light         (light_req),
+          .light         (light_req[r]),
           .members       (members),
           .ack           (tbl.ack[r]),
           .req           (tbl.req[r]),
@@ -88,6 +88,7 @@ module vgv_phm
       assign tbl.light[r]        = 1'b0;
       assign tbl.recip[r]        = '0;
       assign offer[r]            = 1'b0;
+      assign light_req[r]        = 1'b0;
       assign offer_members[r]    = '0;
       assign offer_offset[r]     = '0;
       assign preload.req[r]      = 1'b0;

@@ -103,6 +103,7 @@ module vgv_phm_rail
   logic             light_q;
   logic       [7:0] add_events_q;
   logic       [7:0] drop_events_q;
+  logic             light_stays;  // requested flag still set after this cycle
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -124,9 +125,9 @@ module vgv_phm_rail
         light_q <= table_light;
         if (count_q != '0 && table_count != '0) begin
           preload_req <= ss_done && ((table_count != count_q) || (table_light != light_q));
-          // A light-load entry inside a transient event keeps KEEP, which the
-          // compensator drops, because the full-count table follows at once.
-          if (table_light && !light_q && !atr_active) begin
+          // An entry whose light request has gone keeps KEEP, because the
+          // full-count table follows and the handback of an event must stand.
+          if (table_light && !light_q && light_stays) begin
             preload_use_duty <= 1'b1;
             preload_duty     <= entry_duty_q;
           end
@@ -253,6 +254,7 @@ module vgv_phm_rail
   assign stable = (count_req == count_now) && (light_req == light_now) && !(table_req && !table_ack);
   assign light_allowed = LIGHT_LOAD_EN && cfg.light_en && ss_done && !atr_active && !full_phases;
   assign dwell_need = (cfg.dwell == '0) ? 8'd1 : cfg.dwell;
+  assign light_stays = light_req && light_allowed && !(wrap && exit_cond_q);
 
   assign add_fire = wrap && stable && auto_run && !light_req && (need_q > count_now) &&
       (count_now < n_full);
