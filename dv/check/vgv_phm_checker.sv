@@ -14,6 +14,7 @@ module vgv_phm_checker
     input phase_cnt_t  [ NUM_RAILS-1:0] count,
     input coarse_t     [NUM_PHASES-1:0] offset,
     input logic        [ NUM_RAILS-1:0] light,
+    input logic        [ NUM_RAILS-1:0] light_req,
     input logic        [ NUM_RAILS-1:0] preload_req,
     input logic        [ NUM_RAILS-1:0] preload_use_duty,
     input duty_t       [ NUM_RAILS-1:0] preload_duty,
@@ -119,11 +120,13 @@ module vgv_phm_checker
         (count[r] != applied_count[r] || light[r] != applied_light[r]) |=> preload_req[r])
     else $error("rail %0d: count or mode changed without a preload", r);
 
+    // The request cycle is the cycle after the ack, so light_req here is the
+    // requested flag after the ack.
     a_preload_kind :
     assert property (@(posedge clk) disable iff (!rst_n)
-        preload_req[r] |-> preload_use_duty[r] == $past(
+        preload_req[r] |-> preload_use_duty[r] == ($past(
         light[r] && !applied_light[r] && !atr_active[r]
-    ))
+    ) && light_req[r]))
     else
       $error(
           "rail %0d: preload kind %0b against the light-load entry rule", r, preload_use_duty[r]
@@ -176,6 +179,7 @@ bind vgv_phm vgv_phm_checker #(
     .count           (tbl.count),
     .offset          (tbl.offset),
     .light           (tbl.light),
+    .light_req       (light_req),
     .preload_req     (preload.req),
     .preload_use_duty(preload.use_duty),
     .preload_duty    (preload.duty),

@@ -66,6 +66,13 @@
     return (duty > 65535) ? 16'hFFFF : duty_t'(duty);
   endfunction
 
+  // Kind of the preload at an apply: DUTY for a light-load entry acked with active low whose
+  // requested light flag is still set in the cycle after the ack, KEEP otherwise
+  function automatic logic phm_preload_duty(logic table_light, logic applied_light,
+                                            logic active_at_ack, logic light_after_ack);
+    return table_light && !applied_light && !active_at_ack && light_after_ack;
+  endfunction
+
   // Leading edge of the k-th active phase, as the table builder places it
   function automatic int unsigned phm_offset(int unsigned k, int unsigned count, int unsigned period);
     return (2 * k * period + count) / (2 * count);

@@ -17,10 +17,11 @@ localparam real KEEP_SETTLE_US = 19.0;  // 1.5 time constants of the integral co
 
 // TABLE APPLIES OF RAIL 0
 // Every apply is recorded, and one that changes the count or the light flag of
-// a regulating rail is a preload request in the next cycle, DUTY at a
-// light-load entry outside a transient event and KEEP otherwise. With
-// keep_follow set the edge checker takes such a request at the next frame,
-// unless the cycle of the request falls in a transient event, where the
+// a regulating rail is a preload request in the next cycle. It is DUTY at a
+// light-load entry acked with active low whose requested light flag is still
+// set in the request cycle, and KEEP otherwise. With keep_follow set the edge
+// checker takes a DUTY at the next frame, frozen or not, and a KEEP at the next
+// frame unless the request cycle falls in a transient event, where the
 // compensator ignores the KEEP.
 longint table_ack_cycle = -1;
 int table_count = 0;
@@ -29,20 +30,24 @@ bit keep_follow = 1'b0;
 longint keep_requests = 0;
 longint keep_in_event_cycle = -1;  // last request that met an event
 
-task automatic follow_keep(longint ack, bit entry);
+task automatic follow_keep(longint ack, bit light, bit applied_light, bit active);
   bit first;
+  bit duty;
   @(posedge clk);
   first = atr_in_event[0];
+  duty  = vgv_model_pkg::phm_preload_duty(light, applied_light, active, dut.u_phm.light_req[0]);
   @(posedge clk);
-  if (first != atr_in_event[0]) begin
-    tb_error($sformatf("KEEP request of cycle %0d is at the edge of a transient event", ack + 1));
-    return;
+  if (!duty) begin
+    if (first != atr_in_event[0]) begin
+      tb_error($sformatf("KEEP request of cycle %0d is at the edge of a transient event", ack + 1));
+      return;
+    end
+    if (first) begin
+      keep_in_event_cycle = ack + 1;
+      return;
+    end
   end
-  if (first) begin
-    keep_in_event_cycle = ack + 1;
-    return;
-  end
-  if (entry)
+  if (duty)
     edges.expect_preload(0, 1'b1, vgv_model_pkg::phm_entry_duty(
                          setup[0].min_on, setup[0].dead_rise, setup[0].period));
   else edges.expect_preload(0);
@@ -62,16 +67,17 @@ initial
     if (dut.table_if.ack[0] && dut.table_if.req[0]) begin
       automatic int count = int'(dut.table_if.count[0]);
       automatic bit light = dut.table_if.light[0];
+      automatic bit active = dut.atr_if.active[0];
+      automatic bit applied_light = table_light;
       automatic bit keep = (count != table_count || light != table_light) && count != 0 &&
           table_count != 0 && dut.rail_if.ss_done[0];
-      automatic bit entry = light && !table_light;
       table_ack_cycle = ended_cycle();
       table_count = count;
       table_light = light;
       if (keep) keep_requests++;
       if (keep && keep_follow)
         fork
-          follow_keep(table_ack_cycle, entry);
+          follow_keep(table_ack_cycle, light, applied_light, active);
         join_none
     end
   end

@@ -173,7 +173,8 @@ module vgv_edge_checker
 
   // A phase-count or mode change preloads the compensator (KEEP, or DUTY at a
   // light-load entry) at a frame the tables decide, so every sample until
-  // preload_done may be the one.
+  // preload_done may be the one. A frozen frame takes a DUTY as it takes a
+  // start preload.
   function automatic void expect_preload(int rail, bit use_duty = 1'b0, duty_t duty = '0);
     preload_open[rail]  = 1'b1;
     preload_duty[rail]  = use_duty;
@@ -315,6 +316,11 @@ module vgv_edge_checker
           );
           keep.preloaded = 1'b1;
           options.push_back(keep);
+        end
+        if (preload_open[rail] && !c.preloaded && frozen_frame && preload_duty[rail]) begin
+          automatic candidate_t held = freeze(rail, c, raw, 1'b1, preload_value[rail]);
+          held.preloaded = 1'b1;
+          options.push_back(held);
         end
         if (stop_open[rail]) begin
           c.running = 1'b0;
