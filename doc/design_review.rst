@@ -475,7 +475,8 @@ the falling-ramp pause, a load-line move, a ``vid_taper`` commit in a ramp, a
 stop from a shaped ramp, every shift, and ``ramp_busy``, ``settled`` and power
 good over the added time. Only the larger shifts gave a finding. DR-33 was
 found while the entry was checked, and it does not depend on the changes.
-DR-32 to DR-35 are open.
+The phase-manager half of DR-32 and the checker fixes of DR-34 are in, and
+DR-33 and DR-35 are open.
 
 .. list-table::
    :header-rows: 1
@@ -504,12 +505,17 @@ DR-32 to DR-35 are open.
        the request is KEEP and the rail recovers after one insertion. An event
        that starts between the DUTY request and its frame does the same
        through the first frozen frame, which takes a pending DUTY.
-     - Open. Request DUTY only when the requested light flag still stands at
-       the ack and no exit on current is taken at that wrap, and KEEP
-       otherwise. The compensator clears a pending phase-manager DUTY when an
-       event starts, as it does a KEEP, and the start preload keeps its rule.
-       The kind rule of the phase-manager checker changes with it.
-     - No test yet.
+     - Phase manager fixed. An entry requests DUTY only when its ack comes
+       with ``active`` low and the requested light flag is still set in the
+       cycle after the ack, so an exit on current or any other exit condition
+       in the ack cycle gives KEEP (Phase manager, Compensator preload). The
+       checker and the model take the same rule. Open: the compensator does
+       not yet clear a pending phase-manager DUTY when an event starts, so an
+       event that starts between the request and its frame still takes the
+       DUTY in its first frozen frame.
+     - The preload-kind assertion of the phase-manager checker in every
+       top-level test, and the light-load tests. No registered test steps the
+       load between the offer and the ack yet.
    * - DR-33
      - high
      - The same rail with a 250 A step from 5 cycles to 100 us after the light
@@ -541,10 +547,15 @@ DR-32 to DR-35 are open.
        checker lets only a frame that is not frozen take a phase-manager
        preload. Such a run fails although the design follows the
        specification.
-     - Open. The light tests take the kind from ``active`` at the ack, and a
-       frozen frame of the edge checker takes a phase-manager DUTY as it
-       takes a start preload.
-     - No test yet.
+     - Fixed. The light tests take the kind from ``active`` at the ack and
+       from the requested light flag after it, and follow a DUTY whether or
+       not an event starts. A frozen frame of the edge checker takes a
+       phase-manager DUTY as it takes a start preload. Once the compensator
+       clears such a DUTY at the start of an event (DR-32), the edge checker
+       must drop it in a frozen frame instead.
+     - ``top_light_entry_0a``, ``top_light_entry_2a``,
+       ``top_light_restart`` and ``top_light_keep_event``. No registered test
+       starts an event right after a DUTY request yet.
    * - DR-35
      - low
      - ``vid_taper`` takes 0 to 15, but the added time is given for 6 only.
