@@ -512,7 +512,11 @@ DR-33 and DR-35 are open.
        checker and the model take the same rule. Open: the compensator does
        not yet clear a pending phase-manager DUTY when an event starts, so an
        event that starts between the request and its frame still takes the
-       DUTY in its first frozen frame.
+       DUTY in its first frozen frame. In the trial bench a step 1 to 3
+       cycles before the ack, with the event from 5 to 7 cycles after the
+       request, still tripped averaged OCP 33 to 43 us after the step. Steps
+       from 20 to 500 cycles after the offer, and 5 cycles before the ack
+       with the event covering it, now get KEEP and one insertion.
      - The preload-kind assertion of the phase-manager checker in every
        top-level test, and the light-load tests. No registered test steps the
        load between the offer and the ack yet.
