@@ -754,7 +754,8 @@ Ports
    * - ``preload`` (vgv_preload_if.phm)
      - out
      - preload after a change of count or light flag, DUTY at a light-load
-       entry and KEEP otherwise
+       entry whose light request still stands after the ack and KEEP
+       otherwise
    * - ``meas``, ``atr``, ``rail`` (sink modports)
      - in
      - ``rail_cur``, transient state, ``run`` and ``ss_done``
