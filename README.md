@@ -81,7 +81,8 @@ unless the known issues say otherwise:
   `comp_float`, `top_bank_swap`, `top_swap_wrap`, `top_light_keep_event`,
   `top_review_keep_exit`).
   The compensator note gives the coefficient set for a
-  rail that runs a range of phase counts, and `loop_margin` checks its margin.
+  rail that runs a range of phase counts, and `loop_margin` checks the margin
+  of every set the benches load and prints its closed-loop peak.
 - Modulator with trailing-edge modulation, in-cycle update, min on, min off, max
   duty and skip of short pulses, and an output stage with programmable dead time,
   three-state commands, fine codes and a fast path for a forced phase
@@ -104,7 +105,12 @@ unless the known issues say otherwise:
   `top_phm_slow_ramp`, `top_phm_fast_ramp`, `top_phm_add_drop`,
   `top_phm_light`, `top_phm_light_load`, `top_phm_add_period`,
   `top_phm_freq_add`, `top_phm_range16`, `top_phm_range8x2`,
-  `top_phm_two_rails`, `top_phm_drop_unload`, `top_phm_step_share`). The phase
+  `top_phm_two_rails`, `top_phm_drop_unload`, `top_phm_step_share`). A
+  light-load entry preloads the duty of the minimum pulse while its light
+  request stands, and a skipped period in light load ends a rest on the low
+  side, so diode emulation starts without the forced-CCM duty
+  (`top_light_entry_0a`, `top_light_entry_2a`, `top_light_entry_10a`,
+  `top_vid_down_light`). The phase
   balance note gives the rules a user follows for automatic mode: the balance
   gains from the plant, and N_MIN from the ramp rate and, without the engine,
   from the largest load step.
@@ -311,19 +317,28 @@ without failing it:
   spread at 400 us is 1.74%. An error that toggles by one LSB in step with the
   ripple moves the on-time of some phases by 39 fine steps, which the
   proportional term alone must hold, so the phase balance note bounds the gain
-  shift at 5 on the bench plant. A faster integral and an on-time carry in the
-  modulator were tried and are described in the note.
+  shift at 5 on the bench plant. The bench's eight-phase coefficient set uses
+  one of the two extra poles only, so a one-LSB toggle reaches the edges at the
+  full high-frequency gain. With its second pole at 1 MHz the same run gives
+  0.80% (`top_phm_balance_gain7_filtered`, passing), but a full run with such
+  a set as the bench default broke eight other runs (phase balance note), so
+  the default set is unchanged. A faster integral and an on-time carry in the
+  modulator were tried as well and are described in the note.
 - `top_findings_hold_step` (both builds): every load-line and fast-VID move
   settles after 25 to 30 us against the 10 us that the test plan derives, inside
   the integrator hold and after it alike, and in the default build the fast-VID
   +200 mV move at 50 mV/us fires the transient engine two or three times by
-  level. The hold is not the cause. The eight-phase coefficient set that the
-  test runs peaks at about 1.38 near 34 kHz in closed loop (about 10 us of
-  decay), the load line takes the 250 A charge current of the ramp into 5 mF as
-  load, and the loop has no feed-forward of a reference move. In trial runs
-  outside the suite the range set settled the load-line steps within 1 us, and
-  with an experimental feed-forward of the reference move into the integrator
-  the first fast-VID move settled in 8.2 us. Neither is in this landing. The
+  level. The hold is not the cause, and neither the load line nor the missing
+  feed-forward explains the load-line moves: with the load line off, the load
+  step alone took 17 and 25 us to come within 6 mV. The eight-phase coefficient
+  set that the test runs peaks at about 1.38 near 34 kHz in closed loop (about
+  10 us of decay), and no reference, load-line or preload change shortens that
+  ring. In trial runs outside the suite the range set settled the load-line
+  steps within 1 us, and a feed-forward of the reference move into the
+  integrator settled the first fast-VID move in 2.3 us with the range set and a
+  regulate taper, but it fought the load line, which counts the charge current
+  of a ramp as load. The feed-forward is not in this landing. The regulate
+  taper (`VID_TAPER`) is, and resets to 0, so the test runs without it. The
   test plan takes its 10 us as 1.5 time constants of the integral path, which
   brings an error down to 22% only, so the bound holds only for moves that
   leave less than about 27 mV.
@@ -363,10 +378,11 @@ Weaknesses:
   samples. The notes give no bound for a ramp in regulate, so the target test
   counts the band of a restart from the end of the ramp.
 - The default eight-phase coefficient set peaks at about 1.38 near 34 kHz in
-  closed loop on the bench plant, so a step leaves a ring of about 40 us.
-  `loop_margin` reports the margin at the highest crossover only and does not
-  show that peak. The loop has no feed-forward of a reference move, and the load
-  line counts the charge current of a fast ramp as load.
+  closed loop on the bench plant, so a step leaves a ring of about 40 us, and
+  the other one-pole sets of the random and swap tests peak at 1.31 and 1.42
+  (printed by `loop_margin`, which bounds their margin but not their peak).
+  The loop has no feed-forward of a reference move, and the load line counts
+  the charge current of a fast ramp as load.
 - In `top_dead_commit` the error samples came within 43 to 48 mV of the 50 mV
   band at P = 160 on the seeds run (1 to 10 in the reduced build, 1 to 4 in the
   default build), because steps of one sign within about 9 us add up. Another
@@ -423,10 +439,9 @@ Weaknesses:
   transient engine, the phase manager and the load step (unless `+load_step` is
   given) are not exercised on the netlist. It also leaves out the linear-loop
   latency, which needs the edge registers inside the modulator. On its own
-  simple plant the gate-level bench reads the output 34 mV above the 0.8 V
-  target at the status poll that first shows soft start done, in the netlist
-  and the RTL run alike. It checks the band only at no load after that, so the
-  soft-start overshoot is bounded by the start tests of the main bench only.
+  simple plant the output ends soft start up to 34.7 mV above the DAC code, in
+  the netlist and the RTL run alike, which the bench bounds by the 50 mV
+  power-good band only.
 - The platform's BC libraries for the XOR, XNOR and half-adder cells describe
   their timing arcs differently from the WC ones, and OpenSTA warns that it finds
   no matching arc (STA-1111) whenever it reads both corners. We have not checked
@@ -439,8 +454,9 @@ Weaknesses:
   modules' ports and the state of the reference unit), the expected-output checks
   of `top_atr_directed`, the add model and table checks of the phase-manager
   tests, the rail-state watches of the protection and start tests,
-  `top_restart_charged`, and the run flags that the edge checker of every top
-  test takes.
+  `top_restart_charged`, the light request of the phase manager that the
+  light-load tests read to tell a DUTY entry preload from a KEEP, and the run
+  flags that the edge checker of every top test takes.
 - The transient monitor of the top bench leaves a phase with a stage flag out of
   the forced set until it turns on again, so only `top_cbc_shed_cut` and
   `dpwm_unit` check that a shed phase cut in one event is forced by the next.
