@@ -26,9 +26,9 @@ set logic_signals {
 }
 # The modulator forms pwm.mid_on from safe.safe in the same cycle, so one path
 # runs through logic in protection, modulator and front end. Protection gets 40%
-# of the cycle for the safe signals, the modulator 20% and the front end 40%.
+# of the cycle for safe.safe, the modulator 20% and the front end 40%.
 set early_signals {
-  safe.safe safe_if.safe safe.safe_low safe_if.safe_low safe.shutdown safe_if.shutdown
+  safe.safe safe_if.safe
 }
 set late_signals {
   pwm.mid_on pwm_if.mid_on

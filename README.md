@@ -185,10 +185,10 @@ wired into `vgv_top`, but the block is not signed off:
 | Item | State on this landing |
 | --- | --- |
 | Lint, test, coverage, elaboration, formal and mutants, both builds | run by `.ci/run` on this landing (figures below), with the failing tests of the known issues |
-| Layout unit by unit (`make pnr`) | three of eleven units run. `vgv_bal` passes at both corners (run on earlier RTL of the unit, which has not changed since, and before the hold margin of `syn/config.mk`). `vgv_phm` routed with no DRC and no unrouted net but missed BC hold by 1.1 ps on the first run; the second run, with the hold margin, passes at both corners. `vgv_gate` passes at both corners with its die sized for its 2,428 pins. `vgv_tlm` stopped at pin placement on its first run, and the other seven units were not run, because a unit of 15,000 cells or more takes one and a half to two and a half hours on the shared machine |
-| Full-size synthesis (`make synth`) | run on the RTL of this landing: 196,225 cells and +630.7 ps worst setup slack at the WC corner |
+| Layout unit by unit (`make pnr`) | six of eleven units run (layout table under Measured results). `vgv_bal`, `vgv_gate`, `vgv_tlm` and `vgv_atr` pass at both corners. `vgv_phm` passes on its second run, on the RTL before this landing's change to the light-load entry. `vgv_dpwm` routed with no DRC and no unrouted net but failed setup on its first run through a path from `safe.safe` to `pwm.mid_on` that the SDC gave no time, and its second run, with the SDC that splits that path and the RTL of this landing, had not finished when this landing was made. PROT_STATUS. `vgv_afe`, `vgv_ref`, `vgv_comp` and `vgv_host` were not run |
+| Full-size synthesis (`make synth`) | run on the RTL of this landing before its last phase-manager change (the DUTY entry preload only while the light request stands): 198,422 cells and +517.2 ps worst setup slack at the WC corner |
 | Gate-level run from X (`make gls`) | passed on the netlist of that synthesis: every control output known in each of 30,958 cycles after reset, and the same pin signature as the RTL run |
-| Design review of the later changes | DR-18 to DR-31 of the design review. The findings that the failing tests below name are open |
+| Design review of the later changes | DR-18 to DR-35 of the design review. DR-32 (the compensator half), DR-33 and DR-35 are open, and so are the findings that the failing tests below name |
 
 ## Sign-off
 
@@ -253,20 +253,20 @@ in both builds.
 | Line coverage of the RTL, both builds merged | at least 90% | 99.2% | `make coverage` |
 | Branch coverage of the RTL, both builds merged | at least 90% | 98.0% | `make coverage` |
 | Formal proofs | every proof closes | 7 of 7 full proofs, 34 of 34 deliberate faults caught | `make formal`, `make formal-faults` |
-| Timing after synthesis, slow corner, default build | 320 MHz, no negative setup slack | +630.7 ps worst slack | `make synth` |
-| Cells after synthesis, default build | 50,000 to 70,000 expected by the architecture | 196,225 | `make synth` |
-| Layout per unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | three of eleven units run, see the table below | `make pnr-UNIT` |
+| Timing after synthesis, slow corner, default build | 320 MHz, no negative setup slack | +517.2 ps worst slack | `make synth` |
+| Cells after synthesis, default build | 50,000 to 70,000 expected by the architecture | 198,422 | `make synth` |
+| Layout per unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | five of eleven units pass, see the table below | `make pnr-UNIT` |
 | Synthesized netlist started from X in Icarus, control outputs from the first cycle after reset | every one known | every one known in each of 30,958 cycles | `make gls` |
 | Synthesized netlist in closed loop, one rail soft-started to 0.8 V | in band, safe state at n+3 | 0.7983 to 0.8009 V at no load, stage flag to tri-state at n+3, pin signature equal to the RTL run | `make gls` |
 
-Cells per unit from `make synth` on this landing: dpwm 36,723, comp 35,628,
-host 22,245, bal 21,643, afe 16,799, phm 14,466, ref 13,249, prot 12,286,
-tlm 12,241, gate 7,393 and 3,552 in the top. That is 9,904 cells above the
-186,321 of the earlier synthesis run, made before the review-finding work, and
-most of the rise is in ref (5,307), host (1,999) and dpwm (1,931), which took
-the restoring divider of the start preload and the integrator hold, the bus
-timeout and the glitch filters, and the sample of a cut pulse. The worst path runs from
-the reset input to PREADY, which is gated by the reset.
+Cells per unit from `make synth` on this landing, before its last change to
+the phase manager: dpwm 37,070, comp 34,836, bal 22,598, host 22,252, afe
+16,713, phm 16,687, ref 13,126, tlm 12,179, prot 12,157, gate 7,221 and 3,583 in
+the top. That is 2,197 cells above the 196,225 of the run before, most of it in
+phm (2,221), which forms the duty of the minimum pulse for a light-load entry.
+The counts of units whose RTL did not change move by up to 2% between runs,
+because the flow flattens and maps each run anew. The worst path runs from the
+reset input to PREADY, which is gated by the reset.
 
 The synthesis figures are from the flow's synthesis and OpenSTA at the WC corner
 with an ideal clock and no wire load. `make synth JOBS=2` took 17 minutes on a
@@ -285,15 +285,34 @@ Layout figures per unit, from `syn/pnr_report.py` after `make pnr-UNIT`
 | vgv_phm, first run | +413.9 | +18.6 | +547.7 | -1.1 | 0 | 0 | 16,299 | 2203.7 | fails BC hold | `make pnr-phm` |
 | vgv_phm, second run, hold margin 20 ps | +415.4 | +63.8 | +547.7 | +18.4 | 0 | 0 | 16,428 | 2213.1 | pass | `make pnr-phm` |
 | vgv_gate, core utilization 20% | +684.4 | +48.6 | +1102.5 | +11.6 | 0 | 0 | 7,673 | 827.3 | pass | `make pnr-gate` |
+| vgv_tlm, core utilization 30% | +506.6 | +74.1 | +599.1 | +20.3 | 0 | 0 | 12,624 | 1606.2 | pass | `make pnr-tlm` |
+| vgv_atr, core utilization 6% | +480.4 | +59.6 | +592.2 | +17.2 | 0 | 0 | 2,246 | 223.1 | pass | `make pnr-atr` |
+| vgv_dpwm, first run | -333.4 | +47.1 | -223.2 | +11.0 | 0 | 0 | 38,091 | 4568.6 | fails WC and BC setup | `make pnr-dpwm` |
+PROT_ROW
+
 The first `vgv_phm` run repaired hold at the WC corner only and left one input
 path (`cfg.pwm` to the snapshot of the period) 1.1 ps short at BC. The flow now
 repairs hold with a margin of 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`),
-which is not a relaxed clock. The `vgv_bal` row predates that setting. The first
-`vgv_gate` run stopped at pin placement, because its 2,428 pins need a longer
-die edge than 45% utilization gives, so the config sets 20% for that unit. A
-first `vgv_tlm` run stopped at pin placement in the same way (2,878 pins), and
-the config now sets 30% for it, which has not been run yet. The other seven
-units (afe, ref, comp, dpwm, atr, prot and host) were not laid out.
+which is not a relaxed clock. The `vgv_bal` row predates that setting. The
+`vgv_phm` rows are of the RTL before this landing's change to the light-load
+entry, which added about 2,200 cells to that unit.
+
+The gate, telemetry, transient and protection units have far more pins than
+their cells need die edge for at 45% utilization (2,222 to 2,878 pins), so their
+first runs stopped at pin placement and the config sets a lower utilization for
+each. The `vgv_gate` row predates the SDC change below, which only gives its
+`safe` inputs more time.
+
+The first `vgv_dpwm` run failed setup on 16 paths, all from `safe.safe` through
+a few gates to `pwm.mid_on` (233 ps of logic), because the SDC gave a signal
+formed in logic half of the cycle on each side and so left nothing for a unit
+that passes such a signal on in the same cycle. The path runs through logic in
+protection, modulator and front end, and the SDC now splits it 40/20/40. Timed
+again with that SDC on the same routed design, the first run gives +282.5 ps at
+WC and +401.8 ps at BC with hold unchanged, but it is of the RTL before this
+landing's change to the skip rule of light load, so it is not counted. The second
+run, with the SDC and the RTL of this landing, had not finished when this
+landing was made. The afe, ref, comp and host units were not laid out.
 
 Coverage counts Verilator's line and branch points in `rtl/` over the passing
 tests of both builds. Verilator counts procedural statements only, so continuous
