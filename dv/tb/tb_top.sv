@@ -880,6 +880,7 @@ module tb_top
   `include "tb_top_findings_tests.svh"
   `include "tb_top_light_tests.svh"
   `include "tb_top_light_entry_tests.svh"
+  `include "tb_top_light_step_tests.svh"
   `include "tb_top_review_late_tests.svh"
 
   initial begin

@@ -1,0 +1,162 @@
+// LOAD STEPS AROUND THE LIGHT-LOAD ENTRY
+// Bounds that the notes do not give are derived in the test plan (Tests).
+localparam real LIGHT_STEP_BASE_AMPS = 2.0;
+localparam real LIGHT_STEP_LARGE_AMPS = 250.0;
+localparam real LIGHT_STEP_SMALL_AMPS = 60.0;
+localparam real LIGHT_STEP_WATCH_US = 100.0;
+localparam real LIGHT_STEP_SETTLE_US = 30.0;
+localparam real LIGHT_STEP_CHECK_US = 20.0;
+localparam int LIGHT_STEP_PGOOD_FILTER = 400;  // reset FILTER, in samples
+localparam int LIGHT_STEP_SAMPLE_CYCLES = 8;
+localparam int LIGHT_STEP_INSERTIONS = 1;
+
+// One step on a fresh start of rail 0 at light load. The step is placed
+// delay cycles after the light table is offered, or after it applies.
+task automatic light_step_case(string what, bit after_apply, int delay, real amps);
+  longint entry;
+  longint origin = -1;
+  longint step_at;
+  longint limit;
+  longint insertions;
+  longint unloads;
+  longint pgood_lost = -1;
+  longint down_at = -1;
+  longint out_start = -1;
+  longint longest_out = 0;
+  bit seen;
+  real low_mv = 1.0e9;
+  real high_mv = -1.0e9;
+  real settled_low_mv = 1.0e9;
+  real settled_high_mv = -1.0e9;
+  logic [31:0] stat;
+  string origin_name = "offered";
+
+  if (after_apply) origin_name = "applied";
+  findings_program(1'b1);
+  phm_settings[0] = light_entry_setup(LIGHT_STEP_BASE_AMPS);
+  write_phm(0);
+  commit(0);
+  plant.preset(0, 0.0, LIGHT_STEP_BASE_AMPS);
+  findings_enable();
+  wait_regulate_entry(300.0, entry);
+  if (entry < 0) return;
+
+  // The edge checker cannot place the preload of the light table.
+  edges.forget(0);
+  strict_changes = 1'b0;
+  pins.allow_skips[0] = 1'b1;
+  wait_pgood(0, 20.0, seen);
+  if (!seen) begin
+    tb_error($sformatf("%s: pgood[0] did not rise after regulate entry", what));
+    return;
+  end
+
+  // offer or apply of the light table
+  limit = entry + longint'(LIGHT_APPLY_US * CYCLES_PER_US);
+  while (origin < 0 && ended_cycle() < limit) begin
+    @(posedge clk);
+    if (!pgood[0] && pgood_lost < 0) pgood_lost = ended_cycle();
+    if (dut.table_if.req[0] && dut.table_if.light[0] && dut.table_if.ack[0] == after_apply)
+      origin = ended_cycle();
+  end
+  if (origin < 0) begin
+    tb_error(
+        $sformatf(
+        "%s: no light table %s within %.0f us of regulate entry", what, origin_name, LIGHT_APPLY_US
+        ));
+    return;
+  end
+  repeat (delay) begin
+    @(posedge clk);
+    if (!pgood[0] && pgood_lost < 0) pgood_lost = ended_cycle();
+  end
+
+  // step and watch
+  insertions = atr_mon.insertions[0];
+  unloads = atr_mon.unloads[0];
+  step_at = ended_cycle();
+  plant.set_load(0, amps);
+  repeat (int'(LIGHT_STEP_WATCH_US * CYCLES_PER_US)) begin
+    automatic real off_mv;
+    automatic real since_us;
+    @(posedge clk);
+    since_us = real'(ended_cycle() - step_at) / CYCLES_PER_US;
+    off_mv   = (vout[0] - real'(dac_code[0]) * 0.5e-3) * 1000.0;
+    if (off_mv > high_mv) high_mv = off_mv;
+    if (off_mv < low_mv) low_mv = off_mv;
+    if (off_mv > LIGHT_PGOOD_BAND_MV || off_mv < -LIGHT_PGOOD_BAND_MV) begin
+      if (out_start < 0) out_start = ended_cycle();
+      if (ended_cycle() - out_start + 1 > longest_out) longest_out = ended_cycle() - out_start + 1;
+    end else begin
+      out_start = -1;
+    end
+    if (since_us >= LIGHT_STEP_SETTLE_US && since_us < LIGHT_STEP_SETTLE_US + LIGHT_STEP_CHECK_US) begin
+      if (off_mv > settled_high_mv) settled_high_mv = off_mv;
+      if (off_mv < settled_low_mv) settled_low_mv = off_mv;
+    end
+    if (!pgood[0] && pgood_lost < 0) pgood_lost = ended_cycle();
+    if (dut.safe_if.shutdown[0] && down_at < 0) down_at = ended_cycle();
+  end
+  insertions = atr_mon.insertions[0] - insertions;
+  unloads = atr_mon.unloads[0] - unloads;
+  read_prot_stat(0, stat);
+
+  $display(
+      "%s: %.0f A step %0d cycles after the light table is %s, vout - dac %.2f to %.2f mV, longest run outside %.0f mV %.2f us, %.0f to %.0f us after the step %.2f to %.2f mV, %0d insertions, %0d unloads, light %0b, PROT_STAT 0x%08x, pgood %s, shutdown %s",
+      what, amps, delay, origin_name, low_mv, high_mv, LIGHT_PGOOD_BAND_MV,
+      real'(longest_out) / CYCLES_PER_US, LIGHT_STEP_SETTLE_US,
+      LIGHT_STEP_SETTLE_US + LIGHT_STEP_CHECK_US, settled_low_mv, settled_high_mv, insertions,
+      unloads, dut.stat_if.phm[0].light, stat, (pgood_lost < 0) ? "held" : $sformatf
+      ("lost at step + %.2f us", real'(pgood_lost - step_at) / CYCLES_PER_US),
+      (down_at < 0) ? "none" : $sformatf("at step + %.2f us",
+                                         real'(down_at - step_at) / CYCLES_PER_US));
+
+  if (pgood_lost >= 0) tb_error($sformatf("%s: pgood[0] fell", what));
+  if (down_at >= 0 || stat[3:0] != 4'd0)
+    tb_error($sformatf("%s: the rail was shut down, PROT_STAT 0x%08x", what, stat));
+  if (longest_out > longint'(LIGHT_STEP_PGOOD_FILTER * LIGHT_STEP_SAMPLE_CYCLES))
+    tb_error($sformatf(
+             "%s: output outside the power-good band of %.0f mV for %.2f us, longer than the filter",
+             what,
+             LIGHT_PGOOD_BAND_MV,
+             real'(longest_out) / CYCLES_PER_US
+             ));
+  if (settled_high_mv > LIGHT_BAND_MV || settled_low_mv < -LIGHT_BAND_MV)
+    tb_error($sformatf(
+             "%s: output %.2f to %.2f mV from the DAC code %.0f us after the step, band %.0f mV",
+             what,
+             settled_low_mv,
+             settled_high_mv,
+             LIGHT_STEP_SETTLE_US,
+             LIGHT_BAND_MV
+             ));
+  if (insertions > LIGHT_STEP_INSERTIONS || unloads != 0)
+    tb_error($sformatf(
+             "%s: %0d insertions and %0d unloads for one step, bound %0d and 0",
+             what,
+             insertions,
+             unloads,
+             LIGHT_STEP_INSERTIONS
+             ));
+endtask
+
+// STEP BETWEEN THE OFFER AND THE APPLY
+task automatic test_light_step_offer();
+  int offsets[4] = '{20, 100, 300, 500};
+  foreach (offsets[k])
+    light_step_case($sformatf("offer + %0d", offsets[k]), 1'b0, offsets[k], LIGHT_STEP_LARGE_AMPS);
+endtask
+
+// STEP AFTER THE APPLY
+task automatic test_light_step_after();
+  real times_us[3] = '{1.0, 10.0, 100.0};
+  light_step_case("apply + 5", 1'b1, 5, LIGHT_STEP_LARGE_AMPS);
+  foreach (times_us[k])
+    light_step_case($sformatf("apply + %.0f us", times_us[k]), 1'b1,
+                    int'(times_us[k] * CYCLES_PER_US), LIGHT_STEP_LARGE_AMPS);
+  light_step_case("apply + 10 us, small step", 1'b1, int'(10.0 * CYCLES_PER_US),
+                  LIGHT_STEP_SMALL_AMPS);
+endtask
+
+`VGV_TEST(light_step_offer)
+`VGV_TEST(light_step_after)
