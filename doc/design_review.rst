@@ -509,7 +509,7 @@ DR-32 to DR-35 are open.
        otherwise. The compensator clears a pending phase-manager DUTY when an
        event starts, as it does a KEEP, and the start preload keeps its rule.
        The kind rule of the phase-manager checker changes with it.
-     - No test yet.
+     - ``top_light_step_offer``, which fails today.
    * - DR-33
      - high
      - The same rail with a 250 A step from 5 cycles to 100 us after the light
@@ -529,8 +529,8 @@ DR-32 to DR-35 are open.
        reference unit already forms for the start preload. The first frame
        after the request takes it, frozen or not, so the handback resumes
        from that duty.
-     - No test yet. The light-load tests leave light load only on steps of
-       40 A ramped over 2 us or more.
+     - ``top_light_step_after``, which fails today. The other light-load
+       tests leave light load only on steps of 40 A ramped over 2 us or more.
    * - DR-34
      - low
      - An entry acked in cycle a with ``active`` low, with an event that

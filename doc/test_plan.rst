@@ -533,6 +533,50 @@ Tests
        falls with the load, so we take 150 us, which leaves room for one slow
        swing of the loop after the entry (design review DR-31). The reduced
        build has no light load.
+   * - ``top_light_step_offer``
+     - default
+     - Rail 0 alone as in ``top_light_entry_2a`` (eight phases at 2 A,
+       ``light_en`` set, ``auto_en`` 0, the reset light levels and dwell, P =
+       640), with the engine armed at its reset levels and the reset
+       protection levels. The load steps at once to 250 A 20, 100, 300 and
+       500 cycles after the light table is offered (request high with the
+       light flag and no ack), so that the event falls between the offer and
+       the apply. Each step runs from a fresh start and is watched for 100 us.
+       The notes give no bounds for this case, so we derive them:
+
+       - ``pgood`` must stay high and the rail must not be shut down (no
+         shutdown request, PROT_STAT cause 0). At the reset OCP_LEVEL of 60 A,
+         250 A on eight phases (31.25 A each) leaves 28.75 A per phase, a
+         factor of 1.92, and the rail is a factor of 3.2 below the reset
+         TOCP_LEVEL of 800 A.
+       - The output may leave the power-good band of 50 mV around the DAC
+         code, but never for longer than the reset filter of 400 samples
+         (10 us), which is how the protection note carries load steps.
+       - From 30 to 50 us after the step the output must be within 6 mV of
+         the DAC code. As in ``top_light_keep_event`` we take the settle limit
+         of the transient note (8 us) and one and a half time constants of the
+         integral corner (19 us), and add one period (2 us) for the full-count
+         table that ends light load.
+       - A step may give at most one insertion and no unload. With every
+         phase forced on, the rail current of the bench plant rises at about
+         900 A/us. It passes 250 A within 0.3 us and makes up the charge of
+         the sag in about as long again, well inside MAX_TIME (2 us), so the
+         event ends by the exit band. A sample at or below EXIT_BAND
+         (10 mV) is inside both levels (40 mV), so the engine is re-armed,
+         ``settle`` does not rise and the first frame resumes from the saved
+         integrator and PD history without a bump (the transient note,
+         "Compensator freeze and handback"). A second insertion needs the
+         error to climb back past a level or a slope with the load held,
+         which that handback excludes, so the note does not support a bound
+         of two.
+
+       The case is design review DR-32. The reduced build has no light load.
+   * - ``top_light_step_after``
+     - default
+     - The same rail and bounds with a 250 A step 5 cycles, 1 us, 10 us and
+       100 us after the light table applies, and a 60 A step 10 us after it,
+       each from a fresh start (design review DR-33). The reduced build has no
+       light load.
    * - ``top_review_target_wait``
      - default
      - The second restart of ``top_light_restart`` (light table applied when
