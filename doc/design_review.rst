@@ -517,9 +517,10 @@ DR-33 and DR-35 are open.
        request, still tripped averaged OCP 33 to 43 us after the step. Steps
        from 20 to 500 cycles after the offer, and 5 cycles before the ack
        with the event covering it, now get KEEP and one insertion.
-     - The preload-kind assertion of the phase-manager checker in every
-       top-level test, and the light-load tests. No registered test steps the
-       load between the offer and the ack yet.
+     - ``top_light_step_offer`` (steps 20 to 500 cycles after the offer),
+       the preload-kind assertion of the phase-manager checker in every
+       top-level test, and the light-load tests. No registered test makes
+       the open case of an event that starts after the request.
    * - DR-33
      - high
      - The same rail with a 250 A step from 5 cycles to 100 us after the light
@@ -539,8 +540,8 @@ DR-33 and DR-35 are open.
        reference unit already forms for the start preload. The first frame
        after the request takes it, frozen or not, so the handback resumes
        from that duty.
-     - No test yet. The light-load tests leave light load only on steps of
-       40 A ramped over 2 us or more.
+     - ``top_light_step_after``, which fails today. The other light-load
+       tests leave light load only on steps of 40 A ramped over 2 us or more.
    * - DR-34
      - low
      - An entry acked in cycle a with ``active`` low, with an event that
