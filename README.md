@@ -185,7 +185,7 @@ wired into `vgv_top`, but the block is not signed off:
 | Item | State on this landing |
 | --- | --- |
 | Lint, test, coverage, elaboration, formal and mutants, both builds | run by `.ci/run` on this landing (figures below), with the failing tests of the known issues |
-| Layout unit by unit (`make pnr`) | six of eleven units run (layout table under Measured results). `vgv_bal`, `vgv_gate`, `vgv_tlm` and `vgv_atr` pass at both corners. `vgv_phm` passes on its second run, on the RTL before this landing's change to the light-load entry. `vgv_dpwm` routed with no DRC and no unrouted net but failed setup on its first run through a path from `safe.safe` to `pwm.mid_on` that the SDC gave no time, and its second run, with the SDC that splits that path and the RTL of this landing, had not finished when this landing was made. PROT_STATUS. `vgv_afe`, `vgv_ref`, `vgv_comp` and `vgv_host` were not run |
+| Layout unit by unit (`make pnr`) | seven of eleven units run (layout table under Measured results). `vgv_bal`, `vgv_gate`, `vgv_tlm` and `vgv_atr` pass at both corners. `vgv_phm` passes on its second run, on the RTL before this landing's change to the light-load entry. `vgv_dpwm` routed with no DRC and no unrouted net but failed setup on its first run through a path from `safe.safe` to `pwm.mid_on` that the SDC gave no time, and its second run, with the SDC that splits that path and the RTL of this landing, had not finished when this landing was made. `vgv_prot` routed clean but failed WC setup on its first run, which took an SDC that wrongly put `safe.safe_low` on that path as well. `vgv_afe`, `vgv_ref`, `vgv_comp` and `vgv_host` were not run |
 | Full-size synthesis (`make synth`) | run on the RTL of this landing before its last phase-manager change (the DUTY entry preload only while the light request stands): 198,422 cells and +517.2 ps worst setup slack at the WC corner |
 | Gate-level run from X (`make gls`) | passed on the netlist of that synthesis: every control output known in each of 30,958 cycles after reset, and the same pin signature as the RTL run |
 | Design review of the later changes | DR-18 to DR-35 of the design review. DR-32 (the compensator half), DR-33 and DR-35 are open, and so are the findings that the failing tests below name |
@@ -255,7 +255,7 @@ in both builds.
 | Formal proofs | every proof closes | 7 of 7 full proofs, 34 of 34 deliberate faults caught | `make formal`, `make formal-faults` |
 | Timing after synthesis, slow corner, default build | 320 MHz, no negative setup slack | +517.2 ps worst slack | `make synth` |
 | Cells after synthesis, default build | 50,000 to 70,000 expected by the architecture | 198,422 | `make synth` |
-| Layout per unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | five of eleven units pass, see the table below | `make pnr-UNIT` |
+| Layout per unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | five of eleven units pass (vgv_phm on the RTL before this landing), see the table below | `make pnr-UNIT` |
 | Synthesized netlist started from X in Icarus, control outputs from the first cycle after reset | every one known | every one known in each of 30,958 cycles | `make gls` |
 | Synthesized netlist in closed loop, one rail soft-started to 0.8 V | in band, safe state at n+3 | 0.7983 to 0.8009 V at no load, stage flag to tri-state at n+3, pin signature equal to the RTL run | `make gls` |
 
@@ -288,7 +288,7 @@ Layout figures per unit, from `syn/pnr_report.py` after `make pnr-UNIT`
 | vgv_tlm, core utilization 30% | +506.6 | +74.1 | +599.1 | +20.3 | 0 | 0 | 12,624 | 1606.2 | pass | `make pnr-tlm` |
 | vgv_atr, core utilization 6% | +480.4 | +59.6 | +592.2 | +17.2 | 0 | 0 | 2,246 | 223.1 | pass | `make pnr-atr` |
 | vgv_dpwm, first run | -333.4 | +47.1 | -223.2 | +11.0 | 0 | 0 | 38,091 | 4568.6 | fails WC and BC setup | `make pnr-dpwm` |
-PROT_ROW
+| vgv_prot, core utilization 33%, first run | -123.0 | +53.2 | +142.8 | +16.8 | 0 | 0 | 13,216 | 1,690.9 | fails WC setup | `make pnr-prot` |
 
 The first `vgv_phm` run repaired hold at the WC corner only and left one input
 path (`cfg.pwm` to the snapshot of the period) 1.1 ps short at BC. The flow now
@@ -312,7 +312,19 @@ again with that SDC on the same routed design, the first run gives +282.5 ps at
 WC and +401.8 ps at BC with hold unchanged, but it is of the RTL before this
 landing's change to the skip rule of light load, so it is not counted. The second
 run, with the SDC and the RTL of this landing, had not finished when this
-landing was made. The afe, ref, comp and host units were not laid out.
+landing was made.
+
+The first `vgv_prot` run took a version of that SDC which gave protection 40%
+of the cycle for `safe.safe_low` and `safe.shutdown` too, which are not on the
+three-unit path, and it failed WC setup by 123 ps from `cfg.fault_clear` to
+`safe.safe_low`. Timed again with the SDC of this landing, the same layout
+still misses WC setup by 5.1 ps, on `safe.safe` from the same input. The path
+from a flop of the host through protection, modulator and front end is
+therefore too long for the budget that a unit-by-unit layout gives it. We
+will move the protection mask of `pwm.mid_on` from the modulator into the front
+end, which sees `safe` and `cut` itself, so that no path crosses three units,
+and lay out dpwm, prot and afe again. The afe, ref, comp and host units were
+not laid out.
 
 Coverage counts Verilator's line and branch points in `rtl/` over the passing
 tests of both builds. Verilator counts procedural statements only, so continuous
@@ -376,7 +388,7 @@ without failing it:
 
 Missed targets:
 
-- Area: 196,225 cells against the 50,000 to 70,000 the architecture expects,
+- Area: 198,422 cells against the 50,000 to 70,000 the architecture expects,
   after two attempts (the register file, then the compensator sums, the balance
   mean and error width and the modulator's reload operands). What remains is in
   the function as specified: the compensator's 18 by 36 lanes, a diode-emulation
@@ -389,6 +401,18 @@ Missed targets:
   in the layout table under Measured results.
 
 Weaknesses:
+
+- DR-32 is fixed in the phase manager only. An event that starts between the
+  DUTY request of a light-load entry and the frame that takes it still takes
+  the minimum-pulse duty in its first frozen frame, and in a trial bench a
+  250 A step 1 to 3 cycles before the ack tripped averaged OCP. The compensator
+  must clear a pending phase-manager DUTY when an event starts.
+- DR-35: `VID_TAPER` and `SS_TAPER` take shifts up to 15, and above 8 a ramp
+  slows to 1/16 of its slew long before the target (a 100 mV ramp at 10 mV/us
+  takes 160 us at 15). The register table gives the added time for 6 only.
+- `make lint` runs slang on the RTL only. slang reports errors on the
+  testbench (use before declaration in bench files and one in a checker), which
+  Verilator accepts.
 
 - The integrator hold after soft start ends on a settled error only after 64
   samples in a row within 4 mV. A load whose missing share drives the error
