@@ -410,9 +410,11 @@ Weaknesses:
 - DR-35: `VID_TAPER` and `SS_TAPER` take shifts up to 15, and above 8 a ramp
   slows to 1/16 of its slew long before the target (a 100 mV ramp at 10 mV/us
   takes 160 us at 15). The register table gives the added time for 6 only.
-- `make lint` runs slang on the RTL only. slang reports errors on the
-  testbench (use before declaration in bench files and one in a checker), which
-  Verilator accepts.
+- `make lint` runs slang on the RTL only. slang on the top bench with the
+  checkers reports 10 errors that Verilator accepts: identifiers used before
+  their declaration in bench files, an import that collides with a local name,
+  and a member of a dynamic type outside a procedural context in
+  `vgv_afe_tag_fifo_checker`.
 
 - The integrator hold after soft start ends on a settled error only after 64
   samples in a row within 4 mV. A load whose missing share drives the error
