@@ -373,12 +373,17 @@ without failing it:
   test plan takes its 10 us as 1.5 time constants of the integral path, which
   brings an error down to 22% only, so the bound holds only for moves that
   leave less than about 27 mV.
-- `top_light_step_offer` (default build): a 250 A step on eight phases at
-  light load, 20 to 500 cycles after the light table is offered, gives 5 or 6
-  insertions against a bound of one. At 20 and 100 cycles averaged OCP shuts
-  the rail down 24 and 34 us after the step, and at 300 and 500 cycles the
-  output is still about 40 mV below the DAC code 30 us after the step. This is
-  design review DR-32, whose fix is open.
+- `top_light_step_offer` (default build): with the phase-manager fix of
+  DR-32, each 250 A step on eight phases at light load, 20 to 500 cycles after
+  the light table is offered, gives one insertion with power good held and the
+  output back within 4.4 mV of the DAC code 30 us after the step. The test
+  still fails. Each case programs and enables rail 0 again and presets the
+  plant to 0 V without stopping the running rail, and where the second case
+  begins the loop monitor records one edge update 7 cycles after its sample
+  (target 6) and the slew monitor reference moves of 2.5 steps. The test must
+  stop the rail between cases. We have not found out whether the 7-cycle
+  update is the monitor's or the design's, so the linear-loop figure under
+  Measured results holds for the passing tests only.
 - `top_light_step_after` (default build): the same step 5 cycles to 100 us
   after the light table applies gives 5 to 12 insertions, averaged OCP shuts
   the rail down in two of the four cases (42 and 45 us after the step), the
