@@ -245,7 +245,7 @@ in both builds.
 
 | Target | Specification | Measured | Make target |
 | --- | --- | --- | --- |
-| Linear loop, sample to edge register, both rails active | at most 6 cycles | 5 cycles (4 without a coincident sample) | `make test` (`top_*`) |
+| Linear loop, sample to edge register, both rails active | at most 6 cycles | 5 cycles over the passing tests (4 without a coincident sample), and one update of 7 cycles in the failing `top_light_step_offer` (known issues) | `make test` (`top_*`) |
 | Transient engine, sample to all phases high or blanked | at most 4 cycles plus min off and dead time | 4 cycles | `make test-top_atr_bank_swap`, `top_atr_lost_sample`, `top_atr_unload_low` |
 | Protection, fault pin or over-voltage sample to safe state | at most 3 cycles | 3 cycles | `make test-top_prot_stage_each`, `top_prot_ovp`, `top_prot_short`, `top_cbc_force_cut` |
 | Current balance, 12 phases at 600 A, DCR spread 10% | within 4% of the mean after 400 us | 0.90% | `make test-top_bal_target` |
