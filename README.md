@@ -251,13 +251,13 @@ in both builds.
 | Current balance, 12 phases at 600 A, DCR spread 10% | within 4% of the mean after 400 us | 0.90% | `make test-top_bal_target` |
 | Compensator against the floating-point model | at most 2 LSB | 0.5 LSB over 71,116 on-times | `make test-comp_float` |
 | Line coverage of the RTL, both builds merged | at least 90% | 99.2% | `make coverage` |
-| Branch coverage of the RTL, both builds merged | at least 90% | 98.0% | `make coverage` |
+| Branch coverage of the RTL, both builds merged | at least 90% | 97.9% | `make coverage` |
 | Formal proofs | every proof closes | 7 of 7 full proofs, 34 of 34 deliberate faults caught | `make formal`, `make formal-faults` |
 | Timing after synthesis, slow corner, default build | 320 MHz, no negative setup slack | +517.2 ps worst slack | `make synth` |
 | Cells after synthesis, default build | 50,000 to 70,000 expected by the architecture | 198,422 | `make synth` |
 | Layout per unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | five of eleven units pass (vgv_phm on the RTL before this landing), see the table below | `make pnr-UNIT` |
 | Synthesized netlist started from X in Icarus, control outputs from the first cycle after reset | every one known | every one known in each of 30,958 cycles | `make gls` |
-| Synthesized netlist in closed loop, one rail soft-started to 0.8 V | in band, safe state at n+3 | 0.7983 to 0.8009 V at no load, stage flag to tri-state at n+3, pin signature equal to the RTL run | `make gls` |
+| Synthesized netlist in closed loop, one rail soft-started to 0.8 V | in band, safe state at n+3 | 0.7983 to 0.8009 V at no load, at most 34.7 mV above the DAC code after the enable (bound 50 mV), stage flag to tri-state at n+3, pin signature equal to the RTL run | `make gls` |
 
 Cells per unit from `make synth` on this landing, before its last change to
 the phase manager: dpwm 37,070, comp 34,836, bal 22,598, host 22,252, afe
@@ -273,8 +273,9 @@ with an ideal clock and no wire load. `make synth JOBS=2` took 17 minutes on a
 machine shared with other jobs. The reduced build was not synthesized.
 
 The gate-level run simulates 30,958 cycles after reset on that netlist, and
-`make gls JOBS=2` took 30 minutes in all on the same machine, most of it in
-Icarus. The RTL reference and the netlist passed with the same pin signature.
+`make gls JOBS=2` took 45 minutes in all on the same machine, which was also
+running two layouts and the CI run, most of it in Icarus. The RTL reference and
+the netlist passed with the same pin signature (6a0df40e).
 
 Layout figures per unit, from `syn/pnr_report.py` after `make pnr-UNIT`
 (slack in ps, area in um2):
@@ -331,12 +332,12 @@ tests of both builds. Verilator counts procedural statements only, so continuous
 assignments are not in the line figure, and a failing test adds no counts. The
 cover points of the test plan are listed with their counts by `make coverage`.
 
-`.ci/run` from a clean clone with an empty HOME took 16 minutes on an 8-core
-machine that was running a layout at the same time: lint 6 s, test 790 s (the
-two top benches take most of it to build), coverage 3 s, elaboration 9 s,
-formal 10 s and mutants 117 s. It passed, with 219 passing tests and the seven
-known failing tests reported. `make formal-faults`, which is outside CI,
-caught 34 of 34 deliberate faults on this RTL.
+`.ci/run` from a clean clone with an empty HOME took 21 minutes on an 8-core
+machine that was running two layouts and a gate-level run at the same time:
+lint 6 s, test 1066 s (the two top benches take most of it to build), coverage
+3 s, elaboration 12 s, formal 11 s and mutants 162 s. It passed, with 226
+passing tests and the six known failing tests reported. `make formal-faults`,
+which is outside CI, caught 34 of 34 deliberate faults on this RTL.
 
 ## Known issues
 
