@@ -47,4 +47,8 @@ make -s -C "$dir" -f "V$top.mk" $jobs $cache VM_PARALLEL_BUILDS=1 \
   OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 >> "$log" 2>&1 || rm -f "$dir/sim"
 
 [ -x "$dir/sim" ] && echo $(( $(date +%s) - start )) > "$dir/build.secs"
+
+# The runs need the binary only. Precompiled headers, objects and the archive
+# take about 80% of a bench folder, and ccache gives them back on a rebuild.
+[ -x "$dir/sim" ] && rm -f "$dir"/*.gch "$dir"/*.o "$dir"/*.a
 exit 0
