@@ -33,6 +33,12 @@ lint:
 	  $(VERILATOR) --lint-only -Wall -Irtl -f $(RTL_F) rtl/lint.vlt --top-module vgv_top $(PARAMS_$(b)) && \
 	  echo "lint: slang $(b)" && \
 	  $(SLANG) -q -f $(RTL_F) --top vgv_top $(patsubst -G%,-G %,$(PARAMS_$(b))) && ) true
+	@$(foreach top,$(BENCH_TOPS),\
+	  echo "lint: slang bench $(top)" && \
+	  $(SLANG) -q -Wnone -Irtl -Idv -f $(RTL_F) -f $(CHECK_F) -f $(BENCH_F.$(top)) --top $(top) && ) true
+	@echo "lint: slang bench tb_top min"
+	@$(SLANG) -q -Wnone -Irtl -Idv -f $(RTL_F) -f $(CHECK_F) -f $(BENCH_F.tb_top) --top tb_top \
+	  $(patsubst -G%,-G %,$(PARAMS_min))
 
 # ELABORATION
 elab:

@@ -16,8 +16,10 @@ module vgv_afe_tag_fifo_checker #(
   int               held;
   logic [WIDTH-1:0] front;
 
-  assign held  = model_q.size();
-  assign front = (held != 0) ? model_q[0] : '0;
+  always_comb begin
+    held  = model_q.size();
+    front = (held != 0) ? model_q[0] : '0;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

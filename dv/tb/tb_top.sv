@@ -221,6 +221,7 @@ module tb_top
   int min_on[NUM_PHASES];
   int min_off[NUM_PHASES];
   phase_mask_t exempt = '0;
+  phase_mask_t blank_exempt = '0;  // pulses cut by an unload, not held to min on
   phase_mask_t [NUM_RAILS-1:0] active_mask = '0;
   phase_mask_t [NUM_RAILS-1:0] loop_mask = '0;  // phases the loop monitor times
   phase_mask_t [NUM_RAILS-1:0] rail_field_mask = {16'h0000, 16'hffff};
@@ -306,10 +307,6 @@ module tb_top
       .table_ack  (dut.table_if.ack),
       .table_light(dut.table_if.light)
   );
-
-  // Blanking cuts pulses regardless of min on, so pulses cut by an unload are
-  // not held to it.
-  phase_mask_t blank_exempt = '0;
 
   // The firing order restarts one period after a transient event.
   always @(posedge clk)
@@ -860,6 +857,7 @@ module tb_top
   `include "tb_top_loop_tests.svh"
   `include "tb_top_tlm_tests.svh"
   `include "tb_top_prot_tests.svh"
+  `include "tb_top_review_tests.svh"
   `include "tb_top_host_tests.svh"
   `include "tb_top_serial_tests.svh"
   `include "tb_top_prot_directed.svh"

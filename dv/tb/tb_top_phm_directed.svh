@@ -3,6 +3,10 @@
 // Balance gains within both gain rules of the balance note on this plant
 localparam int BAL_GAIN_SHIFT = 5;
 localparam int BAL_TRIM_LIMIT = 64;
+
+// Auto-mode levels, 0.125 A per phase
+localparam int ADD_LEVEL = 240;  // 30 A
+localparam int DROP_LEVEL = 160;  // 20 A
 localparam real BAL_SPREAD_BOUND = 4.0;  // percent of the mean
 
 task automatic program_balance(bit enable, int gain_shift, int trim_limit);
@@ -215,10 +219,7 @@ task automatic wait_count(int rail, int count, real timeout_us, string what);
            real'(ended_cycle() - reset_end_cycle) / CYCLES_PER_US);
 endtask
 
-// Rail with auto mode, levels in 0.125 A per phase
-localparam int ADD_LEVEL = 240;  // 30 A
-localparam int DROP_LEVEL = 160;  // 20 A
-
+// Rail with auto mode
 task automatic auto_bring_up(bit [NUM_RAILS-1:0] rails, phase_mask_t phases[NUM_RAILS]);
   rail_used = rails;
   for (int r = 0; r < NUM_RAILS; r++) begin

@@ -154,7 +154,6 @@ endtask
 // level unclamped. The reset gains (4 and 64) move about 0.75 A per period
 // between phases on this plant, far less than an added phase has to take, so a
 // user running automatic mode would not keep them.
-localparam real FINE_STEP_S = 3.125e-9 / 32.0;
 
 function automatic int auto_gain_shift(int period);
   real amps_per_step = plant.vin * FINE_STEP_S / plant.inductance[0];

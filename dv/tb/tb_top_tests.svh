@@ -726,8 +726,6 @@ task automatic test_regs();
   wr(rail_reg(0, R_CTRL), 32'h0);
 endtask
 
-`include "tb_top_review_tests.svh"
-
 // REGISTRATION
 `VGV_TEST(closed_loop)
 `VGV_TEST(load_step)

@@ -5,6 +5,11 @@
 localparam int HISTORY = 16384;
 localparam int BLOCK = 32;  // cycles per block of the phase-current record
 localparam int BLOCKS = HISTORY / BLOCK;
+localparam real IOUT_LSB = 0.125;
+
+// Current results at the port, trimmed by the bench, per phase over the plant window
+real port_amps_sum[NUM_PHASES];
+longint port_amps_count[NUM_PHASES];
 
 real tlm_v_sum[NUM_RAILS];
 real tlm_i_sum[NUM_RAILS];
@@ -96,9 +101,6 @@ always @(posedge clk) begin
   history_cycles++;
 end
 
-// Current results at the port, trimmed by the bench, per phase over the plant window
-real port_amps_sum[NUM_PHASES];
-longint port_amps_count[NUM_PHASES];
 
 always @(posedge clk)
   if (iadc_rsp_valid) begin
@@ -131,7 +133,6 @@ typedef struct {
   real high;
 } span_t;
 
-localparam real IOUT_LSB = 0.125;
 localparam real VOUT_LSB = 0.5e-3;
 localparam real POUT_LSB = 1.0e-3;
 localparam real ENERGY_LSB = 102.4e-9;

@@ -232,7 +232,7 @@ module tb_comp #(
     cfg_if.pwm = '{default: PWM_CFG_RESET};
     cfg_if.refc = '{default: REF_CFG_RESET};
     cfg_if.afe_rail = '{default: AFE_RAIL_CFG_RESET};
-    cfg_if.comp = '{default: '{int_hi: 16'sd12288, int_lo: 16'sd0}};
+    for (int r = 0; r < NUM_RAILS; r++) cfg_if.comp[r] = '{int_hi: 16'sd12288, int_lo: 16'sd0};
     cfg_if.phm = '0;
     cfg_if.atr = '0;
     cfg_if.prot = '0;

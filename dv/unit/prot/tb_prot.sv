@@ -343,7 +343,7 @@ module tb_prot
     drive_enable = $test$plusargs("enable");
     void'($urandom(seed));
     under_seed = seed;
-    in = '{default: '0};
+    in = '{state: '{default: RAIL_OFF}, default: '0};
     for (int r = 0; r < NUM_RAILS; r++) begin
       in.err[r] = '0;
       in.dac[r] = 12'd1600;
