@@ -87,6 +87,7 @@ module vgv_afe_iadc
   phase_mask_t ended;  // pulse over, by its trailing edge or protection
   phase_mask_t lost;  // pending request dropped by the end of its pulse
   phase_mask_t refused;  // trigger dropped on arrival
+  phase_mask_t trigger;  // trigger of a pulse not held off by protection
 
   assign upper_mask = pending_q & ~((phase_mask_t'(1) << rr_q) - phase_mask_t'(1));
   assign pick_upper = first_set(upper_mask);
@@ -102,12 +103,16 @@ module vgv_afe_iadc
   assign keep = pending_q & ~load_mask;
   assign ended = trail | safe;
 
+  // The modulator leaves safe out of its trigger for timing. A trigger under safe
+  // without the stage flag is ignored here, and it is not counted as a drop.
+  assign trigger = mid_on & (~safe | cut);
+
   // A request that meets the stage flag of its phase, at its trigger or while it
   // waits, is kept to the end of its wait and is never late. The current stays
   // near the stage's limit after the cut, and protection needs the reading.
   assign held = cut | pend_cut_q;
   assign lost = keep & ended & ~held;
-  assign refused = mid_on & ((ended & ~cut) | keep);
+  assign refused = trigger & ((ended & ~cut) | keep);
 
   assign drop = lost | refused;
 
@@ -122,8 +127,8 @@ module vgv_afe_iadc
       pend_cut_q <= '0;
       credit_q   <= CREDIT_W'(QUEUE_DEPTH);
     end else begin
-      pending_q  <= (keep & ~lost) | (mid_on & ~refused);
-      pend_cut_q <= (keep & held) | (mid_on & cut & ~keep);
+      pending_q  <= (keep & ~lost) | (trigger & ~refused);
+      pend_cut_q <= (keep & held) | (trigger & cut & ~keep);
       if (load) begin
         req_valid  <= 1'b1;
         req_chan   <= pick;
@@ -217,7 +222,7 @@ module vgv_afe_iadc
       stopped_q <= '1;
     end else begin
       for (int p = 0; p < NUM_PHASES; p++) begin
-        if (mid_on[p]) begin
+        if (trigger[p]) begin
           scale_q[p] <= rail_light[phase_cfg[p].rail] ? rail_scale[phase_cfg[p].rail] : SCALE_ONE;
         end
       end

@@ -84,6 +84,7 @@ module vgv_dpwm_phase
   logic        [    MidW-1:0] mid_sum;
   logic                       mid_reach;
   logic                       scheduled;
+  logic                       flag_held;  // cut flag set and no scheduled leading edge
   logic                       killed;
   logic                       rise_turn;
   dead_t                      rise_next;
@@ -119,9 +120,12 @@ module vgv_dpwm_phase
   // scheduled leading edge clears the flag. A pulse cut by its own stage flag is
   // sampled in the cycle of the flag instead, because the flag means the current
   // is at the stage's limit. A pulse held for any other reason gives no trigger.
+  // Safe is left out of the trigger itself to keep it off the path from
+  // protection to the front end, which refuses a trigger under safe without cut.
   assign scheduled = lead_q && !forced_q;
-  assign killed = safe || cut || (cut_q && !scheduled);
-  assign mid_on = armed_q && (cut || (!killed && (mid_reach || trail_q)));
+  assign flag_held = cut_q && !scheduled;
+  assign killed = safe || cut || flag_held;
+  assign mid_on = armed_q && (cut || (!flag_held && (mid_reach || trail_q)));
 
   // LEADING EDGE
   assign pend_any = pend_q || crossing;
