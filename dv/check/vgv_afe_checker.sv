@@ -56,10 +56,12 @@ module vgv_afe_checker
 
   // ONE REQUEST PER PULSE PER PHASE
   // A request newly presented in cycle c was loaded in c-1, so triggers and
-  // drops are taken one cycle late to line up with it.
+  // drops are taken one cycle late to line up with it. A trigger under safe
+  // without the stage flag opens no request and is not counted as a drop.
   logic        presented_q;
   phase_mask_t issue;
   phase_mask_t mid_on_q;
+  phase_mask_t taken;  // trigger the front end accepts
   phase_mask_t trail_q;
   phase_mask_t safe_q;
   phase_mask_t cut_q;
@@ -69,10 +71,11 @@ module vgv_afe_checker
   int          open_next                                          [NUM_PHASES];
 
   assign issue = (iadc_req_valid && !presented_q) ? (phase_mask_t'(1) << iadc_req_chan) : '0;
+  assign taken = mid_on_q & (~safe_q | cut_q);
 
   always_comb begin
     for (int p = 0; p < NUM_PHASES; p++) begin
-      open_next[p] = open_q[p] + int'(mid_on_q[p]) - int'(issue[p]) - int'(drop_q[p]);
+      open_next[p] = open_q[p] + int'(taken[p]) - int'(issue[p]) - int'(drop_q[p]);
     end
   end
 

@@ -14,6 +14,7 @@ module vgv_afe_iadc_checker
     input phase_mask_t safe,
     input phase_mask_t cut,
     input phase_mask_t keep,
+    input phase_mask_t drop,
     input logic        load,
     input phase_idx_t  pick,
     input logic        req_late_q
@@ -67,6 +68,11 @@ module vgv_afe_iadc_checker
   assert property (@(posedge clk) disable iff (!rst_n) load |-> !down_q[pick])
   else $error("request of phase %0d issued after a safe request of its pulse", pick);
 
+  // A trigger under safe without the flag is refused, and it is not a drop.
+  a_safe_not_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) (drop & fresh & safe & ~cut) == '0)
+  else $error("trigger under a safe request counted as a drop");
+
   a_cut_late :
   assert property (@(posedge clk) disable iff (!rst_n)
       req_valid && !req_ready && safe[req_chan] && !cut[req_chan] && !req_flag_q |=> req_late_q)
@@ -96,6 +102,7 @@ bind vgv_afe_iadc vgv_afe_iadc_checker u_order_checker (
     .safe      (safe),
     .cut       (cut),
     .keep      (keep),
+    .drop      (drop),
     .load      (load),
     .pick      (pick),
     .req_late_q(req_late_q)

@@ -45,6 +45,7 @@ module vgv_dpwm_checker
     time_t high_limit;
     logic  mid_seen_q;
     logic  gate_cut_q;  // the gate's cut flag, by the rule of the output stage
+    logic  flag_now;  // the gate's cut flag holds the pulse in this cycle
     logic  cut_now;
     logic  pulse_cut_q;
     logic  pulse_cut;  // cut in some cycle from the leading edge to this one
@@ -84,13 +85,16 @@ module vgv_dpwm_checker
         written_q && ordered_q |-> edge_q[k] <= high_limit_q);
 
     // MID-ON ONCE PER PULSE, AT THE STAGE FLAG FOR A CUT PULSE
+    // Safe of the same cycle does not hold the trigger back, only safe of an
+    // earlier cycle of the pulse does.
     always_ff @(posedge clk) begin
       if (!rst_n) mid_seen_q <= 1'b0;
       else if (lead[k]) mid_seen_q <= mid_on[k];
       else if (mid_on[k]) mid_seen_q <= 1'b1;
     end
 
-    assign cut_now = safe[k] || cut[k] || (gate_cut_q && !(lead[k] && !forced[k]));
+    assign flag_now = gate_cut_q && !(lead[k] && !forced[k]);
+    assign cut_now = safe[k] || cut[k] || flag_now;
     assign pulse_cut = (pulse_cut_q && !lead[k]) || cut_now;
     assign killed_before = pulse_cut_q && !lead[k];
 
@@ -114,7 +118,7 @@ module vgv_dpwm_checker
         mid_on[k] |-> (state[k] == PWM_HIGH) || trail[k]);
     a_mid_not_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        mid_on[k] |-> !killed_before && (cut[k] || !cut_now))
+        mid_on[k] |-> !killed_before && (cut[k] || !flag_now))
     else $error("phase %0d: current trigger for a pulse that protection holds off", k);
     a_mid_at_cut :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -10,7 +10,9 @@ module vgv_dpwm_phase_cover
     input logic               mid_on,
     input logic               trail_q,
     input logic               armed_q,
-    input logic               killed
+    input logic               killed,
+    input logic               safe,
+    input logic               cut
 );
 
   time_t edge_q;
@@ -36,7 +38,9 @@ module vgv_dpwm_phase_cover
   c_mid_on_cut :
   cover property (@(posedge clk) disable iff (!rst_n) armed_q && killed && !mid_on);
   c_mid_on_flag :
-  cover property (@(posedge clk) disable iff (!rst_n) armed_q && killed && mid_on);
+  cover property (@(posedge clk) disable iff (!rst_n) armed_q && cut && mid_on);
+  c_mid_on_safe :
+  cover property (@(posedge clk) disable iff (!rst_n) safe && !cut && mid_on);
 
 endmodule
 
@@ -49,5 +53,7 @@ bind vgv_dpwm_phase vgv_dpwm_phase_cover u_phase_cover (
     .mid_on   (mid_on),
     .trail_q  (trail_q),
     .armed_q  (armed_q),
-    .killed   (killed)
+    .killed   (killed),
+    .safe     (safe),
+    .cut      (cut)
 );

@@ -191,6 +191,7 @@ module vgv_afe_iadc_formal
       assert (!(req_valid_q && !req_ready_q && safe_q[req_chan_q] && !cut_chan_q && !req_flag_q)
           || u_dut.req_late_q);
       p_flag_kept : assert ((drop & ~mid_on & (flag_q | cut)) == '0);
+      p_safe_not_counted : assert ((drop & fresh & safe & ~cut) == '0);
       p_flag_not_late : assert (!(req_valid && req_ready && req_flag_q) || !u_dut.req_late_q);
     end
   end

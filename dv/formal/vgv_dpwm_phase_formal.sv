@@ -39,6 +39,7 @@ module vgv_dpwm_phase_formal
   logic     sampled_q;  // the mid-on trigger has fired in this pulse
   logic     unforced_lead;
   logic     gate_cut_q;  // the gate's cut flag, by its own rule
+  logic     flag_now;  // the gate's cut flag holds the pulse in this cycle
   logic     cut_now;
   logic     pulse_cut_q;  // the pulse has been cut before this cycle
   logic     pulse_cut;
@@ -86,7 +87,8 @@ module vgv_dpwm_phase_formal
   // The outputs are registered, so the crossing of the deciding cycle is
   // taken one cycle late to line up with them.
   assign unforced_lead = lead_q && !forced_q;
-  assign cut_now = safe || cut || (gate_cut_q && !unforced_lead);
+  assign flag_now = gate_cut_q && !unforced_lead;
+  assign cut_now = safe || cut || flag_now;
   assign pulse_cut = (pulse_cut_q && !lead_q) || cut_now;
   assign killed_before = pulse_cut_q && !lead_q;
 
@@ -115,7 +117,7 @@ module vgv_dpwm_phase_formal
     if (reset_seen_q && rst_n) begin
       p_lead_per_crossing : assert (!unforced_lead || token_q || crossing_q);
       p_one_sample : assert (!mid_on || lead_q || !sampled_q);
-      p_cut_quiet : assert (!mid_on || (!killed_before && (cut || !cut_now)));
+      p_cut_quiet : assert (!mid_on || (!killed_before && (cut || !flag_now)));
       p_cut_sample : assert (!((lead_q || open_q) && cut && !killed_before) || mid_on);
       p_sample_by_trail : assert (!trail_q || sampled_q || mid_on || pulse_cut);
       p_lead_state : assert (!lead_q || (state_q == PWM_HIGH));
