@@ -532,7 +532,8 @@ module tb_afe_smoke
   // CUT PULSES
   // A trigger at a stage flag, and requests that meet the flag while pending or
   // presented, are issued and give a reading even when the pulse ends first. A
-  // safe request without the flag still drops a trigger or marks a request late.
+  // safe request without the flag refuses a trigger, which is neither issued nor
+  // counted as a drop, and marks a presented request late.
   int cut_code[NUM_PHASES];
   int cut_chan[$];
 
@@ -631,7 +632,7 @@ module tb_afe_smoke
     if (int'(stat.afe.req_drop) != drops || int'(stat.afe.late_count) != lates)
       fail("a request that met a stage flag was dropped or discarded as late");
 
-    // A safe request alone drops the trigger of phase 6 and makes phase 7 late.
+    // A safe request alone refuses the trigger of phase 6 and makes phase 7 late.
     held_cur = int'(meas.phase_cur[7]);
     pwm.mid_on[6] = 1'b1;
     pwm.mid_on[7] = 1'b1;
@@ -645,9 +646,11 @@ module tb_afe_smoke
     iadc_req_ready = 1'b1;
     cut_step(3);
     iadc_req_ready = 1'b0;
+    if (cut_chan.size() != 1 || cut_chan[0] != 7)
+      fail($sformatf("%0d requests for a trigger under safe and a late one", cut_chan.size()));
     cut_reply();
-    if (int'(stat.afe.req_drop) != drops + 1)
-      fail($sformatf("%0d requests dropped for one safe trigger", int'(stat.afe.req_drop) - drops));
+    if (int'(stat.afe.req_drop) != drops)
+      fail($sformatf("%0d drops for a refused trigger", int'(stat.afe.req_drop) - drops));
     if (int'(stat.afe.late_count) != lates + 1 || int'(meas.phase_cur[7]) != held_cur)
       fail("request held past a safe request not discarded as late");
     $display("MEASURE afe_cut_readings phase 1 %0d phase 2 %0d phase 8 %0d",

@@ -414,17 +414,18 @@ module tb_dpwm #(
   // MID-ON TRIGGER
   // A stage flag in any cycle from the leading edge to the trigger fires the
   // trigger in that cycle. A safe request alone, or a forced leading edge on a
-  // phase that holds a stage-flag cut, holds the pulse off with no trigger. The
+  // phase that holds a stage-flag cut, holds the pulse off with no trigger. Safe
+  // does not hold back a trigger due in its own cycle, only in later ones. The
   // inputs of the cycle act at once, so the strobe is judged once they are driven.
   task automatic check_triggers();
     if (!rst_n || !prev.rst_n) return;
     for (int k = 0; k < NUM_PHASES; k++) begin
       logic expected;
       logic at_flag;
-      at_flag = in_pulse[k] && armed[k] && safe_if.cut[k];
-      if (at_flag) trigger_cut[k] = 1'b0;
-      else if (in_pulse[k] && armed[k] && safe_if.safe[k]) trigger_cut[k] = 1'b1;
+      at_flag  = in_pulse[k] && armed[k] && safe_if.cut[k];
       expected = at_flag || (mid_due[k] && !trigger_cut[k]);
+      if (at_flag) trigger_cut[k] = 1'b0;
+      else if (in_pulse[k] && armed[k] && safe_if.safe[k] && !expected) trigger_cut[k] = 1'b1;
       if (at_flag && pwm_if.mid_on[k]) flag_triggers++;
       if (pwm_if.mid_on[k] !== expected)
         fail($sformatf(
