@@ -306,9 +306,9 @@ comes while the flag is already high fires its trigger in the cycle of the
 leading edge, with the same latency from there. A request that meets the flag
 of its phase at any time before it is accepted is kept and its result is used,
 whether the pulse has ended or not. Otherwise no request is made for a pulse
-that protection holds off before its trigger (a rail that is down), and the
-result of a request that is not accepted before its pulse ends or is held off is
-discarded. A result of a cut pulse is trimmed and reaches protection,
+that protection holds off (a rail that is down) in or before the cycle of its
+trigger, and the result of a request that is not accepted before its pulse ends
+or is held off is discarded. A result of a cut pulse is trimmed and reaches protection,
 telemetry, balance and the load line as any other (Protection, Cut pulses).
 
 The order in which pending requests are issued, the number of requests that may be

@@ -285,16 +285,21 @@ The trigger is armed at each leading edge. In cycle X of the pulse, with local
 count c, ``mid_on[k]`` is high when the trigger is armed and either
 
 - ``safe_if.cut[k]`` is high (see Cut pulses below), or
-- the pulse is not held off and the state is HIGH with
+- the phase keeps no cut flag and the state is HIGH with
   c * 64 + 160 >= edge_q + R, or
-- the pulse is not held off and ``trail[k]`` is high, because the pulse ended
-  first.
+- the phase keeps no cut flag and ``trail[k]`` is high, because the pulse
+  ended first.
 
 edge_q is the edge register of cycle X. R in the compare of cycle X is the kept
 turn-on delay once the gate has turned the pulse on, and before that
 ``dead_rise`` of cycle X - 1. The trigger then disarms until the next leading
 edge. It therefore fires at most once per pulse however the edge moves, and
 exactly once for a pulse that is not held off.
+
+``mid_on[k]`` does not depend on ``safe_if.safe[k]`` of its own cycle. The
+safe request is formed in logic in protection and the front end uses the
+trigger in logic, so a safe term here would put protection, modulator and
+front end on one path. Safe only disarms the trigger (Cut pulses below).
 
 With the request port free, a trigger in cycle X starts the conversion at the
 rising edge that ends cycle X + 2, at S = (X + 3) * 32. The first count that
@@ -337,7 +342,14 @@ two cases are told apart:
   just after the turn-off, which protection needs (Protection, Cut pulses).
 - Held off. ``safe_if.safe[k]`` without ``safe_if.cut[k]`` (a rail that is
   down), or a forced leading edge while the phase keeps a stage-flag cut, comes
-  first. The trigger disarms with no ``mid_on``, not even at the trailing edge.
+  first. The trigger disarms with no ``mid_on`` in any later cycle, not even at
+  the trailing edge.
+
+A trigger that is due in the first cycle of a safe request without cut still
+fires in that cycle, because safe is not part of ``mid_on``. The front end
+refuses it, so the pulse gets no request and no drop is counted (Sense,
+reference and phase table, Current-ADC sequencing). Seen at the ports, a pulse
+held off by safe is never sampled.
 
 The modulator keeps its own copy of the gate's cut flag, formed by the gate's
 rule from ``safe_if.cut[k]`` and the ``lead``, ``forced``, ``skipped``,
@@ -638,8 +650,9 @@ The bound checkers vgv_dpwm_checker and vgv_gate_checker assert:
   enabled, once ``dead_rise`` allows it,
 - the safe state in the cycle after ``safe``,
 - at most one ``mid_on`` per pulse, between ``lead`` and ``trail``, exactly
-  one for a pulse that is not held off, none for a pulse held off, and one in
-  the cycle of the stage flag for a cut pulse,
+  one for a pulse that is not held off, none after a cycle in which the pulse
+  was held off, none while the phase keeps a cut flag without ``cut``, and one
+  in the cycle of the stage flag for a cut pulse,
 - every edge register written lies between min_edge and max_on of the write
   cycle,
 - ``ack`` and ``apply`` only in a wrap cycle with ``req`` and ``ready``.

@@ -411,8 +411,8 @@ With the reset value 8 at 12 V to 0.8 V, a single phase at 40 A reads about
 Use of the scale
 ~~~~~~~~~~~~~~~~
 
-At ``mid_on[p]`` the phase keeps s_p = s_r if its rail is in light load, and
-1024 otherwise. The trimmed result of that pulse is then
+At a ``mid_on[p]`` that the front end accepts, the phase keeps s_p = s_r if its
+rail is in light load, and 1024 otherwise. The trimmed result of that pulse is then
 
 ``phase_cur[p] = sat12(((c - iadc_offset) * ((iadc_gain * s_p) >> 10)) >>> 10)``
 

@@ -124,9 +124,13 @@ follows:
   robin, the pointer starts at phase 0 after reset).
 - ``trail[p]`` or ``safe.safe[p]`` in cycle n drops a request of phase p that
   is pending and not loaded in cycle n, unless the request is kept (below).
-- A ``mid_on[p]`` strobe in the same cycle as ``trail[p]`` or ``safe.safe[p]``
-  is dropped at once, because the pulse has ended or been held off, unless
-  ``safe.cut[p]`` is high in that cycle.
+- A ``mid_on[p]`` strobe in the same cycle as ``safe.safe[p]`` without
+  ``safe.cut[p]`` is refused. The modulator leaves safe out of its trigger to
+  keep protection off the trigger path, so this refusal stands in for the
+  modulator's own. A refused trigger sets no pending bit, is not counted as a
+  drop and does not change the light-load scale of the phase.
+- A ``mid_on[p]`` strobe in the same cycle as ``trail[p]`` is dropped at once,
+  because the pulse has ended, unless ``safe.cut[p]`` is high in that cycle.
 - A ``mid_on[p]`` strobe that finds a request of phase p still pending (and
   not loaded in that cycle) is dropped, and the older request keeps its place.
 
@@ -138,7 +142,8 @@ The stage flag holds the phase current near the stage's limit, so a sample
 after the turn-off still reads it (Protection, Cut pulses).
 
 Every dropped request increments ``req_drop``, at most one per phase per
-cycle. Each trigger therefore ends in exactly one issue or one drop.
+cycle. Each trigger that is not refused therefore ends in exactly one issue or
+one drop.
 
 Sample timing
 ~~~~~~~~~~~~~

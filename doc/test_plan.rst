@@ -1805,7 +1805,9 @@ followed by the label. The corner cases of the requirements have a point each.
    * - ``vgv_dpwm_phase_cover``
      - ``c_edge_move_ahead``, ``c_edge_move_passed``, ``c_mid_on_half``,
        ``c_mid_on_trail``, ``c_mid_on_cut`` (a trigger withheld for a pulse held
-       off) and ``c_mid_on_flag`` (a trigger at a stage flag)
+       off), ``c_mid_on_flag`` (a trigger at a stage flag) and ``c_mid_on_safe``
+       (a trigger in the first cycle of a safe request, which the front end
+       refuses)
    * - ``vgv_sample_checker``
      - ``c_sample_centred``, a pulse whose current sample is checked against
        the centre of its high interval at the pins
@@ -2204,6 +2206,12 @@ of ``vgv_afe`` in front of it is not part of the job.
      - k-induction, depth 3
      - ``a_cut_dropped``, ``a_cut_late``, ``a_flag_not_late``,
        ``a_kept_after_cut``
+   * - ``afe_iadc``
+     - ``p_safe_not_counted``
+     - A trigger in a cycle of a safe request without the stage flag is refused
+       without counting a drop.
+     - k-induction, depth 3
+     - ``a_safe_not_counted``
    * - ``dpwm_phase``
      - ``p_lead_per_crossing``
      - Every leading edge not forced by the transient engine uses up a crossing
@@ -2218,10 +2226,10 @@ of ``vgv_afe`` in front of it is not part of the job.
      - ``a_mid_once``, ``a_lead_from_off``
    * - ``dpwm_phase``
      - ``p_cut_quiet``, ``p_cut_sample``, ``p_sample_by_trail``
-     - A pulse held off by a safe request without its stage flag, or by the
-       gate's cut flag, gives no mid-on trigger. A pulse cut by its stage flag
-       gives its trigger in the cycle of the flag, and every other pulse gives
-       one by its trailing edge.
+     - A pulse held off by a safe request without its stage flag in an earlier
+       cycle, or by the gate's cut flag, gives no mid-on trigger. A pulse cut by
+       its stage flag gives its trigger in the cycle of the flag, and every other
+       pulse gives one by its trailing edge.
      - pdr
      - ``a_mid_not_held``, ``a_mid_at_cut``, ``a_mid_by_trail``
    * - ``host_apb``
@@ -2459,6 +2467,10 @@ this landing. To see that the checker assertions fire as well, we ran F12 with
      - ``vgv_afe_iadc``
      - A pending request keeps the flag only in the cycle it comes.
      - ``p_flag_kept``
+   * - F35
+     - ``vgv_afe_iadc``
+     - A trigger under a safe request without the flag is counted as a drop.
+     - ``p_safe_not_counted``
 
 Mutants
 -------
