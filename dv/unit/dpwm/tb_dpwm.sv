@@ -164,6 +164,7 @@ module tb_dpwm #(
   int unsigned reloads_checked = 0;
   int unsigned de_returns = 0;
   int unsigned safe_events = 0;
+  int unsigned safe_triggers = 0;  // safe raised in the cycle of a due trigger
   int unsigned forced = 0;
   int unsigned blanked = 0;
   int unsigned max_on_hits = 0;
@@ -983,6 +984,17 @@ module tb_dpwm #(
         safe_if.cut[k] = !safe_if.safe_low[k] && $urandom() % 2 == 1;
         safe_events++;
       end
+
+      // safe without cut in the cycle of a due trigger
+      for (int k = 0; k < NUM_PHASES; k++)
+      if (safe_triggers < 32 && !safe_if.safe[k] && in_pulse[k] && armed[k] && mid_due[k] &&
+          !trigger_cut[k]) begin
+        safe_if.safe[k] = 1'b1;
+        safe_if.safe_low[k] = 1'b0;
+        safe_if.cut[k] = 1'b0;
+        safe_events++;
+        safe_triggers++;
+      end
       step();
       for (int k = 0; k < NUM_PHASES; k++)
       if (safe_if.safe[k] && $urandom() % 12 == 0) begin
@@ -1273,12 +1285,13 @@ module tb_dpwm #(
              cut_refused, cut_shed_ends, cut_triggers);
     $display("triggers at a stage flag %0d, dead-time commits %0d, triggers on a kept turn-on delay %0d",
              flag_triggers, dead_commits, dead_moves);
+    $display("safe raised on a due trigger %0d", safe_triggers);
     if (ATR_EN && (cut_refused == 0 || cut_shed_ends == 0))
       fail("no forced edge met a cut phase, or no shed cut ended");
     if (pulses == 0 || skips == 0 || passed_edges == 0 || mid_by_half == 0 ||
         mid_by_trail == 0 || cut_triggers == 0 || flag_triggers == 0 || dead_moves == 0 ||
         reloads_checked == 0 || de_returns == 0 ||
-        safe_events == 0 ||
+        safe_events == 0 || safe_triggers == 0 ||
         max_on_hits == 0 || min_edge_hits == 0)
       fail("a required case was not reached");
 
