@@ -164,6 +164,7 @@ module tb_dpwm #(
   int unsigned reloads_checked = 0;
   int unsigned de_returns = 0;
   int unsigned safe_events = 0;
+  int unsigned safe_triggers = 0;  // safe raised in the cycle of a due trigger
   int unsigned forced = 0;
   int unsigned blanked = 0;
   int unsigned max_on_hits = 0;
@@ -414,17 +415,18 @@ module tb_dpwm #(
   // MID-ON TRIGGER
   // A stage flag in any cycle from the leading edge to the trigger fires the
   // trigger in that cycle. A safe request alone, or a forced leading edge on a
-  // phase that holds a stage-flag cut, holds the pulse off with no trigger. The
+  // phase that holds a stage-flag cut, holds the pulse off with no trigger. Safe
+  // does not hold back a trigger due in its own cycle, only in later ones. The
   // inputs of the cycle act at once, so the strobe is judged once they are driven.
   task automatic check_triggers();
     if (!rst_n || !prev.rst_n) return;
     for (int k = 0; k < NUM_PHASES; k++) begin
       logic expected;
       logic at_flag;
-      at_flag = in_pulse[k] && armed[k] && safe_if.cut[k];
-      if (at_flag) trigger_cut[k] = 1'b0;
-      else if (in_pulse[k] && armed[k] && safe_if.safe[k]) trigger_cut[k] = 1'b1;
+      at_flag  = in_pulse[k] && armed[k] && safe_if.cut[k];
       expected = at_flag || (mid_due[k] && !trigger_cut[k]);
+      if (at_flag) trigger_cut[k] = 1'b0;
+      else if (in_pulse[k] && armed[k] && safe_if.safe[k] && !expected) trigger_cut[k] = 1'b1;
       if (at_flag && pwm_if.mid_on[k]) flag_triggers++;
       if (pwm_if.mid_on[k] !== expected)
         fail($sformatf(
@@ -982,6 +984,17 @@ module tb_dpwm #(
         safe_if.cut[k] = !safe_if.safe_low[k] && $urandom() % 2 == 1;
         safe_events++;
       end
+
+      // safe without cut in the cycle of a due trigger
+      for (int k = 0; k < NUM_PHASES; k++)
+      if (safe_triggers < 32 && !safe_if.safe[k] && in_pulse[k] && armed[k] && mid_due[k] &&
+          !trigger_cut[k]) begin
+        safe_if.safe[k] = 1'b1;
+        safe_if.safe_low[k] = 1'b0;
+        safe_if.cut[k] = 1'b0;
+        safe_events++;
+        safe_triggers++;
+      end
       step();
       for (int k = 0; k < NUM_PHASES; k++)
       if (safe_if.safe[k] && $urandom() % 12 == 0) begin
@@ -1272,12 +1285,13 @@ module tb_dpwm #(
              cut_refused, cut_shed_ends, cut_triggers);
     $display("triggers at a stage flag %0d, dead-time commits %0d, triggers on a kept turn-on delay %0d",
              flag_triggers, dead_commits, dead_moves);
+    $display("safe raised on a due trigger %0d", safe_triggers);
     if (ATR_EN && (cut_refused == 0 || cut_shed_ends == 0))
       fail("no forced edge met a cut phase, or no shed cut ended");
     if (pulses == 0 || skips == 0 || passed_edges == 0 || mid_by_half == 0 ||
         mid_by_trail == 0 || cut_triggers == 0 || flag_triggers == 0 || dead_moves == 0 ||
         reloads_checked == 0 || de_returns == 0 ||
-        safe_events == 0 ||
+        safe_events == 0 || safe_triggers == 0 ||
         max_on_hits == 0 || min_edge_hits == 0)
       fail("a required case was not reached");
 
