@@ -24,15 +24,6 @@ set logic_signals {
   tbl.ack table_if.ack ontime.apply ontime_if.apply
   stat.log_head stat.log_count
 }
-# The modulator forms pwm.mid_on from safe.safe in the same cycle, so one path
-# runs through logic in protection, modulator and front end. Protection gets 40%
-# of the cycle for safe.safe, the modulator 20% and the front end 40%.
-set early_signals {
-  safe.safe safe_if.safe
-}
-set late_signals {
-  pwm.mid_on pwm_if.mid_on
-}
 proc vgv_from_logic {port patterns} {
   set name [regsub {\[.*$} $port {}]
   foreach pattern $patterns {
@@ -94,24 +85,16 @@ if {[llength $flop_out]} {
   set_load 4 [get_ports $flop_out]
 }
 
-# A signal formed in logic on both sides gives each side half of the cycle,
-# except on the three-unit path above.
-proc vgv_logic_share {port} {
-  if {[vgv_from_logic $port $::early_signals]} { return 0.40 }
-  if {[vgv_from_logic $port $::late_signals]} { return 0.60 }
-  return 0.50
+# A signal formed in logic on both sides gives each side half of the cycle.
+if {[llength $logic_in]} {
+  set_input_delay -max [expr {$clk_period * 0.50}] -clock clk -reference_pin $ref_pin [get_ports $logic_in]
+  set_input_delay -min 0 -clock clk -reference_pin $ref_pin [get_ports $logic_in]
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [get_ports $logic_in]
 }
-foreach name $logic_in {
-  set port [get_ports $name]
-  set_input_delay -max [expr {$clk_period * [vgv_logic_share $name]}] -clock clk -reference_pin $ref_pin $port
-  set_input_delay -min 0 -clock clk -reference_pin $ref_pin $port
-  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $port
-}
-foreach name $logic_out {
-  set port [get_ports $name]
-  set_output_delay -max [expr {$clk_period * (1.0 - [vgv_logic_share $name])}] -clock clk -reference_pin $ref_pin $port
-  set_output_delay -min 0 -clock clk -reference_pin $ref_pin $port
-  set_load 4 $port
+if {[llength $logic_out]} {
+  set_output_delay -max [expr {$clk_period * 0.50}] -clock clk -reference_pin $ref_pin [get_ports $logic_out]
+  set_output_delay -min 0 -clock clk -reference_pin $ref_pin [get_ports $logic_out]
+  set_load 4 [get_ports $logic_out]
 }
 
 # EXCEPTIONS
