@@ -47,3 +47,8 @@ endif
 ifeq ($(VGV_UNIT),vgv_prot)
 export CORE_UTILIZATION    = 33
 endif
+
+# The front end has 3,230 pins, which need a die perimeter of about 310 um.
+ifeq ($(VGV_UNIT),vgv_afe)
+export CORE_UTILIZATION    = 35
+endif
