@@ -442,7 +442,10 @@ corner at 0.63 times the resonance at N_full, and gives the PD a
 high-frequency gain of 72 / Vin duty per volt. Its crossover at one phase
 stays below one seventh of the switching frequency at P = 1067.
 dv/model/loop_margin.py computes these margins from the plant figures and a
-set.
+set. It also prints three gains of the set in duty per volt (kf, the PD
+section at DC and the highest gain from 50 kHz up). With a two-pole set the
+top-level load-step and transient-engine runs depend on all three (Phase
+manager, light load and current balance, Error pattern and the second pole).
 
 Transient engine
 ----------------

@@ -138,10 +138,24 @@ def read_sets(path):
     return sets
 
 
+# Gains in duty per volt: one sample's step, the PD section at DC, and the
+# highest gain from 50 kHz up
+def gains(coefficients):
+    ki, b0, b1, a1, a2 = coefficients
+    scale = 2.0**-24 * 1000.0
+    kf = (ki + b0) * scale
+    pole_sum = 1.0 - (a1 + a2) * 2.0**-16
+    pd_dc = (b0 + b1) * scale / pole_sum if pole_sum > 0.0 else float("inf")
+    high = np.max(np.abs(compensator(FREQ[FREQ >= 50.0e3], coefficients)))
+    return kf, pd_dc, high
+
+
 # Lowest margin and highest closed-loop peak of one set over the counts and
 # periods, margin None when a loop has no crossover
 def lowest_margin(coefficients, counts, periods):
     print("set", *coefficients)
+    kf, pd_dc, high = gains(coefficients)
+    print(f"gains in duty per volt: kf {kf:.3f}, PD at DC {pd_dc:.3f}, highest from 50 kHz {high:.3f}")
     worst = None
     highest = 0.0
     for period in periods:
