@@ -839,9 +839,82 @@ shut the rail down in ``top_atr_steps`` (default) and ``top_atr_both_rails``
 ``top_pgood_step`` no longer drove the error out of the power-good band,
 pre-bias tracking did not resume in ``top_lost_sample`` (both builds),
 ``top_restart_charged`` saw a phase current of -8.25 A, and
-``top_prot_short`` (reduced) moved the reference by two steps. The bench
-default therefore stays the one-pole set, and a two-pole set that keeps
-these tests is open (README known issues).
+``top_prot_short`` (reduced) moved the reference by two steps.
+
+We then looked for a two-pole set with the integral gain of the one-pole set
+(ki = 20) that keeps these runs. Besides the margin and the closed-loop peak,
+the runs depend on three gains of a set, which loop_margin prints in duty per
+volt:
+
+- The highest gain from 50 kHz up sets the duty that the loop adds in the
+  first microseconds of a load step. The set above has 2.66, and a set with
+  its poles at 320 kHz and 600 kHz has 3.47. With both, the reduced build shut the rail
+  down on the 240 A step of ``top_atr_both_rails``, which the linear loop
+  carries alone there. The one-pole set has 1.93.
+- The gain of the PD section at DC carries the recovery after a transient
+  event, while ``settle`` holds the integrator. At 0.16 the output stayed up to
+  12 mV above the DAC code 50 us after the 250 A and 320 A releases of
+  ``top_atr_steps``. At 0.22 and 0.25 the rail shut down on the 320 A
+  insertion of the same test. The one-pole set has 0.26.
+- kf sets q_v. It is 1.91 for the one-pole set and 0.29 to 0.47 for the
+  two-pole sets we ran.
+
+A set with a lower integral gain (ki = 13) peaks at only 1.08, but the
+output then stayed up to 8 mV above the DAC code 50 us after the releases of
+``top_atr_both_rails`` in the reduced build.
+
+The best set we found is (20, 4880, -4871, 121107, -55746). Its zero pair
+lies at 21 kHz and its poles at 130 kHz and 900 kHz. It has kf = 4900 (q_v of
+6.0 fine steps at P = 640) and gains of 0.29, 0.20 and 1.95 duty per volt. By
+loop_margin at P = 640 and 1067 its margin is at least 63.5 degrees at eight
+phases and 61.1 degrees at 12, and it peaks at 1.20 near 31 kHz in closed loop
+at eight phases, against 1.40 near 34 kHz for the one-pole set. We ran it as
+the bench default, and as the first of the random sets, with the spare and
+other random sets unchanged:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Default build
+     - Reduced build
+   * - ``top_phm_balance_gain7``
+     - pass, worst period 0.95% (0.78% at 400 us)
+     - pass, same figures
+   * - ``top_phm_balance``, ``top_bal_target``
+     - pass, 0.41% and 0.87%
+     - pass, 0.41% and 0.87%
+   * - ``top_atr_steps``, ``top_swap_wrap``, ``top_lost_sample``,
+       ``top_prot_short``, ``top_atr_bank_swap``, ``top_dead_commit``,
+       ``top_bank_swap``, ``top_random_1``
+     - pass
+     - pass
+   * - ``top_pgood_step``
+     - pass, rail 1 peaks at 32 mV against its 30 mV band
+     - pass
+   * - ``top_atr_both_rails``
+     - fail, rail 1 at 0.8005 to 0.8081 V in the last 10 us of the first
+       release (band 8 mV)
+     - pass
+   * - ``top_restart_charged``
+     - fail, lowest phase current -5.72 A (bound -5 A)
+     - pass, -0.32 A
+   * - ``top_findings_hold_step``
+     - fail, moves settle after 4.7 to 30 us (bound 10 us)
+     - fail, 26.9 to 28.9 us
+
+The release of ``top_atr_both_rails`` asks for a higher PD gain at DC than
+the 320 A insertion of ``top_atr_steps`` allows, and we found no set between
+the two. In ``top_restart_charged`` the other two-pole sets gave -5.4 to
+-9.0 A. With this set and with the one-pole set alike, the lowest current is
+reached by phase 1 about 2.4 us into the stop, in the low interval after a
+trailing edge, and the output falls by about 5 mV and 4 mV in the first 2 us
+of the stop. The set therefore changes how far a phase current falls in a
+low interval of the stop, which the diode-emulation limit of that interval
+should bound, and we have not diagnosed this further.
+The moves of ``top_findings_hold_step``, including the load-line step after
+the hold, settle no faster with this set, so the ring of the one-pole set is
+not their only cause. The bench default therefore stays the one-pole set.
 
 We did not change the RTL. A trailing edge that took its duty from a sample in
 a consistent position would need samples that follow each phase, which the
