@@ -496,6 +496,19 @@ it starts:
 
 The first frame after an event is therefore never a KEEP frame.
 
+A DUTY preload of the phase manager, which is the minimum pulse of a
+light-load entry, does not survive the start of an event either. In the
+cycle in which atr active[r] rises (high in this cycle, low in the previous
+one):
+
+* a pending DUTY preload that came from the phase manager is cleared;
+* a phase-manager DUTY request is ignored, and it does not replace a pending
+  request.
+
+A start preload of the reference unit, pending or requested in that cycle, is
+not affected. A phase-manager DUTY requested in a later cycle of the event is
+taken by the next frozen frame like a start preload.
+
 The sample of the frame that takes a preload is sent from the state before
 the preload. A request in a cycle with run[r] low is ignored.
 
@@ -528,6 +541,22 @@ load or a shed count can be applied at a wrap in the last cycle of the event,
 or after it and before its first sample (up to 7 cycles after an exit by the
 band), so the KEEP request of the cycle after the ack can also come after the
 event. The window therefore runs to the first frame after the event.
+
+The minimum pulse of a light-load entry is dropped for a similar reason. A
+load step between the request and its frame starts an event whose first
+frozen frame would take that duty, and the handback would then resume from
+the minimum pulse under full load. With the event starting 5 to 7 cycles
+after the request, averaged OCP shut the rail down. The phase manager requests
+DUTY only after an ack with active[r] low, so its request comes in the first
+cycle of an event at the latest, and clearing it in that cycle covers every
+entry.
+
+The exit from light load works the other way. The phase manager requests
+KEEP at the exit ack, and the reference unit follows 19 cycles later with a
+start preload of the forced-CCM duty (Sense, reference and phase table, Start
+preload). That preload is taken by the first frame, frozen or not, so a
+handback after an event that ended light load resumes from the forced-CCM
+duty instead of the much lower duty of diode emulation.
 
 Rail off and stale samples
 --------------------------

@@ -820,6 +820,10 @@ and bank swap, Error responses).
        PD history of the event. A phase-manager KEEP preload requested in the
        event, or after it up to and including the cycle of the first frame
        after it, is dropped, so that frame is always the handback.
+   * - Phase-manager DUTY preload pending, or requested, in the first cycle of
+       a transient event of the rail
+     - The DUTY is cleared, or the request is ignored, and a start preload
+       pending or requested in that cycle stands.
 
 Latency bounds
 ==============

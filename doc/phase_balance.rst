@@ -235,6 +235,10 @@ neither gets a preload. The kind of the request depends on the change:
 - Every other change requests KEEP, with ``use_duty`` 0 and ``duty`` 0. This
   is the rule that the compensator also uses to hand back after a transient
   event, so the next on-time continues from the present one without a bump.
+  A light-load exit requests KEEP as well. The duty of diode emulation is too
+  low for forced CCM, so the reference unit follows with a DUTY preload of
+  the forced-CCM duty 19 cycles later, which replaces the KEEP if it is still
+  pending (Sense, reference and phase table, Start preload).
 
 The requested flag is still 1 after the ack only if it was 1 in the ack cycle
 and none of the exit conditions under "Entry and exit" held in that cycle,
@@ -244,7 +248,9 @@ at the next wrap, and the present duty is the one to continue from. This
 covers an entry acked during a transient event, whose KEEP the compensator
 drops, and an entry whose table was offered before an event that ended before
 the ack. A DUTY in that second case would replace the integrator and the PD
-history that the event handed back with the minimum pulse.
+history that the event handed back with the minimum pulse. An event that
+starts after the DUTY request and before its frame clears the DUTY in the
+compensator (Compensator, Preload).
 
 The entry duty is the duty of the minimum pulse at the period of the applied
 table, rounded up:

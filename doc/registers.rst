@@ -317,8 +317,8 @@ REF_LL           9:0    R_LL            SH      0
 REF_LL           19:16  LL_FILTER       SH      3
 REF_SEQ          15:0   SEQ_DELAY       SH      0      256 cycles
 REF_SEQ          16     SEQ_AFTER       SH      0
-REF_SEQ          23:20  SS_TAPER        SH      8      soft-start taper shift, 0 plain
-REF_SEQ          27:24  VID_TAPER       SH      0      regulate taper shift, 0 plain
+REF_SEQ          23:20  SS_TAPER        SH      8      soft-start taper shift, 0 plain, above 8 acts as 8
+REF_SEQ          27:24  VID_TAPER       SH      0      regulate taper shift, 0 plain, above 8 acts as 8
 AFE              7:0    ERR_OFFSET      SH      0      signed mV
 AFE              15:8   STALE_WINDOW    SH      12     8 to 255 cycles
 AFE              23:16  SENSE_COUNT     SH      8

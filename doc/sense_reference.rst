@@ -412,7 +412,10 @@ the reference becomes T, otherwise it moves by exactly m toward T. Since m
 is never above s, the reference still moves by at most one slew step per
 update. With k = 0 the taper equals the distance, so the ramp is the plain
 ramp of the table. k is taken from the configuration of the previous cycle,
-as the slew code is, and the state of the update cycle selects the shift. At
+as the slew code is, and the state of the update cycle selects the shift.
+Both fields take 0 to 15, and a value above 8 acts as 8. A larger shift
+would only stretch the end of the ramp, to 16 times the plain ramp time at
+15, and ``ramp_busy``, ``settled`` and the fast-VID alert would wait for it. At
 the reset value ``ss_taper`` = 8 the taper takes over 256 steps (128 mV at
 20 mV/us) before the target, with a time constant of 256 updates (6.4 us),
 and the last 16 s of the distance (8 mV at 20 mV/us) are covered at s / 16.
@@ -529,7 +532,7 @@ A rail that starts on a charged output needs the duty that holds that output
 at once. From duty 0 the phases would pull the output down while the
 integrator winds up, and under load it sagged by more than 100 mV. vgv_ref
 therefore forms the duty Vout / Vin by a divider and the compensator takes it
-as a DUTY preload (Compensator, Preload). There are three occasions:
+as a DUTY preload (Compensator, Preload). There are four occasions:
 
 - entry into soft start (first enable, restart after a hiccup, start after a
   fault clear, start after rail 1 waited for rail 0), with Vout the measured
@@ -541,8 +544,14 @@ as a DUTY preload (Compensator, Preload). There are three occasions:
   diode emulation for forced CCM there, and the duty that the loop found in
   diode emulation is too low for forced CCM at light load. Without this preload
   the output fell by about 20 mV when soft start ended at 30 A. While the
-  applied phase table still has light load set, this request waits (see
-  below).
+  applied phase table still has light load set, this request waits for the
+  exit from light load (see below);
+- every exit from light load of a rail in regulate, with Vout the DAC code.
+  The integrator then holds the duty of diode emulation, which is far below
+  the duty of forced CCM. After a load step that ended light load through a
+  transient event, the handback resumed from that duty, the output sagged
+  back after every exit and the engine fired until averaged OCP shut the
+  rail down.
 
 In diode emulation a light load holds the output with far less than
 Vout / Vin, so a start that finds the output at its boot target and took the
@@ -560,8 +569,8 @@ The phases stay in diode emulation in regulate for as long as the applied
 phase table has its light flag set. A restart within about one period of
 leaving light load can end soft start before the phase manager has replaced
 that table, and the forced-CCM duty then pumps the output up while the
-integrator is held. The regulate request is therefore made only once the
-applied table is out of light load.
+integrator is held. A regulate entry with light load applied therefore makes
+no request, and the exit request that follows takes its place.
 
 The applied light flag L of a rail is a register, 0 after reset, that takes
 ``tbl.light[r]`` in every cycle with ``tbl.ack[r]`` high. It is the same flag
@@ -570,34 +579,35 @@ that puts the modulator in diode emulation.
 Let c be the cycle in which the request is decided. The entries are decided in
 the last cycle in another state before the state becomes soft start or
 regulate, and the sag in a cycle in which the rail is in soft start and stays
-there. A late regulate request is decided in the first cycle after a regulate
-entry with L set in which L is clear and the rail is in regulate and stays
-there in the next cycle. The operands are taken in cycle c:
+there. An exit request is decided in every cycle c in which the rail is in
+regulate and stays there in cycle c + 1, with L clear in cycle c and set in
+cycle c - 1. It does not matter what ended light load (a transient event, the
+exit on current or the host). The operands are taken in cycle c:
 
 - M, the measured output register of the rail (``sat(dac - 2 * err)``, 12
   bits at 0.5 mV, the value that pre-bias tracking uses) for a soft-start
   entry or a sag, ``sat(target - droop)`` for a regulate entry, with the
   ``target`` register and the droop code of the load line (Load line and DAC),
-  clamped to 0 to 4095, or the DAC code ``rail.dac[r]`` for a late regulate
-  request,
+  clamped to 0 to 4095, or the DAC code ``rail.dac[r]`` for an exit request,
 - U, ``meas.vin`` (12 bits at 10 mV),
 - the low flag ``M + 16 < boot_target`` with ``boot_target`` of cycle c,
   compared without wrap.
 
-A target can be written while the late request waits, and the reference then
-ramps towards it at the slew rate. A 1.0 V target written after a soft start
-to 0.8 V is still about 180 mV above the reference when the request comes, and
-its duty would drive the output above the reference while the integrator is
-held. The late request therefore takes the DAC code, which is the reference
-less the droop, and the loop follows the ramp from there.
+A target can be written while a regulate entry waits for the exit, and the
+reference then ramps towards it at the slew rate. A 1.0 V target written after
+a soft start to 0.8 V is still about 180 mV above the reference when the
+request comes, and its duty would drive the output above the reference while
+the integrator is held. The exit request therefore takes the DAC code, which is
+the reference less the droop, and the loop follows the ramp from there.
 
 A soft-start entry requests a preload when its low flag is set. A sag is a
 cycle c in soft start, with the state in cycle c + 1 still soft start, in
 which the low flag is set and no request has yet been decided since the
 soft-start entry. It is decided at most once per soft start. A regulate entry
 requests a preload when L is clear in cycle c. With L set it requests none,
-and the late request follows. A late request always requests a preload. A
-rail that leaves regulate before L clears makes no late request.
+and the exit request follows. An exit request always requests a preload. A
+rail that is not in regulate in both cycle c and cycle c + 1 makes no exit
+request, so a stop or a fault that begins in cycle c + 1 gives none.
 
 The duty, 16 bits at 2^-16 of the period, is
 
@@ -609,11 +619,18 @@ The quotient is formed by a restoring divider of 16 steps, one quotient bit
 per cycle, with no divide operator and no rounding. With s = c + 1,
 ``rail.start[r]`` is high for the one cycle s + 18 when the decision requests
 a preload, and ``rail.start_duty[r]`` shows the duty in that cycle and holds it
-until the next request. When another entry or a sag follows in a cycle
-s' <= s + 18, the request of s is not made and the division starts over for
-s'. A regulate entry with L set counts as such a decision, so it cancels a
-request still in division. A request in a cycle in which ``run`` is low has
-no effect in the compensator.
+until the next request. When another entry, a sag or an exit request follows
+in a cycle s' <= s + 18, the request of s is not made and the division starts
+over for s'. A regulate entry with L set counts as such a decision, so it
+cancels a request still in division. A request in a cycle in which ``run`` is
+low has no effect in the compensator.
+
+An exit acked at a wrap in cycle a has c = a + 1, so its request comes in
+cycle a + 20, 19 cycles after the KEEP request of the phase manager for the
+same table (Phase manager, Compensator preload). The DUTY replaces that KEEP
+if it is still pending. The compensator takes it in the first frame after
+the request, frozen or not, so a handback after an event resumes from this
+duty.
 
 At 0.8 V and 12 V (M = 1600, U = 1200) the duty is
 floor(2^16 * 1600 / 24000) = 4369. A start from 0 V gives a duty of 0 or near
@@ -639,10 +656,12 @@ missing share of a 120 A load (about 9 mV) stayed until after the hold. The
 hold therefore ends as soon as the target moves or the error has settled.
 
 Let c be the cycle in which the regulate preload is decided, which is the
-last cycle in soft start, or the cycle of the late request when light load
-was still applied at the regulate entry (Start preload). ``hold`` is high from
-cycle c + 1 for 4,096 cycles (12.8 us, to c + 4096), unless it ends earlier.
-Between a regulate entry with L set and the late request ``hold`` is low.
+last cycle in soft start, or the cycle of the first exit request after a
+regulate entry with L set (Start preload). ``hold`` is high from cycle c + 1
+for 4,096 cycles (12.8 us, to c + 4096), unless it ends earlier. Between a
+regulate entry with L set and that exit request ``hold`` is low. Every other
+exit request leaves ``hold`` as it is, because such an exit usually follows
+a load step, which the PD terms alone leave with a large error.
 It is low from cycle k + 1 on after the first cycle k >= c + 1 with one of
 
 - a target write, ``cfg.target_valid[r]`` or ``vid.valid[r]`` (register or
@@ -654,9 +673,10 @@ It is low from cycle k + 1 on after the first cycle k >= c + 1 with one of
   again,
 - the state in cycle k + 1 not regulate (stop or fault).
 
-A target write in cycle c itself gives no hold. For a late request, neither does
-a write in any cycle from the regulate entry to cycle c, because the hold counts
-only writes after c and would keep the integrator through the whole ramp.
+A target write in cycle c itself gives no hold. After a regulate entry with L
+set, neither does a write in any cycle from the entry to cycle c, because the
+hold counts only writes after c and would keep the integrator through the whole
+ramp.
 
 64 samples is 1.6 us at the usual sample rate. On the testbench plant the
 unloaded output leaves the band about 0.4 us into regulate and comes back only
