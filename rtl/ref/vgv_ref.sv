@@ -32,6 +32,7 @@ module vgv_ref
   localparam int unsigned HOLD_BAND = 4;  // mV, error band that ends the hold
   localparam int unsigned HOLD_SAMPLES = 64;  // consecutive samples inside the band
   localparam int unsigned BAND_W = 6;
+  localparam logic [3:0] TAPER_MAX = 4'd8;
 
   typedef logic [STEP_W-1:0] step_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
@@ -40,6 +41,11 @@ module vgv_ref
   typedef logic signed [DROOP_W:0] move_t;
   typedef logic [HOLD_W-1:0] hold_t;
   typedef logic [BAND_W-1:0] band_t;
+
+  // A shift above 8 only slows the end of a ramp, up to 16 times over.
+  function automatic logic [3:0] taper_limit(input logic [3:0] shift);
+    taper_limit = (shift > TAPER_MAX) ? TAPER_MAX : shift;
+  endfunction
 
   function automatic step_t slew_step(input logic [5:0] slew);
     logic [5:0] code;
@@ -83,6 +89,7 @@ module vgv_ref
   band_t                       band_q        [NUM_RAILS];  // samples inside the band in a row
   droop_t                      droop_entry_q [NUM_RAILS];
   logic                        light_q       [NUM_RAILS];  // applied table in light load
+  logic                        light_last_q  [NUM_RAILS];  // the same, one cycle before
   logic                        late_q        [NUM_RAILS];  // regulate preload waits for CCM
   logic                        late_write_q  [NUM_RAILS];  // target write in that wait
 
@@ -128,6 +135,8 @@ module vgv_ref
       logic                         entry_start;
       logic                         entry_regulate;
       logic                         entry_late;
+      logic                         light_exit;
+      logic                         hold_start;
       logic                         regulate_now;
       logic                         regulate_ask;
       logic                         entry_sag;
@@ -324,8 +333,8 @@ module vgv_ref
         end else begin
           step_ss_q[r]  <= slew_step(cfg.refc[r].ss_slew);
           step_reg_q[r] <= slew_step(cfg.refc[r].slew);
-          taper_q[r]    <= (state_next == RAIL_REGULATE) ? cfg.refc[r].vid_taper :
-              cfg.refc[r].ss_taper;
+          taper_q[r]    <= taper_limit((state_next == RAIL_REGULATE) ? cfg.refc[r].vid_taper :
+              cfg.refc[r].ss_taper);
           if (measured < 0) meas_q[r] <= '0;
           else if (measured > MEAS_W'(2 ** DAC_W - 1)) meas_q[r] <= '1;
           else meas_q[r] <= measured[DAC_W-1:0];
@@ -344,16 +353,24 @@ module vgv_ref
           !asked_q[r] && (start_room > 0);
       // The regulate preload is the duty of forced CCM. While the applied table still has light
       // load set the phases stay in diode emulation, where that duty pumps the output up, so the
-      // request waits for the first cycle in regulate with the flag clear.
+      // request waits for the first cycle in regulate with the flag clear. Every later exit from
+      // light load asks again, because the integrator then holds the duty of diode emulation.
       always_ff @(posedge clk) begin
-        if (!rst_n) light_q[r] <= 1'b0;
-        else if (tbl.ack[r]) light_q[r] <= tbl.light[r];
+        if (!rst_n) begin
+          light_q[r]      <= 1'b0;
+          light_last_q[r] <= 1'b0;
+        end else begin
+          if (tbl.ack[r]) light_q[r] <= tbl.light[r];
+          light_last_q[r] <= light_q[r];
+        end
       end
 
-      assign entry_late = late_q[r] && !light_q[r] && (state_q[r] == RAIL_REGULATE) &&
+      assign light_exit = light_last_q[r] && !light_q[r] && (state_q[r] == RAIL_REGULATE) &&
           (state_next == RAIL_REGULATE);
-      assign regulate_now = entry_regulate || entry_late;
-      assign regulate_ask = (entry_regulate && !light_q[r]) || entry_late;
+      assign entry_late = late_q[r] && light_exit;
+      assign regulate_now = entry_regulate || light_exit;
+      assign regulate_ask = (entry_regulate && !light_q[r]) || light_exit;
+      assign hold_start = (entry_regulate && !light_q[r]) || entry_late;
 
       always_ff @(posedge clk) begin
         if (!rst_n) late_q[r] <= 1'b0;
@@ -370,7 +387,7 @@ module vgv_ref
       assign regulate_diff = (DROOP_W + 2)'({1'b0, target_q[r]}) - (DROOP_W + 2)'(droop_q[r]);
       assign regulate_level = (regulate_diff < 0) ? '0 :
           (regulate_diff > (DROOP_W + 2)'(2 ** DAC_W - 1)) ? '1 : regulate_diff[DAC_W-1:0];
-      assign start_level = entry_late ? dac_q[r] : entry_regulate ? regulate_level : meas_q[r];
+      assign start_level = light_exit ? dac_q[r] : entry_regulate ? regulate_level : meas_q[r];
 
       always_ff @(posedge clk) begin
         if (!rst_n) asked_q[r] <= 1'b0;
@@ -412,7 +429,7 @@ module vgv_ref
           band_q[r]        <= '0;
           droop_entry_q[r] <= '0;
         end else begin
-          if (regulate_ask) begin
+          if (hold_start) begin
             band_q[r]        <= '0;
             droop_entry_q[r] <= droop_q[r];
           end else if (sample.valid[r]) begin
@@ -421,7 +438,7 @@ module vgv_ref
           end
 
           if (state_next != RAIL_REGULATE) hold_q[r] <= '0;
-          else if (regulate_ask)
+          else if (hold_start)
             hold_q[r] <= (write || (entry_late && late_write_q[r])) ? '0 : hold_t'(HOLD_CYCLES);
           else if (write || droop_moved || band_done) hold_q[r] <= '0;
           else if (hold_q[r] != '0) hold_q[r] <= hold_q[r] - 1'b1;
@@ -474,6 +491,7 @@ module vgv_ref
         band_q[r]       <= '0;
         droop_entry_q[r] <= '0;
         light_q[r]       <= 1'b0;
+        light_last_q[r]  <= 1'b0;
         late_q[r]        <= 1'b0;
         late_write_q[r]  <= 1'b0;
       end
