@@ -124,6 +124,7 @@ module vgv_comp
           .preload_req        (preload_req[r]),
           .preload_use_duty   (preload_use_duty[r]),
           .preload_duty       (preload_duty[r]),
+          .preload_start      (rail_if.start[r]),
           .table_req          (table_if.req[r]),
           .table_period       (table_if.period[r]),
           .apply              (ontime_if.apply[r]),

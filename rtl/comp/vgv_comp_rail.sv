@@ -23,6 +23,7 @@ module vgv_comp_rail
     input logic  preload_req,
     input logic  preload_use_duty,
     input duty_t preload_duty,
+    input logic  preload_start,     // the request comes from the reference unit
 
     // PHASE TABLE
     input  logic    table_req,
@@ -92,6 +93,7 @@ module vgv_comp_rail
   logic                       pending_q;
   logic                       pending_use_duty_q;
   duty_t                      pending_duty_q;
+  logic                       pending_start_q;
   logic                       refresh_q;
   coarse_t                    refresh_tag_q;
   logic                       ontime_ok_q;
@@ -102,6 +104,10 @@ module vgv_comp_rail
   logic                       keep_blocked;
   logic                       req_kept;  // request latched, a KEEP only outside an event
   logic                       keep_dropped;  // pending KEEP meets an event
+  logic                       frozen_q;
+  logic                       event_rise;
+  logic                       entry_blocked;  // phase-manager DUTY at the first event cycle
+  logic                       entry_dropped;
   logic                       pending_now;
   logic                       use_duty_now;
   duty_t                      duty_now;
@@ -170,14 +176,18 @@ module vgv_comp_rail
   // running, so that a start preload cannot clear the history of a transient handback later.
   // A KEEP is dropped while the event runs and until the first frame after it has started,
   // because the handback already continues from the present output and a KEEP in its place
-  // would replace the PD history of the event.
-  assign keep_blocked = start_frozen || after_event_q;
-  assign req_kept     = preload_req && (preload_use_duty || !keep_blocked);
-  assign keep_dropped = keep_blocked && pending_q && !pending_use_duty_q;
-  assign pending_now  = req_kept || (pending_q && !keep_dropped);
-  assign use_duty_now = req_kept ? preload_use_duty : pending_use_duty_q;
-  assign duty_now     = req_kept ? preload_duty : pending_duty_q;
-  assign consume      = start && pending_now;
+  // would replace the PD history of the event. A phase-manager DUTY is the minimum pulse of a
+  // light-load entry, and it is dropped in the first cycle of an event for the same reason.
+  assign keep_blocked  = start_frozen || after_event_q;
+  assign event_rise    = start_frozen && !frozen_q;
+  assign entry_blocked = event_rise && !preload_start;
+  assign req_kept      = preload_req && (preload_use_duty ? !entry_blocked : !keep_blocked);
+  assign keep_dropped  = keep_blocked && pending_q && !pending_use_duty_q;
+  assign entry_dropped = event_rise && pending_q && pending_use_duty_q && !pending_start_q;
+  assign pending_now   = req_kept || (pending_q && !keep_dropped && !entry_dropped);
+  assign use_duty_now  = req_kept ? preload_use_duty : pending_use_duty_q;
+  assign duty_now      = req_kept ? preload_duty : pending_duty_q;
+  assign consume       = start && pending_now;
 
   always_comb begin
     if (start_frozen) start_mode = MODE_FROZEN;
@@ -384,17 +394,24 @@ module vgv_comp_rail
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) frozen_q <= 1'b0;
+    else frozen_q <= start_frozen;
+  end
+
+  always_ff @(posedge clk) begin
     if (!rst_n || !run) begin
       pending_q          <= 1'b0;
       pending_use_duty_q <= 1'b0;
       pending_duty_q     <= '0;
+      pending_start_q    <= 1'b0;
     end else if (consume) begin
       pending_q <= 1'b0;
     end else if (req_kept) begin
       pending_q          <= 1'b1;
       pending_use_duty_q <= preload_use_duty;
       pending_duty_q     <= preload_duty;
-    end else if (keep_dropped) begin
+      pending_start_q    <= preload_start;
+    end else if (keep_dropped || entry_dropped) begin
       pending_q <= 1'b0;
     end
   end
