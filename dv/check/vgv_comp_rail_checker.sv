@@ -28,6 +28,7 @@ module vgv_comp_rail_checker
     input logic                       preload_req,
     input logic                       preload_use_duty,
     input duty_t                      preload_duty,
+    input logic                       preload_start,
     input duty_t                      duty_in_q
 );
 
@@ -84,27 +85,58 @@ module vgv_comp_rail_checker
       (load_duty_q && mode_q == MODE_FROZEN));
 
   // The first frame after a DUTY request takes that duty unless a newer request came, frozen
-  // or not.
+  // or not. The first cycle of an event drops a phase-manager DUTY, pending or requested in that
+  // cycle, and the next frame then takes no duty.
   duty_t requested_q;
   logic  requested_duty_q;
+  logic  requested_start_q;
+  logic  dropped_q;  // no preload left after such a drop
+  logic  frozen_q;
+  logic  event_rise;
+  logic  drop_now;
+  logic  ignore_now;
+  logic  accepted;
+  logic  duty_live;
+
+  assign event_rise = frozen && !frozen_q;
+  assign drop_now = event_rise && requested_duty_q && !requested_start_q;
+  assign ignore_now = event_rise && preload_req && preload_use_duty && !preload_start;
+  assign accepted = preload_req && !ignore_now;
+  assign duty_live = requested_duty_q && !drop_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) frozen_q <= 1'b0;
+    else frozen_q <= frozen;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || !run) begin
-      requested_duty_q <= 1'b0;
-      requested_q      <= '0;
-    end else if (preload_req) begin
-      requested_duty_q <= preload_use_duty;
-      requested_q      <= preload_duty;
-    end else if (slot_q[1]) begin
-      requested_duty_q <= 1'b0;
+      requested_duty_q  <= 1'b0;
+      requested_q       <= '0;
+      requested_start_q <= 1'b0;
+      dropped_q         <= 1'b0;
+    end else if (accepted) begin
+      requested_duty_q  <= preload_use_duty;
+      requested_q       <= preload_duty;
+      requested_start_q <= preload_start;
+      dropped_q         <= 1'b0;
+    end else if (drop_now || ignore_now || slot_q[1]) begin
+      requested_duty_q <= duty_live && !slot_q[1];
+      dropped_q        <= (drop_now || ignore_now) && !(duty_live && !slot_q[1]);
     end
   end
 
   a_duty_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
       run && slot_q[1] && $past(
-      requested_duty_q && !preload_req
+      duty_live && !accepted
   ) |-> load_duty_q && duty_in_q == requested_q);
+
+  a_entry_duty_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run && slot_q[1] && $past(
+      !duty_live && !accepted && (dropped_q || drop_now || ignore_now)
+  ) |-> !load_duty_q);
 
   // KEEP AROUND AN EVENT
   // A KEEP frame needs a KEEP request made outside an event and after the first frame that
@@ -169,5 +201,6 @@ bind vgv_comp_rail vgv_comp_rail_checker u_rail_checker (
     .preload_req(preload_req),
     .preload_use_duty(preload_use_duty),
     .preload_duty(preload_duty),
+    .preload_start(preload_start),
     .duty_in_q (duty_in_q)
 );

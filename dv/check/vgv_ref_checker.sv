@@ -23,12 +23,14 @@ module vgv_ref_checker
     input err_t        [NUM_RAILS-1:0] sample_err,
     input logic        [NUM_RAILS-1:0] hold,
     input logic        [NUM_RAILS-1:0] table_ack,
-    input logic        [NUM_RAILS-1:0] table_light
+    input logic        [NUM_RAILS-1:0] table_light,
+    input logic        [          3:0] taper_q     [NUM_RAILS]
 );
 
   localparam int STEP_MAX = SLEW_MAX * SLEW_UNIT;
   localparam int START_DELAY = 18;  // start request after the first cycle of soft start
   localparam int FLOOR_SHIFT = 4;
+  localparam int TAPER_MAX = 8;
   localparam int START_MARGIN = 16;
   localparam int HOLD_CYCLES = 4096;
   localparam int HOLD_DROOP = 8;
@@ -140,18 +142,35 @@ module vgv_ref_checker
         move >= longint'(floor_q) || move <= -longint'(floor_q))
     else $error("rail %0d: soft-start move %0d below the floor %0d", r, move, floor_q);
 
+    // A taper shift above 8 acts as 8 in the shaped states.
+    int taper_shift;
+
+    assign taper_shift = (state_q[r] == RAIL_REGULATE) ? int'(refc_q.vid_taper) :
+        int'(refc_q.ss_taper);
+
+    a_taper_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && state_q[r] inside {RAIL_SOFTSTART, RAIL_REGULATE} |->
+        int'(taper_q[r]) == ((taper_shift > TAPER_MAX) ? TAPER_MAX : taper_shift))
+    else $error("rail %0d: taper shift %0d, configured %0d", r, taper_q[r], taper_shift);
+
     // START PRELOAD
     // A soft-start entry asks for the duty of the measured output when that is below the boot
     // target by more than the margin. A soft start that did not ask at its entry asks once the
-    // output falls that far. A regulate entry asks for the target after the load line, or, while
-    // the applied table has light load set, the first later cycle in regulate with it clear, for
-    // the DAC code of that cycle.
+    // output falls that far. A regulate entry asks for the target after the load line unless the
+    // applied table has light load set. Every cycle in regulate in which that flag has just
+    // cleared asks for the DAC code of that cycle, and the first of them after a regulate entry
+    // with the flag set also starts the hold.
     logic  entry_start;
     logic  entry_regulate;
     logic  entry_late;
+    logic  light_exit;
     logic  regulate_asks;
+    logic  hold_starts;
     logic  light_q;  // applied light flag
     logic  light_seen_q;  // the same, one cycle before
+    logic  light_older_q;  // and two cycles before
     logic  late_q;
     logic  entry_sag;
     logic  low;
@@ -174,20 +193,24 @@ module vgv_ref_checker
     assign low = int'(measured_q) < int'(refc_q.boot_target) - START_MARGIN;
     assign entry_sag = state_q[r] == RAIL_SOFTSTART && prev_state_q == RAIL_SOFTSTART &&
         !asked_q && low;
-    assign entry_late = late_q && !light_seen_q && state_q[r] == RAIL_REGULATE &&
+    assign light_exit = light_older_q && !light_seen_q && state_q[r] == RAIL_REGULATE &&
         prev_state_q == RAIL_REGULATE;
-    assign regulate_asks = (entry_regulate && !light_seen_q) || entry_late;
-    assign since = (entry_start || entry_regulate || entry_sag || entry_late) ? 0 : since_q + 1;
-    assign wanted = (entry_regulate || entry_late) ? regulate_asks : low;
+    assign entry_late = late_q && light_exit;
+    assign regulate_asks = (entry_regulate && !light_seen_q) || light_exit;
+    assign hold_starts = (entry_regulate && !light_seen_q) || entry_late;
+    assign since = (entry_start || entry_regulate || entry_sag || light_exit) ? 0 : since_q + 1;
+    assign wanted = (entry_regulate || light_exit) ? regulate_asks : low;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        light_q      <= 1'b0;
-        light_seen_q <= 1'b0;
-        late_q       <= 1'b0;
+        light_q       <= 1'b0;
+        light_seen_q  <= 1'b0;
+        light_older_q <= 1'b0;
+        late_q        <= 1'b0;
       end else begin
         if (table_ack[r]) light_q <= table_light[r];
-        light_seen_q <= light_q;
+        light_seen_q  <= light_q;
+        light_older_q <= light_seen_q;
         if (state_q[r] != RAIL_REGULATE || entry_late) late_q <= 1'b0;
         else if (entry_regulate) late_q <= light_seen_q;
       end
@@ -215,8 +238,8 @@ module vgv_ref_checker
         vin_q          <= vin;
         if (entry_start) asked_q <= low;
         else if (entry_sag) asked_q <= 1'b1;
-        if (entry_start || entry_regulate || entry_sag || entry_late) begin
-          start_measured_q <= entry_late ? dac_level_q :
+        if (entry_start || entry_regulate || entry_sag || light_exit) begin
+          start_measured_q <= light_exit ? dac_level_q :
               !entry_regulate ? measured_q : (regulate_level < 0) ? '0 :
               (regulate_level > 4095) ? '1 : dac_t'(regulate_level);
           start_vin_q      <= vin_q;
@@ -270,17 +293,17 @@ module vgv_ref_checker
 
     always_comb begin
       if (state_q[r] != RAIL_REGULATE) hold_left = 0;
-      else if (regulate_asks) hold_left = (write_q || (entry_late && late_write_q)) ? 0 : HOLD_CYCLES;
+      else if (hold_starts) hold_left = (write_q || (entry_late && late_write_q)) ? 0 : HOLD_CYCLES;
       else if (write_q || moved || settled) hold_left = 0;
       else if (hold_left_q > 0) hold_left = hold_left_q - 1;
       else hold_left = 0;
 
-      if (regulate_asks) band_count = 0;
+      if (hold_starts) band_count = 0;
       else if (!valid_q) band_count = band_count_q;
       else if (!in_band) band_count = 0;
       else band_count = (band_count_q < HOLD_SAMPLES - 1) ? band_count_q + 1 : band_count_q;
 
-      droop_entry = regulate_asks ? droop_level_q : droop_entry_q;
+      droop_entry = hold_starts ? droop_level_q : droop_entry_q;
     end
 
     always_ff @(posedge clk) begin
@@ -334,5 +357,6 @@ bind vgv_ref vgv_ref_checker u_ref_checker (
     .sample_err  (sample.err),
     .hold        (rail.hold),
     .table_ack   (tbl.ack),
-    .table_light (tbl.light)
+    .table_light (tbl.light),
+    .taper_q     (taper_q)
 );
