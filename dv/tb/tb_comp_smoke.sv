@@ -233,6 +233,56 @@ module tb_comp_smoke;
       errors++;
     end
 
+    // ENTRY PRELOAD AT THE START OF AN EVENT
+    // A phase-manager DUTY of 0.5 (5120 at P = 320) pending at the rise of active, or requested
+    // in that cycle, is dropped, so the handback stays at 0.25 (2560).
+    @(negedge clk);
+    preload_if.req[0]      = 1'b1;
+    preload_if.use_duty[0] = 1'b1;
+    preload_if.duty[0]     = 16'h8000;
+    @(negedge clk);
+    preload_if.req[0] = 1'b0;
+    atr_if.active[0]  = 1'b1;
+    expect_silent(0, 0, "frozen after an entry preload");
+    atr_if.active[0] = 1'b0;
+    sample_expect(0, 0, 2560, "entry preload pending at the event start");
+
+    @(negedge clk);
+    atr_if.active[0]  = 1'b1;
+    preload_if.req[0] = 1'b1;
+    @(negedge clk);
+    preload_if.req[0] = 1'b0;
+    expect_silent(0, 0, "frozen with an entry preload in the first event cycle");
+    atr_if.active[0] = 1'b0;
+    sample_expect(0, 0, 2560, "entry preload in the first event cycle");
+
+    // A start preload of 0.125 (1280) pending at the rise is taken by the frozen frame, and a
+    // phase-manager DUTY in the same cycle changes nothing.
+    @(negedge clk);
+    rail_if.start[0]      = 1'b1;
+    rail_if.start_duty[0] = 16'h2000;
+    @(negedge clk);
+    rail_if.start[0]  = 1'b0;
+    atr_if.active[0]  = 1'b1;
+    preload_if.req[0] = 1'b1;
+    @(negedge clk);
+    preload_if.req[0] = 1'b0;
+    expect_silent(0, 0, "frozen frame with a start preload");
+    atr_if.active[0] = 1'b0;
+    sample_expect(0, 0, 1280, "start preload pending at the event start");
+
+    // A phase-manager DUTY of 0.375 (3840) in the second event cycle is taken by the frozen frame.
+    @(negedge clk);
+    atr_if.active[0] = 1'b1;
+    @(negedge clk);
+    preload_if.req[0]  = 1'b1;
+    preload_if.duty[0] = 16'h6000;
+    @(negedge clk);
+    preload_if.req[0] = 1'b0;
+    expect_silent(0, 0, "frozen frame with a later entry preload");
+    atr_if.active[0] = 1'b0;
+    sample_expect(0, 0, 3840, "entry preload inside the event");
+
     repeat (10) @(negedge clk);
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -102,6 +102,7 @@ module tb_comp #(
   longint event_end[NUM_RAILS];
   logic preload_use[NUM_RAILS];
   duty_t preload_duty[NUM_RAILS];
+  logic preload_phm[NUM_RAILS];  // the pending preload came from the phase manager
 
   // Modulator side: period counters and the table handshake
   coarse_t period_now[NUM_RAILS];
@@ -116,6 +117,7 @@ module tb_comp #(
   logic swap_pending[NUM_RAILS];
   logic run_now[NUM_RAILS];
   logic atr_now[NUM_RAILS];
+  logic atr_last[NUM_RAILS];  // active in the previous cycle
   logic atr_rise_at_swap[NUM_RAILS];
 
   // Expected on-time strobes
@@ -145,6 +147,9 @@ module tb_comp #(
   int unsigned keeps_before_handback = 0;  // KEEP requests after an event, before its first frame
   int unsigned keeps_at_handback = 0;  // KEEP requests in the cycle of that frame
   int unsigned keeps_after_handback = 0;  // KEEP requests taken within 40 cycles of an event end
+  int unsigned duties_ignored = 0;  // phase-manager DUTY requests in the first event cycle
+  int unsigned duties_dropped = 0;  // pending phase-manager DUTYs at the start of an event
+  int unsigned starts_at_rise = 0;  // start preloads pending at the start of an event
   int unsigned hits_duty = 0;
   int unsigned starts_taken = 0;
   int unsigned starts_with_phm = 0;
@@ -290,6 +295,8 @@ module tb_comp #(
       flight[r].busy = 1'b0;
       latest[r].valid = 1'b0;
       preload_pending[r] = 1'b0;
+      preload_phm[r] = 1'b0;
+      atr_last[r] = 1'b0;
       handback_due[r] = 1'b0;
       event_end[r] = -1000;
       period_now[r] = 11'd640;
@@ -395,7 +402,10 @@ module tb_comp #(
     ontime_if.wrap = '0;
     ontime_if.apply = '0;
     table_if.ack = '0;
-    if (!rst_n) return;
+    if (!rst_n) begin
+      for (int r = 0; r < NUM_RAILS; r++) atr_last[r] = 1'b0;
+      return;
+    end
 
     // Samples
     for (int r = 0; r < NUM_RAILS; r++) begin
@@ -456,8 +466,12 @@ module tb_comp #(
 
     // Model: preload latch, stage A, stage B
     for (int r = 0; r < NUM_RAILS; r++) begin
+      logic rise;
+      rise = atr_now[r] && !atr_last[r];
+      atr_last[r] = atr_now[r];
       if (!rail_built(r)) continue;
 
+      if (run_now[r] && rise && preload_pending[r] && !preload_phm[r]) starts_at_rise++;
       if (!run_now[r]) begin
         model[r] = '0;
         preload_pending[r] = 1'b0;
@@ -468,8 +482,12 @@ module tb_comp #(
         preload_pending[r] = 1'b1;
         preload_use[r] = 1'b1;
         preload_duty[r] = rail_if.start_duty[r];
+        preload_phm[r] = 1'b0;
         starts_taken++;
         if (preload_if.req[r]) starts_with_phm++;
+      end else if (preload_if.req[r] && preload_if.use_duty[r] && rise) begin
+        // an entry DUTY of the phase manager does not survive the start of an event
+        duties_ignored++;
       end else if (preload_if.req[r] && !preload_if.use_duty[r] && atr_now[r]) begin
         // the handback of the event stands in for a KEEP
         keeps_ignored++;
@@ -481,7 +499,12 @@ module tb_comp #(
         preload_pending[r] = 1'b1;
         preload_use[r] = preload_if.use_duty[r];
         preload_duty[r] = preload_if.duty[r];
+        preload_phm[r] = 1'b1;
         if (!preload_if.use_duty[r] && cycle - event_end[r] <= 40) keeps_after_handback++;
+      end
+      if (run_now[r] && rise && preload_pending[r] && preload_use[r] && preload_phm[r]) begin
+        preload_pending[r] = 1'b0;
+        duties_dropped++;
       end
       if (run_now[r] && (atr_now[r] || handback_due[r]) && preload_pending[r] && !preload_use[r])
       begin
@@ -723,6 +746,26 @@ module tb_comp #(
     atr_if.settle[r] = 1'b0;
   endtask
 
+  // Phase-manager DUTY requested lead cycles before a transient event, in its first cycle for a
+  // lead of 0, also with a start preload pending for -1, and in its second cycle for -2
+  task automatic event_entry(int r, int lead);
+    if (lead == -1) start_preload(r, 1'b0);
+    if (lead > 0) begin
+      preload(r, 1'b1);
+      steps(lead - 1);
+    end
+    atr_now[r] = 1'b1;
+    atr_if.active[r] = 1'b1;
+    if (lead == -2) step();
+    if (lead <= 0) preload(r, 1'b1);
+    steps(rand_range(10, 40));
+    atr_now[r] = 1'b0;
+    atr_if.active[r] = 1'b0;
+    atr_if.settle[r] = 1'b1;
+    steps(rand_range(0, 40));
+    atr_if.settle[r] = 1'b0;
+  endtask
+
   // Integrator hold of the reference unit after soft start
   task automatic start_hold(int r, int length);
     rail_if.hold[r] = 1'b1;
@@ -829,6 +872,7 @@ module tb_comp #(
     OP_EVENT_PRELOAD,
     OP_EVENT_KEEP,
     OP_END_KEEP,
+    OP_EVENT_ENTRY,
     OP_RESET
   } op_e;
 
@@ -855,6 +899,7 @@ module tb_comp #(
         OP_EVENT_PRELOAD: event_preload(op_a, op_b[0]);
         OP_EVENT_KEEP: event_keep(op_a, op_b[0]);
         OP_END_KEEP: end_keep(op_a, op_b);
+        OP_EVENT_ENTRY: event_entry(op_a, op_b);
         default:    reset_dut(op_a);
       endcase
       op_busy = 1'b0;
@@ -955,6 +1000,12 @@ module tb_comp #(
       run(OP_TRAFFIC, rand_range(20, 120), 1000000);
     end
 
+    begin_phase("phase-manager DUTY at the start of an event");
+    for (int k = 0; k < 48; k++) begin
+      run(OP_EVENT_ENTRY, RAIL1_EN ? k % 2 : 0, (k / 2) % 12 - 2);
+      run(OP_TRAFFIC, rand_range(20, 120), 1000000);
+    end
+
     begin_phase("hold after soft start");
     for (int k = 0; k < 8; k++) begin
       run(OP_START, k % 2, 0);
@@ -1033,12 +1084,15 @@ module tb_comp #(
              keeps_ignored, keeps_dropped);
     $display("KEEP requests after an event before its first frame %0d, in that frame's cycle %0d, taken later %0d",
              keeps_before_handback, keeps_at_handback, keeps_after_handback);
+    $display("phase-manager DUTY requests in the first event cycle %0d, pending ones dropped there %0d, start preloads kept there %0d",
+             duties_ignored, duties_dropped, starts_at_rise);
     if (hits_hi == 0 || hits_zero == 0 || hits_skip == 0 || hits_hold == 0 || hits_bound == 0 ||
         hits_keep == 0 || hits_duty == 0 || hits_frozen == 0 || swap_with_atr == 0 ||
         applies < 3 || (RAIL1_EN && collisions == 0) || apply_in_flight == 0 || next_checked == 0 ||
         starts_taken == 0 || starts_with_phm == 0 || starts_lost == 0 || hits_frozen_duty == 0 ||
         hits_start_hold == 0 || keeps_ignored == 0 || keeps_dropped == 0 ||
-        keeps_before_handback == 0 || keeps_at_handback == 0 || keeps_after_handback == 0)
+        keeps_before_handback == 0 || keeps_at_handback == 0 || keeps_after_handback == 0 ||
+        duties_ignored == 0 || duties_dropped == 0 || starts_at_rise == 0)
       fail("a required case was not reached");
 
     if (errors != 0) begin

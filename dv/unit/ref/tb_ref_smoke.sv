@@ -127,6 +127,8 @@ module tb_ref_smoke
   // has light load set, the regulate request waits for the first cycle in
   // regulate with the flag clear, takes the DAC code of that cycle, and the
   // hold starts with it unless a target was written since the regulate entry.
+  // Every later exit from light load in regulate requests the duty of the DAC
+  // code in the same way, and starts no hold.
   dac_t               model_measured_before[NUM_RAILS];  // register of the previous cycle
   dac_t               target_before      [NUM_RAILS];
   dac_t               boot_before        [NUM_RAILS];
@@ -138,11 +140,13 @@ module tb_ref_smoke
   int                 starts_droop = 0;  // regulate preloads below the target
   bit                 light_applied      [NUM_RAILS];  // flag of the last table acknowledged
   bit                 light_before       [NUM_RAILS];  // the same, one cycle earlier
+  bit                 light_older        [NUM_RAILS];  // and two cycles earlier
   bit                 regulate_late      [NUM_RAILS];
   int                 starts_late = 0;  // regulate preloads made after light load cleared
   int                 starts_withheld = 0;  // regulate entries with light load applied
   int                 starts_late_written = 0;  // late preloads after a write in the wait
   int                 starts_late_ramping = 0;  // late preloads below or above the target
+  int                 starts_exit = 0;  // exits in regulate after a regulate entry without light load
 
   // Integrator hold after soft start, stepped a cycle late from the operands of the cycle before
   hold_state_t        model_hold         [NUM_RAILS];
@@ -183,7 +187,7 @@ module tb_ref_smoke
         last_state[r] = RAIL_OFF;
         write_vid[r] = 1'b0;
         write_reg[r] = 1'b0;
-        model_cfg[r] = cfg.refc[r];
+        model_cfg[r] = taper_limited(cfg.refc[r]);
         model_measured_before[r] = '0;
         target_before[r] = '0;
         boot_before[r] = '0;
@@ -198,6 +202,7 @@ module tb_ref_smoke
         err_before[r] = '0;
         light_applied[r] = 1'b0;
         light_before[r] = 1'b0;
+        light_older[r] = 1'b0;
         regulate_late[r] = 1'b0;
         continue;
       end
@@ -226,14 +231,18 @@ module tb_ref_smoke
                                        vin_before);
         if (droop_before[r] > 0) starts_droop++;
       end else if (rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_REGULATE &&
-                   regulate_late[r] && !light_before[r]) begin
+                   light_older[r] && !light_before[r]) begin
         if (start_at[r] > cycle) starts_replaced++;
         start_at[r] = cycle + START_DELAY;
         start_expected[r] = start_duty(dac_before[r], vin_before);
-        starts_late++;
-        if (late_written[r] || write_vid[r] || write_reg[r]) starts_late_written++;
-        if (dac_before[r] != regulate_level(target_before[r], droop_before[r]))
-          starts_late_ramping++;
+        if (!regulate_late[r]) begin
+          starts_exit++;
+        end else begin
+          starts_late++;
+          if (late_written[r] || write_vid[r] || write_reg[r]) starts_late_written++;
+          if (dac_before[r] != regulate_level(target_before[r], droop_before[r]))
+            starts_late_ramping++;
+        end
       end
 
       // Integrator hold
@@ -338,7 +347,7 @@ module tb_ref_smoke
       target_before[r] = model_target[r];
       boot_before[r] = cfg.refc[r].boot_target;
       model_vref[r] = next;
-      model_cfg[r] = cfg.refc[r];
+      model_cfg[r] = taper_limited(cfg.refc[r]);
 
       // Writes of this cycle take effect at the next edge
       last_state[r] = rail.state[r];
@@ -350,6 +359,7 @@ module tb_ref_smoke
       write_boot[r] = cfg.refc[r].boot_target;
       valid_before[r] = sample.valid[r];
       err_before[r] = sample.err[r];
+      light_older[r] = light_before[r];
       light_before[r] = light_applied[r];
       if (tbl.ack[r]) light_applied[r] = tbl.light[r];
     end
@@ -718,6 +728,84 @@ module tb_ref_smoke
       step(200);
     end
 
+    // LIGHT-LOAD EXITS IN REGULATE
+    // Every exit asks for the duty of the DAC code 19 cycles after its ack and starts no hold. An
+    // entry and a second exit within 18 cycles restart the division, and a stop in the cycle
+    // after the exit ack leaves no request. The stop runs with the error held low, so that it
+    // ends at the falling-ramp pause and makes no other request for a while.
+    for (int k = 0; k < 3; k++) begin
+      int offset;
+      int seen;
+      if (k == 2) begin
+        err_forced[0]   = -200;
+        err_override[0] = 1;
+      end
+      apply_light(0, 1'b1);
+      start_offset(0, 300, offset, seen);
+      if (seen != 0) fail($sformatf("light exit case %0d: preload at the light-load entry", k));
+      apply_light(0, 1'b0);
+      if (k == 1) begin
+        step(5);
+        apply_light(0, 1'b1);
+        step(3);
+        apply_light(0, 1'b0);
+      end
+      if (k == 2) cfg.rail_enable[0] = 1'b0;
+      start_offset(0, 40, offset, seen);
+      if (k < 2 && (seen != 1 || offset != 19))
+        fail($sformatf("light exit case %0d: %0d preloads, first %0d cycles after the exit", k,
+                       seen, offset));
+      if (k == 2) begin
+        if (seen != 0 || rail.state[0] != RAIL_OFF)
+          fail($sformatf("light exit case 2: %0d preloads after a stop at the exit, state %s",
+                         seen, rail.state[0].name()));
+        err_override[0] = 0;
+        cfg.rail_enable[0] = 1'b1;
+        wait_state(0, RAIL_REGULATE, 400_000);
+      end
+      step(200);
+    end
+
+    // TAPER SHIFTS ABOVE 8
+    // A shift of 15 ramps exactly as a shift of 8, in regulate and in soft start.
+    cfg.refc[0].vid_taper = 4'd15;
+    step(1);
+    ramp_to(0, 1900, 0, 0, REF_CFG_RESET.slew, 8);
+    ramp_to(0, 1600, 1, 1, SLEW_MAX, 8);
+    cfg.refc[0].vid_taper = 4'd0;
+    cfg.refc[0].ss_taper = 4'd15;
+    cfg.refc[0].boot_target = 12'd1800;
+    step(1);
+    safe.shutdown[0] = 1'b1;
+    step(1);
+    safe.shutdown[0] = 1'b0;
+    wait_state(0, RAIL_SOFTSTART, 10);
+    begin
+      longint step_size;
+      ref_t goal;
+      ref_t last;
+      int moves = 0;
+      int expected;
+      step_size = longint'(REF_CFG_RESET.ss_slew) * SLEW_UNIT;
+      goal = {12'd1800, REF_FRAC_W'(0)};
+      last = u_ref.vref_q[0];
+      expected = shaped_updates(last, goal, step_size, 4'd8);
+      if (expected == shaped_updates(last, goal, step_size, 4'd15))
+        fail("taper case: shifts 8 and 15 give the same soft start");
+      while (rail.state[0] == RAIL_SOFTSTART) begin
+        step(1);
+        if (u_ref.vref_q[0] != last) moves++;
+        last = u_ref.vref_q[0];
+      end
+      if (moves != expected)
+        fail($sformatf("soft start at ss_taper 15 took %0d updates, expected %0d as at 8", moves,
+                       expected));
+    end
+    cfg.refc[0].ss_taper = REF_CFG_RESET.ss_taper;
+    cfg.refc[0].boot_target = REF_CFG_RESET.boot_target;
+    ramp_to(0, int'(REF_CFG_RESET.boot_target), 0, 0, REF_CFG_RESET.slew);
+    step(200);
+
     // SHUTDOWN AND RESTART, with Vin low enough to saturate the start duty and
     // a second shutdown before the first request. The error holds the measured
     // output 50 codes below the reference, so the soft-start entry asks for a
@@ -818,9 +906,10 @@ module tb_ref_smoke
              starts_droop);
     $display("regulate entries with light load applied %0d, preloads after it cleared %0d, %0d of them after a write in the wait, %0d off the target",
              starts_withheld, starts_late, starts_late_written, starts_late_ramping);
+    $display("later exits from light load %0d", starts_exit);
     if (starts_full == 0 || starts_zero == 0 || starts_exact == 0 || starts_replaced == 0 ||
         starts_sag == 0 || starts_droop == 0 || starts_withheld < 4 || starts_late < 3 ||
-        starts_late_written < 2 || starts_late_ramping < 2)
+        starts_late_written < 2 || starts_late_ramping < 2 || starts_exit < 3)
       fail("a start case was not reached");
     $display("hold checks %0d, ended by a write %0d, a droop move %0d, a settled error %0d, time %0d, leaving regulate %0d",
              hold_checks, hold_count(HOLD_WRITE), hold_count(HOLD_DROOP_MOVE),
@@ -838,6 +927,38 @@ module tb_ref_smoke
       $fatal(1);
     end
   end
+
+  // Taper shifts above 8 act as 8
+  function automatic ref_cfg_t taper_limited(input ref_cfg_t c);
+    if (c.ss_taper > 4'd8) c.ss_taper = 4'd8;
+    if (c.vid_taper > 4'd8) c.vid_taper = 4'd8;
+    return c;
+  endfunction
+
+  // Updates of a ramp from vref to goal at the given step and shift
+  function automatic int shaped_updates(input ref_t vref, input ref_t goal, input longint step_size,
+                                        input logic [3:0] shift);
+    int updates = 0;
+    while (vref != goal) begin
+      vref = ramp_toward(vref, goal, taper_step(vref, goal, step_size, shift));
+      updates++;
+    end
+    return updates;
+  endfunction
+
+  // Cycles from now until the next start request of rail r, -1 if none comes within the limit
+  task automatic start_offset(input int r, input int limit, output int offset, output int seen);
+    offset = -1;
+    seen = 0;
+    for (int k = 0; k < limit; k++) begin
+      if (rail.start[r]) begin
+        if (offset < 0) offset = k;
+        seen++;
+      end
+      if (rail.hold[r]) fail("light exit: hold after an exit from light load");
+      step(1);
+    end
+  endtask
 
   // A table applied at a wrap, with or without light load
   task automatic apply_light(input int r, input bit light);
