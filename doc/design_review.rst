@@ -475,8 +475,11 @@ the falling-ramp pause, a load-line move, a ``vid_taper`` commit in a ramp, a
 stop from a shaped ramp, every shift, and ``ramp_busy``, ``settled`` and power
 good over the added time. Only the larger shifts gave a finding. DR-33 was
 found while the entry was checked, and it does not depend on the changes.
-The phase-manager half of DR-32 and the checker fixes of DR-34 are in, and
-DR-33 and DR-35 are open.
+DR-32 and DR-35 are fixed. DR-33 is fixed for the load steps of its case,
+but its preload trips averaged OCP at an exit on current, which is open. The
+edge checker of the top-level bench does not yet follow the exit preload of
+DR-33, and it still lets a frozen frame take a phase-manager DUTY that the
+compensator now clears (DR-34).
 
 .. list-table::
    :header-rows: 1
@@ -509,18 +512,23 @@ DR-33 and DR-35 are open.
        with ``active`` low and the requested light flag is still set in the
        cycle after the ack, so an exit on current or any other exit condition
        in the ack cycle gives KEEP (Phase manager, Compensator preload). The
-       checker and the model take the same rule. Open: the compensator does
-       not yet clear a pending phase-manager DUTY when an event starts, so an
-       event that starts between the request and its frame still takes the
-       DUTY in its first frozen frame. In the trial bench a step 1 to 3
-       cycles before the ack, with the event from 5 to 7 cycles after the
-       request, still tripped averaged OCP 33 to 43 us after the step. Steps
-       from 20 to 500 cycles after the offer, and 5 cycles before the ack
-       with the event covering it, now get KEEP and one insertion.
+       checker and the model take the same rule. Before the compensator
+       half, a step 1 to 3 cycles before the ack, with the event from 5 to
+       7 cycles after the request, still tripped averaged OCP 33 to 43 us
+       after the step in the trial bench. Steps from 20 to 500 cycles after
+       the offer, and 5 cycles before the ack with the event covering it,
+       get KEEP and one insertion. Compensator fixed as well. In the cycle
+       in which ``active`` rises, a pending phase-manager DUTY is cleared and
+       a phase-manager DUTY request is ignored, while a start preload stands
+       (Compensator, Preload).
      - ``top_light_step_offer`` (steps 20 to 500 cycles after the offer),
        the preload-kind assertion of the phase-manager checker in every
-       top-level test, and the light-load tests. No registered test makes
-       the open case of an event that starts after the request.
+       top-level test, and the light-load tests. ``comp_unit`` and
+       ``comp_smoke`` make the event start before, at and after a
+       phase-manager DUTY, with and without a start preload pending, and
+       the compensator checker asserts that the next frame takes no dropped
+       DUTY. No registered top-level test makes an event start after the
+       request.
    * - DR-33
      - high
      - The same rail with a 250 A step from 5 cycles to 100 us after the light
@@ -535,13 +543,28 @@ DR-33 and DR-35 are open.
        in 80 us, against none without light load. Because the entry now
        preloads the minimum pulse, this holds from the first period after
        the entry.
-     - Open. A light-load exit, by an event or on current, requests a DUTY
-       preload of the forced-CCM duty of the DAC code over Vin, which the
-       reference unit already forms for the start preload. The first frame
-       after the request takes it, frozen or not, so the handback resumes
-       from that duty.
-     - ``top_light_step_after``, which fails today. The other light-load
-       tests leave light load only on steps of 40 A ramped over 2 us or more.
+     - Fixed. Every light-load exit of a rail in regulate, by an event, on
+       current or by the host, requests a DUTY preload of the DAC code over
+       Vin from the divider of the start preload, 19 cycles after the KEEP
+       of the phase manager. The first frame after the request takes it,
+       frozen or not, so the handback resumes from that duty (Sense,
+       reference and phase table, Start preload). Every step of the case
+       now gives one insertion, with power good held and the output within
+       6 mV of the DAC code 30 to 50 us after the step. Open: at an exit on
+       current from one phase in diode emulation, with the output 29 to
+       38 mV below the DAC code, the preload frame clears the PD history,
+       so its on-time is duty + b0 e, far above the steady PD term of the
+       range set (b0 100663, b1 -100409). The output overshoots by 10 to
+       15 mV within 2 us and phase 0, which carried the load in diode
+       emulation, trips averaged OCP (``top_phm_light``,
+       ``top_phm_light_load``). Keeping the PD history in that frame
+       removed the trip in a trial build, but it gave two insertions for
+       two of the steps of this case.
+     - ``top_light_step_after``, which still fails on the slew monitor
+       between its cases. ``ref_smoke`` checks every start request
+       against its own model and makes exits in regulate, an exit again
+       within 18 cycles and a stop at the exit. The other light-load tests
+       leave light load only on steps of 40 A ramped over 2 us or more.
    * - DR-34
      - low
      - An entry acked in cycle a with ``active`` low, with an event that
@@ -573,7 +596,8 @@ DR-33 and DR-35 are open.
        at 50 mV/us takes 32 us instead of 2 us. At 9 the register ramp takes
        45 us. ``ramp_busy``, ``settled`` and the fast-VID alert follow that
        time. ``ss_taper`` has the same range.
-     - Open. Limit both shifts to 0 to 8 (a larger value acts as 8), or give
-       the added time of each shift in the register table so that the host
-       can bound its wait.
-     - No test yet. ``ref_smoke`` runs the shift of 6 only.
+     - Fixed. A value above 8 acts as 8 for both shifts (Registers, Sense,
+       reference and phase table).
+     - ``ref_smoke`` runs a register ramp, a fast-VID ramp and a soft start
+       at a shift of 15 and expects the updates of a shift of 8. The
+       reference checker asserts the limit in every cycle of every test.

@@ -62,14 +62,24 @@ Tests
        and must make none. Two more write a target 200 mV up in that wait, by
        register and by fast-VID, so the late preload must take the DAC code of
        its cycle while the reference ramps, and must start no hold (design
-       review DR-29).
+       review DR-29). Three light-load exits in regulate follow. The first
+       must request the duty of the DAC code 19 cycles after its ack, the
+       second enters and leaves light load again within 18 cycles and must
+       make one request for the second exit, and the third stops the rail in
+       the cycle after the ack and must make none. None may start a hold
+       (DR-33). A register ramp and a fast-VID ramp at ``vid_taper`` 15 and a
+       soft start at ``ss_taper`` 15 must take the updates of a shift of 8
+       (DR-35).
    * - ``phm_offsets``
      - both
      - round(kP/N) for every P from 160 to 1067 and N from 1 to 16, against exact
        integer arithmetic.
    * - ``comp_smoke``
      - default
-     - Compensator bring-up.
+     - Compensator bring-up, and a phase-manager DUTY pending at the start of
+       an event, requested in its first cycle (both dropped), requested with a
+       start preload pending (the start preload is taken) and requested in
+       its second cycle (taken by the frozen frame).
    * - ``comp_unit``
      - both
      - Compensator bit for bit against the model: coincident samples, clamp, skip,
@@ -85,7 +95,11 @@ Tests
        after it, and one ignored after the event, one in the cycle of the first
        frame after it and one taken later must be seen (design review DR-30).
        The integrator hold of the reference unit comes in windows of random
-       length.
+       length. Phase-manager DUTY preloads come 1 to 9 cycles before a
+       transient event, in its first cycle alone and with a start preload
+       pending, and in its second cycle. A request ignored in the first cycle,
+       a pending one cleared there and a start preload kept there must all be
+       seen (DR-32).
    * - ``comp_float``
      - default
      - Fixed point against floating point over random coefficients and inputs,

@@ -60,7 +60,8 @@ unless the known issues say otherwise:
   not used, Vin and temperature polling (`afe_smoke`, `top_afe_late`,
   `top_cover_accept_age`, `top_cover_iadc_full`).
 - Reference with slew-limited ramps, soft start with an exponential end, an
-  optional exponential end for regulate ramps (VID_TAPER), pre-bias tracking,
+  optional exponential end for regulate ramps (VID_TAPER, and like SS_TAPER a
+  shift above 8 acts as 8), pre-bias tracking,
   the falling-ramp pause, load line and rail ordering after power good, checked
   every cycle against the reference model (`ref_smoke`, `top_vid`,
   `top_prot_global`). A rail that starts on a charged output is preloaded with
@@ -70,14 +71,17 @@ unless the known issues say otherwise:
   or the error settles. A start near its boot target takes its first preload
   only once a load pulls the output 8 mV below it, and a start that ends with
   light load still applied takes its regulate preload from the DAC code once
-  the phases leave diode emulation (`ref_smoke`, `top_restart_loaded`,
+  the phases leave diode emulation. Every later exit from light load in
+  regulate is preloaded from the DAC code as well, so the handback after a
+  load step resumes from the forced-CCM duty (`ref_smoke`, `top_restart_loaded`,
   `top_restart_charged`, `top_prot_random`, `top_findings_near_target`,
   `top_light_restart`, `top_review_target_wait`).
 - Compensator (PID with two extra poles) on one fast path for both rails, bit-exact
   against the reference model, with anti-windup, integrator bounds, preload,
   freeze and handback, and a period change prepared ahead of the wrap. A KEEP
   preload met by a transient event, or made before the first frame after it,
-  is dropped so that the handback stands (`comp_unit`, `comp_smoke`,
+  is dropped so that the handback stands, and so is a phase-manager DUTY
+  pending or requested in the first cycle of an event (`comp_unit`, `comp_smoke`,
   `comp_float`, `top_bank_swap`, `top_swap_wrap`, `top_light_keep_event`,
   `top_review_keep_exit`).
   The compensator note gives the coefficient set for a
@@ -188,7 +192,7 @@ wired into `vgv_top`, but the block is not signed off:
 | Layout unit by unit (`make pnr`) | seven of eleven units run (layout table under Measured results). `vgv_bal`, `vgv_gate`, `vgv_tlm` and `vgv_atr` pass at both corners. `vgv_phm` passes on its second run, on the RTL before this landing's change to the light-load entry. `vgv_dpwm` routed with no DRC and no unrouted net but failed setup on its first run through a path from `safe.safe` to `pwm.mid_on` that the SDC gave no time, and its second run, with the SDC that splits that path and the RTL of this landing, had not finished when this landing was made. `vgv_prot` routed clean but failed WC setup on its first run, which took an SDC that wrongly put `safe.safe_low` on that path as well. `vgv_afe`, `vgv_ref`, `vgv_comp` and `vgv_host` were not run |
 | Full-size synthesis (`make synth`) | run on the RTL of this landing before its last phase-manager change (the DUTY entry preload only while the light request stands): 198,422 cells and +517.2 ps worst setup slack at the WC corner |
 | Gate-level run from X (`make gls`) | passed on the netlist of that synthesis: every control output known in each of 30,958 cycles after reset, and the same pin signature as the RTL run |
-| Design review of the later changes | DR-18 to DR-35 of the design review. DR-32 (the compensator half), DR-33 and DR-35 are open, and so are the findings that the failing tests below name |
+| Design review of the later changes | DR-18 to DR-35 of the design review. DR-32 and DR-35 are fixed, DR-33 is fixed for its load steps but its preload trips averaged OCP at an exit on current, the edge checker still has to follow the exit preload and drop a phase-manager DUTY that an event start clears (DR-34), and the findings that the failing tests below name are open |
 
 ## Sign-off
 
@@ -385,12 +389,35 @@ without failing it:
   stop the rail between cases. We have not found out whether the 7-cycle
   update is the monitor's or the design's, so the linear-loop figure under
   Measured results holds for the passing tests only.
-- `top_light_step_after` (default build): the same step 5 cycles to 100 us
-  after the light table applies gives 5 to 12 insertions, averaged OCP shuts
-  the rail down in two of the four cases (42 and 45 us after the step), the
-  output sits about 40 mV below the DAC code 30 to 50 us after every step, and
-  a 60 A step gives 17 insertions. This is design review DR-33, whose fix is
-  open.
+- `top_light_step_after` (default build): with the fix of DR-33 the same
+  step 5 cycles to 100 us after the light table applies, and a 60 A step, each
+  give one insertion with power good held, no shutdown and the output within
+  -5.4 to +4.2 mV of the DAC code 30 to 50 us after the step (before the fix
+  5 to 17 insertions, two averaged-OCP shutdowns and about 40 mV low). The
+  test still fails with 644 errors, all from the slew monitor, 161 at the
+  start of each of cases 2 to 5. Each case resets the design while the 250 A
+  load of the case before is still applied. The output drains at about
+  50 mV/us, and the reference of the rail, now off, follows it by pre-bias
+  tracking at 2.5 codes per update, which the specification allows (slew code
+  50 while off), while the monitor already holds the case's slew code of 10.
+  The test must remove the load between cases, and `top_light_step_offer`
+  must stop the rail between cases.
+- `top_phm_light` and `top_phm_light_load` (default build), which passed
+  before the fix of DR-33: each leaves light load on current while one phase
+  in diode emulation holds the output 29 to 38 mV below the DAC code under a
+  40 A ramp. The exit preload of the reference unit clears the PD history,
+  so its frame sends duty + b0 e, the output overshoots by 10 to 15 mV within
+  2 us and averaged OCP shuts the rail down on phase 0 (at 330.1 and
+  418.2 us). The counts, regulation and slew checks after the restart then
+  fail as well. Keeping the PD history in that frame removed the trip in a
+  trial build, but gave two insertions for two of the steps of
+  `top_light_step_after`, so the rule is open (design review DR-33).
+- `top_review_keep_exit` (default build), which passed before the fix of
+  DR-33: 298 edge-check mismatches from cycle 38472 and one KEEP that no
+  reading took. The edge checker does not yet model the DUTY preload that
+  follows a light-load exit 19 cycles after the KEEP (it expects 160 fine
+  steps where the design sends 1099), so the reference model and the edge
+  checker must take the rule of Start preload.
 
 Missed targets:
 
@@ -408,14 +435,10 @@ Missed targets:
 
 Weaknesses:
 
-- DR-32 is fixed in the phase manager only. An event that starts between the
-  DUTY request of a light-load entry and the frame that takes it still takes
-  the minimum-pulse duty in its first frozen frame, and in a trial bench a
-  250 A step 1 to 3 cycles before the ack tripped averaged OCP. The compensator
-  must clear a pending phase-manager DUTY when an event starts.
-- DR-35: `VID_TAPER` and `SS_TAPER` take shifts up to 15, and above 8 a ramp
-  slows to 1/16 of its slew long before the target (a 100 mV ramp at 10 mV/us
-  takes 160 us at 15). The register table gives the added time for 6 only.
+- No top-level test starts a transient event between the DUTY request of a
+  light-load entry and its frame (DR-32). The compensator unit bench makes
+  that case, and the edge checker of the top bench still lets a frozen frame
+  take such a DUTY (DR-34).
 - `make lint` runs slang on the RTL only. slang on the top bench with the
   checkers reports 10 errors that Verilator accepts: identifiers used before
   their declaration in bench files, an import that collides with a local name,
