@@ -12,6 +12,7 @@ module vgv_ref
           vgv_safe_if.sink    safe,
           vgv_cfg_if.unit     cfg,
           vgv_table_if.mon    tbl,
+          vgv_atr_if.sink     atr,
           vgv_rail_if.ref_out rail
 );
 
@@ -90,6 +91,7 @@ module vgv_ref
   droop_t                      droop_entry_q [NUM_RAILS];
   logic                        light_q       [NUM_RAILS];  // applied table in light load
   logic                        light_last_q  [NUM_RAILS];  // the same, one cycle before
+  logic                        event_q       [NUM_RAILS];  // transient event since light load rose
   logic                        late_q        [NUM_RAILS];  // regulate preload waits for CCM
   logic                        late_write_q  [NUM_RAILS];  // target write in that wait
 
@@ -136,6 +138,7 @@ module vgv_ref
       logic                         entry_regulate;
       logic                         entry_late;
       logic                         light_exit;
+      logic                         exit_ask;
       logic                         hold_start;
       logic                         regulate_now;
       logic                         regulate_ask;
@@ -353,23 +356,28 @@ module vgv_ref
           !asked_q[r] && (start_room > 0);
       // The regulate preload is the duty of forced CCM. While the applied table still has light
       // load set the phases stay in diode emulation, where that duty pumps the output up, so the
-      // request waits for the first cycle in regulate with the flag clear. Every later exit from
-      // light load asks again, because the integrator then holds the duty of diode emulation.
+      // request waits for the first cycle in regulate with the flag clear. A later exit asks
+      // again only after a transient event in light load, whose handback would otherwise resume
+      // from the duty of diode emulation. Other exits keep the KEEP of the phase manager,
+      // because a DUTY frame clears the PD history and overshoots into averaged OCP.
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           light_q[r]      <= 1'b0;
           light_last_q[r] <= 1'b0;
+          event_q[r]      <= 1'b0;
         end else begin
           if (tbl.ack[r]) light_q[r] <= tbl.light[r];
           light_last_q[r] <= light_q[r];
+          event_q[r]      <= light_q[r] && (event_q[r] || atr.active[r]);
         end
       end
 
       assign light_exit = light_last_q[r] && !light_q[r] && (state_q[r] == RAIL_REGULATE) &&
           (state_next == RAIL_REGULATE);
       assign entry_late = late_q[r] && light_exit;
-      assign regulate_now = entry_regulate || light_exit;
-      assign regulate_ask = (entry_regulate && !light_q[r]) || light_exit;
+      assign exit_ask = light_exit && (late_q[r] || event_q[r]);
+      assign regulate_now = entry_regulate || exit_ask;
+      assign regulate_ask = (entry_regulate && !light_q[r]) || exit_ask;
       assign hold_start = (entry_regulate && !light_q[r]) || entry_late;
 
       always_ff @(posedge clk) begin
@@ -387,7 +395,7 @@ module vgv_ref
       assign regulate_diff = (DROOP_W + 2)'({1'b0, target_q[r]}) - (DROOP_W + 2)'(droop_q[r]);
       assign regulate_level = (regulate_diff < 0) ? '0 :
           (regulate_diff > (DROOP_W + 2)'(2 ** DAC_W - 1)) ? '1 : regulate_diff[DAC_W-1:0];
-      assign start_level = light_exit ? dac_q[r] : entry_regulate ? regulate_level : meas_q[r];
+      assign start_level = exit_ask ? dac_q[r] : entry_regulate ? regulate_level : meas_q[r];
 
       always_ff @(posedge clk) begin
         if (!rst_n) asked_q[r] <= 1'b0;
@@ -492,6 +500,7 @@ module vgv_ref
         droop_entry_q[r] <= '0;
         light_q[r]       <= 1'b0;
         light_last_q[r]  <= 1'b0;
+        event_q[r]       <= 1'b0;
         late_q[r]        <= 1'b0;
         late_write_q[r]  <= 1'b0;
       end

@@ -155,6 +155,7 @@ module vgv_top
       .safe(safe_if.sink),
       .cfg(cfg_if.unit),
       .tbl(table_if.mon),
+      .atr(atr_if.sink),
       .rail(rail_if.ref_out)
   );
 
