@@ -24,6 +24,7 @@ module vgv_ref_checker
     input logic        [NUM_RAILS-1:0] hold,
     input logic        [NUM_RAILS-1:0] table_ack,
     input logic        [NUM_RAILS-1:0] table_light,
+    input logic        [NUM_RAILS-1:0] atr_active,
     input logic        [          3:0] taper_q     [NUM_RAILS]
 );
 
@@ -159,18 +160,21 @@ module vgv_ref_checker
     // A soft-start entry asks for the duty of the measured output when that is below the boot
     // target by more than the margin. A soft start that did not ask at its entry asks once the
     // output falls that far. A regulate entry asks for the target after the load line unless the
-    // applied table has light load set. Every cycle in regulate in which that flag has just
-    // cleared asks for the DAC code of that cycle, and the first of them after a regulate entry
-    // with the flag set also starts the hold.
+    // applied table has light load set. A cycle in regulate in which that flag has just cleared
+    // asks for the DAC code of that cycle when it is the first after a regulate entry with the
+    // flag set, which also starts the hold, or when the engine was active while the flag was set.
     logic  entry_start;
     logic  entry_regulate;
     logic  entry_late;
     logic  light_exit;
+    logic  exit_asks;
     logic  regulate_asks;
     logic  hold_starts;
     logic  light_q;  // applied light flag
     logic  light_seen_q;  // the same, one cycle before
     logic  light_older_q;  // and two cycles before
+    logic  event_q;  // engine active since the flag rose
+    logic  event_seen_q;  // the same, one cycle before
     logic  late_q;
     logic  entry_sag;
     logic  low;
@@ -196,21 +200,26 @@ module vgv_ref_checker
     assign light_exit = light_older_q && !light_seen_q && state_q[r] == RAIL_REGULATE &&
         prev_state_q == RAIL_REGULATE;
     assign entry_late = late_q && light_exit;
-    assign regulate_asks = (entry_regulate && !light_seen_q) || light_exit;
+    assign exit_asks = light_exit && (late_q || event_seen_q);
+    assign regulate_asks = (entry_regulate && !light_seen_q) || exit_asks;
     assign hold_starts = (entry_regulate && !light_seen_q) || entry_late;
-    assign since = (entry_start || entry_regulate || entry_sag || light_exit) ? 0 : since_q + 1;
-    assign wanted = (entry_regulate || light_exit) ? regulate_asks : low;
+    assign since = (entry_start || entry_regulate || entry_sag || exit_asks) ? 0 : since_q + 1;
+    assign wanted = (entry_regulate || exit_asks) ? regulate_asks : low;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         light_q       <= 1'b0;
         light_seen_q  <= 1'b0;
         light_older_q <= 1'b0;
+        event_q       <= 1'b0;
+        event_seen_q  <= 1'b0;
         late_q        <= 1'b0;
       end else begin
         if (table_ack[r]) light_q <= table_light[r];
         light_seen_q  <= light_q;
         light_older_q <= light_seen_q;
+        event_q       <= light_q && (event_q || atr_active[r]);
+        event_seen_q  <= event_q;
         if (state_q[r] != RAIL_REGULATE || entry_late) late_q <= 1'b0;
         else if (entry_regulate) late_q <= light_seen_q;
       end
@@ -238,8 +247,8 @@ module vgv_ref_checker
         vin_q          <= vin;
         if (entry_start) asked_q <= low;
         else if (entry_sag) asked_q <= 1'b1;
-        if (entry_start || entry_regulate || entry_sag || light_exit) begin
-          start_measured_q <= light_exit ? dac_level_q :
+        if (entry_start || entry_regulate || entry_sag || exit_asks) begin
+          start_measured_q <= exit_asks ? dac_level_q :
               !entry_regulate ? measured_q : (regulate_level < 0) ? '0 :
               (regulate_level > 4095) ? '1 : dac_t'(regulate_level);
           start_vin_q      <= vin_q;
@@ -358,5 +367,6 @@ bind vgv_ref vgv_ref_checker u_ref_checker (
     .hold        (rail.hold),
     .table_ack   (tbl.ack),
     .table_light (tbl.light),
+    .atr_active  (atr.active),
     .taper_q     (taper_q)
 );
