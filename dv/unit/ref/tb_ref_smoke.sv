@@ -24,6 +24,7 @@ module tb_ref_smoke
   vgv_cfg_if cfg ();
   vgv_rail_if rail ();
   vgv_table_if tbl ();
+  vgv_atr_if atr ();
 
   vgv_ref #(
       .RAIL1_EN(RAIL1_EN)
@@ -36,6 +37,7 @@ module tb_ref_smoke
       .safe  (safe.sink),
       .cfg   (cfg.unit),
       .tbl   (tbl.mon),
+      .atr   (atr.sink),
       .rail  (rail.ref_out)
   );
 
@@ -127,8 +129,9 @@ module tb_ref_smoke
   // has light load set, the regulate request waits for the first cycle in
   // regulate with the flag clear, takes the DAC code of that cycle, and the
   // hold starts with it unless a target was written since the regulate entry.
-  // Every later exit from light load in regulate requests the duty of the DAC
-  // code in the same way, and starts no hold.
+  // A later exit from light load in regulate requests the duty of the DAC code
+  // in the same way, and starts no hold, when the engine was active in a cycle
+  // with the flag set since the flag last rose. Other exits request nothing.
   dac_t               model_measured_before[NUM_RAILS];  // register of the previous cycle
   dac_t               target_before      [NUM_RAILS];
   dac_t               boot_before        [NUM_RAILS];
@@ -141,12 +144,15 @@ module tb_ref_smoke
   bit                 light_applied      [NUM_RAILS];  // flag of the last table acknowledged
   bit                 light_before       [NUM_RAILS];  // the same, one cycle earlier
   bit                 light_older        [NUM_RAILS];  // and two cycles earlier
+  bit                 event_applied      [NUM_RAILS];  // engine active since the flag rose
+  bit                 event_before       [NUM_RAILS];  // the same, one cycle earlier
   bit                 regulate_late      [NUM_RAILS];
   int                 starts_late = 0;  // regulate preloads made after light load cleared
   int                 starts_withheld = 0;  // regulate entries with light load applied
   int                 starts_late_written = 0;  // late preloads after a write in the wait
   int                 starts_late_ramping = 0;  // late preloads below or above the target
-  int                 starts_exit = 0;  // exits in regulate after a regulate entry without light load
+  int                 starts_exit = 0;  // exits in regulate after an event in light load
+  int                 exits_quiet = 0;  // exits in regulate without an event, no request
 
   // Integrator hold after soft start, stepped a cycle late from the operands of the cycle before
   hold_state_t        model_hold         [NUM_RAILS];
@@ -203,6 +209,8 @@ module tb_ref_smoke
         light_applied[r] = 1'b0;
         light_before[r] = 1'b0;
         light_older[r] = 1'b0;
+        event_applied[r] = 1'b0;
+        event_before[r] = 1'b0;
         regulate_late[r] = 1'b0;
         continue;
       end
@@ -230,6 +238,10 @@ module tb_ref_smoke
         start_expected[r] = start_duty(regulate_level(target_before[r], droop_before[r]),
                                        vin_before);
         if (droop_before[r] > 0) starts_droop++;
+      end else if (rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_REGULATE &&
+                   light_older[r] && !light_before[r] && !regulate_late[r] &&
+                   !event_before[r]) begin
+        exits_quiet++;
       end else if (rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_REGULATE &&
                    light_older[r] && !light_before[r]) begin
         if (start_at[r] > cycle) starts_replaced++;
@@ -359,6 +371,8 @@ module tb_ref_smoke
       write_boot[r] = cfg.refc[r].boot_target;
       valid_before[r] = sample.valid[r];
       err_before[r] = sample.err[r];
+      event_before[r] = event_applied[r];
+      event_applied[r] = light_applied[r] && (event_applied[r] || atr.active[r]);
       light_older[r] = light_before[r];
       light_before[r] = light_applied[r];
       if (tbl.ack[r]) light_applied[r] = tbl.light[r];
@@ -473,6 +487,12 @@ module tb_ref_smoke
     tbl.ack = '0;
     tbl.light = '0;
     tbl.ready = '0;
+    atr.force_on = '0;
+    atr.blank = '0;
+    atr.blank_low = '0;
+    atr.active = '0;
+    atr.full_phases = '0;
+    atr.settle = '0;
     safe.safe = '0;
     safe.safe_low = '0;
     sample.stale = '0;
@@ -729,32 +749,54 @@ module tb_ref_smoke
     end
 
     // LIGHT-LOAD EXITS IN REGULATE
-    // Every exit asks for the duty of the DAC code 19 cycles after its ack and starts no hold. An
-    // entry and a second exit within 18 cycles restart the division, and a stop in the cycle
-    // after the exit ack leaves no request. The stop runs with the error held low, so that it
-    // ends at the falling-ramp pause and makes no other request for a while.
-    for (int k = 0; k < 3; k++) begin
+    // An exit asks for the duty of the DAC code 19 cycles after its ack, and starts no hold, only
+    // when the engine was active while the light table was applied. Cases 0 to 2 raise active
+    // for 8 cycles in light load. In case 1 a second entry with its own event and an exit within
+    // 18 cycles restart the division, and in case 2 a stop in the cycle after the exit ack leaves
+    // no request. That stop runs with the error held low, so that it ends at the falling-ramp
+    // pause and makes no other request for a while. Case 3 has no event, and in case 4 active is
+    // high up to the entry ack and from the cycle after the exit ack, where it must not count.
+    for (int k = 0; k < 5; k++) begin
       int offset;
       int seen;
       if (k == 2) begin
         err_forced[0]   = -200;
         err_override[0] = 1;
       end
+      if (k == 4) begin
+        atr.active[0] = 1'b1;
+        step(20);
+      end
       apply_light(0, 1'b1);
-      start_offset(0, 300, offset, seen);
-      if (seen != 0) fail($sformatf("light exit case %0d: preload at the light-load entry", k));
+      atr.active[0] = 1'b0;
+      start_offset(0, 150, offset, seen);
+      if (k < 3) begin
+        atr.active[0] = 1'b1;
+        step(8);
+        atr.active[0] = 1'b0;
+      end
+      start_offset(0, 150, offset, seen);
+      if (seen != 0) fail($sformatf("light exit case %0d: preload in light load", k));
       apply_light(0, 1'b0);
       if (k == 1) begin
         step(5);
         apply_light(0, 1'b1);
-        step(3);
+        atr.active[0] = 1'b1;
+        step(1);
+        atr.active[0] = 1'b0;
+        step(2);
         apply_light(0, 1'b0);
       end
       if (k == 2) cfg.rail_enable[0] = 1'b0;
+      if (k == 4) atr.active[0] = 1'b1;
       start_offset(0, 40, offset, seen);
+      atr.active[0] = 1'b0;
       if (k < 2 && (seen != 1 || offset != 19))
         fail($sformatf("light exit case %0d: %0d preloads, first %0d cycles after the exit", k,
                        seen, offset));
+      if (k > 2 && seen != 0)
+        fail($sformatf("light exit case %0d: %0d preloads after an exit without an event", k,
+                       seen));
       if (k == 2) begin
         if (seen != 0 || rail.state[0] != RAIL_OFF)
           fail($sformatf("light exit case 2: %0d preloads after a stop at the exit, state %s",
@@ -762,6 +804,7 @@ module tb_ref_smoke
         err_override[0] = 0;
         cfg.rail_enable[0] = 1'b1;
         wait_state(0, RAIL_REGULATE, 400_000);
+        while (rail.hold[0]) step(1);
       end
       step(200);
     end
@@ -906,10 +949,11 @@ module tb_ref_smoke
              starts_droop);
     $display("regulate entries with light load applied %0d, preloads after it cleared %0d, %0d of them after a write in the wait, %0d off the target",
              starts_withheld, starts_late, starts_late_written, starts_late_ramping);
-    $display("later exits from light load %0d", starts_exit);
+    $display("later exits from light load %0d after an event, %0d without", starts_exit,
+             exits_quiet);
     if (starts_full == 0 || starts_zero == 0 || starts_exact == 0 || starts_replaced == 0 ||
         starts_sag == 0 || starts_droop == 0 || starts_withheld < 4 || starts_late < 3 ||
-        starts_late_written < 2 || starts_late_ramping < 2 || starts_exit < 3)
+        starts_late_written < 2 || starts_late_ramping < 2 || starts_exit < 3 || exits_quiet < 2)
       fail("a start case was not reached");
     $display("hold checks %0d, ended by a write %0d, a droop move %0d, a settled error %0d, time %0d, leaving regulate %0d",
              hold_checks, hold_count(HOLD_WRITE), hold_count(HOLD_DROOP_MOVE),
