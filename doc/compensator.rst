@@ -552,11 +552,13 @@ cycle of an event at the latest, and clearing it in that cycle covers every
 entry.
 
 The exit from light load works the other way. The phase manager requests
-KEEP at the exit ack, and the reference unit follows 19 cycles later with a
-start preload of the forced-CCM duty (Sense, reference and phase table, Start
-preload). That preload is taken by the first frame, frozen or not, so a
-handback after an event that ended light load resumes from the forced-CCM
-duty instead of the much lower duty of diode emulation.
+KEEP at the exit ack. After a transient event in light load the reference
+unit follows 19 cycles later with a start preload of the forced-CCM duty
+(Sense, reference and phase table, Start preload). That preload is taken by
+the first frame, frozen or not, so the handback resumes from the forced-CCM
+duty instead of the much lower duty of diode emulation. An exit on current
+keeps the KEEP. The output is then well below the DAC code, and the b0 e of
+a DUTY frame with a cleared PD history would overshoot it.
 
 Rail off and stale samples
 --------------------------

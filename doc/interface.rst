@@ -824,6 +824,13 @@ and bank swap, Error responses).
        a transient event of the rail
      - The DUTY is cleared, or the request is ignored, and a start preload
        pending or requested in that cycle stands.
+   * - Light-load exit of a rail in regulate
+     - The phase manager requests KEEP in the cycle after the ack. When
+       ``active`` was high in a cycle with the light table applied, or when
+       this is the first exit after a soft start that ended in light load, the
+       start preload of the forced-CCM duty follows 19 cycles later and
+       replaces the KEEP if it is still pending. Any other exit, on current
+       or by the host, keeps the KEEP.
 
 Latency bounds
 ==============

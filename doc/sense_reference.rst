@@ -354,6 +354,9 @@ Ports
    * - ``tbl`` (vgv_table_if.mon)
      - in
      - ``ack`` and ``light``, for the light flag of the applied table
+   * - ``atr`` (vgv_atr_if.sink)
+     - in
+     - ``active`` per rail, for the event flag of the exit preload
    * - ``rail`` (vgv_rail_if.ref_out)
      - out
      - state, ``run``, ``ss_done``, ``ramp_busy``, ``settled``, ``dac``,
@@ -546,12 +549,19 @@ as a DUTY preload (Compensator, Preload). There are four occasions:
   the output fell by about 20 mV when soft start ended at 30 A. While the
   applied phase table still has light load set, this request waits for the
   exit from light load (see below);
-- every exit from light load of a rail in regulate, with Vout the DAC code.
-  The integrator then holds the duty of diode emulation, which is far below
-  the duty of forced CCM. After a load step that ended light load through a
-  transient event, the handback resumed from that duty, the output sagged
-  back after every exit and the engine fired until averaged OCP shut the
-  rail down.
+- an exit from light load of a rail in regulate after a transient event in
+  light load, with Vout the DAC code. The event hands back the integrator at
+  the duty of diode emulation, which is far below the duty of forced CCM.
+  Without this preload the handback after a load step resumed from that duty,
+  the output sagged back after every exit and the engine fired until averaged
+  OCP shut the rail down.
+
+Every other exit from light load (on current, by the host or by a count
+change) gets only the KEEP of the phase manager. The exit on current comes on
+a slow load ramp while one phase in diode emulation holds the output 29 to
+38 mV low. A DUTY frame there clears the PD history, and its on-time of
+duty + b0 e overshot the output by 10 to 15 mV and tripped averaged OCP on
+that phase.
 
 In diode emulation a light load holds the output with far less than
 Vout / Vin, so a start that finds the output at its boot target and took the
@@ -576,13 +586,23 @@ The applied light flag L of a rail is a register, 0 after reset, that takes
 ``tbl.light[r]`` in every cycle with ``tbl.ack[r]`` high. It is the same flag
 that puts the modulator in diode emulation.
 
+The event flag E of a rail is a register, 0 after reset, that takes
+``L and (E or active[r])`` of every cycle, with ``active[r]`` of vgv_atr_if.
+It is cleared while L is clear, and in a cycle with L clear it is set exactly
+when ``active[r]`` was high in at least one cycle with L set since L last rose.
+With ``ATR_EN`` = 0, ``active`` is 0 and E stays clear.
+
 Let c be the cycle in which the request is decided. The entries are decided in
 the last cycle in another state before the state becomes soft start or
 regulate, and the sag in a cycle in which the rail is in soft start and stays
-there. An exit request is decided in every cycle c in which the rail is in
-regulate and stays there in cycle c + 1, with L clear in cycle c and set in
-cycle c - 1. It does not matter what ended light load (a transient event, the
-exit on current or the host). The operands are taken in cycle c:
+there. An exit is a cycle c in which the rail is in regulate and stays there
+in cycle c + 1, with L clear in cycle c and set in cycle c - 1. An exit
+request is decided in an exit c when either
+
+- c is the first exit after a regulate entry with L set, or
+- E is set in cycle c.
+
+Other exits decide nothing. The operands are taken in cycle c:
 
 - M, the measured output register of the rail (``sat(dac - 2 * err)``, 12
   bits at 0.5 mV, the value that pre-bias tracking uses) for a soft-start
@@ -605,9 +625,10 @@ cycle c in soft start, with the state in cycle c + 1 still soft start, in
 which the low flag is set and no request has yet been decided since the
 soft-start entry. It is decided at most once per soft start. A regulate entry
 requests a preload when L is clear in cycle c. With L set it requests none,
-and the exit request follows. An exit request always requests a preload. A
-rail that is not in regulate in both cycle c and cycle c + 1 makes no exit
-request, so a stop or a fault that begins in cycle c + 1 gives none.
+and the exit request follows. An exit request always requests a preload,
+and an exit that decides nothing leaves a request still in division as it
+is. A rail that is not in regulate in both cycle c and cycle c + 1 makes no
+exit request, so a stop or a fault that begins in cycle c + 1 gives none.
 
 The duty, 16 bits at 2^-16 of the period, is
 
@@ -625,9 +646,10 @@ over for s'. A regulate entry with L set counts as such a decision, so it
 cancels a request still in division. A request in a cycle in which ``run`` is
 low has no effect in the compensator.
 
-An exit acked at a wrap in cycle a has c = a + 1, so its request comes in
-cycle a + 20, 19 cycles after the KEEP request of the phase manager for the
-same table (Phase manager, Compensator preload). The DUTY replaces that KEEP
+An exit acked at a wrap in cycle a has c = a + 1. L is still set in cycle a,
+so ``active[r]`` in that cycle counts for E. The request comes in cycle
+a + 20, 19 cycles after the KEEP request of the phase manager for the same
+table (Phase manager, Compensator preload). The DUTY replaces that KEEP
 if it is still pending. The compensator takes it in the first frame after
 the request, frozen or not, so a handback after an event resumes from this
 duty.
@@ -659,9 +681,9 @@ Let c be the cycle in which the regulate preload is decided, which is the
 last cycle in soft start, or the cycle of the first exit request after a
 regulate entry with L set (Start preload). ``hold`` is high from cycle c + 1
 for 4,096 cycles (12.8 us, to c + 4096), unless it ends earlier. Between a
-regulate entry with L set and that exit request ``hold`` is low. Every other
-exit request leaves ``hold`` as it is, because such an exit usually follows
-a load step, which the PD terms alone leave with a large error.
+regulate entry with L set and that exit request ``hold`` is low. An exit
+request after an event leaves ``hold`` as it is, because the load step behind
+the event leaves an error that the PD terms alone do not remove.
 It is low from cycle k + 1 on after the first cycle k >= c + 1 with one of
 
 - a target write, ``cfg.target_valid[r]`` or ``vid.valid[r]`` (register or
