@@ -475,11 +475,9 @@ the falling-ramp pause, a load-line move, a ``vid_taper`` commit in a ramp, a
 stop from a shaped ramp, every shift, and ``ramp_busy``, ``settled`` and power
 good over the added time. Only the larger shifts gave a finding. DR-33 was
 found while the entry was checked, and it does not depend on the changes.
-DR-32 and DR-35 are fixed. DR-33 is fixed for the load steps of its case,
-but its preload trips averaged OCP at an exit on current, which is open. The
-edge checker of the top-level bench does not yet follow the exit preload of
-DR-33, and it still lets a frozen frame take a phase-manager DUTY that the
-compensator now clears (DR-34).
+DR-32, DR-33 and DR-35 are fixed. The edge checker of the top-level bench
+does not yet follow the exit preload of DR-33, and it still lets a frozen
+frame take a phase-manager DUTY that the compensator now clears (DR-34).
 
 .. list-table::
    :header-rows: 1
@@ -543,28 +541,25 @@ compensator now clears (DR-34).
        in 80 us, against none without light load. Because the entry now
        preloads the minimum pulse, this holds from the first period after
        the entry.
-     - Fixed. Every light-load exit of a rail in regulate, by an event, on
-       current or by the host, requests a DUTY preload of the DAC code over
-       Vin from the divider of the start preload, 19 cycles after the KEEP
-       of the phase manager. The first frame after the request takes it,
-       frozen or not, so the handback resumes from that duty (Sense,
-       reference and phase table, Start preload). Every step of the case
-       now gives one insertion, with power good held and the output within
-       6 mV of the DAC code 30 to 50 us after the step. Open: at an exit on
-       current from one phase in diode emulation, with the output 29 to
-       38 mV below the DAC code, the preload frame clears the PD history,
-       so its on-time is duty + b0 e, far above the steady PD term of the
-       range set (b0 100663, b1 -100409). The output overshoots by 10 to
-       15 mV within 2 us and phase 0, which carried the load in diode
-       emulation, trips averaged OCP (``top_phm_light``,
-       ``top_phm_light_load``). Keeping the PD history in that frame
-       removed the trip in a trial build, but it gave two insertions for
-       two of the steps of this case.
-     - ``top_light_step_after``, which still fails on the slew monitor
-       between its cases. ``ref_smoke`` checks every start request
-       against its own model and makes exits in regulate, an exit again
-       within 18 cycles and a stop at the exit. The other light-load tests
-       leave light load only on steps of 40 A ramped over 2 us or more.
+     - Fixed. A light-load exit of a rail in regulate requests a DUTY preload
+       of the DAC code over Vin from the divider of the start preload, 19
+       cycles after the KEEP of the phase manager, when ``active`` was high
+       in at least one cycle since the light table was applied. The first frame after the
+       request takes it, frozen or not, so the handback resumes from that
+       duty (Sense, reference and phase table, Start preload). Every step of
+       the case now gives one insertion, with power good held and the output
+       within 6 mV of the DAC code 30 to 50 us after the step. Any other
+       exit, on current or by the host, keeps the KEEP. At the exit on
+       current one phase in diode emulation holds the output 29 to 38 mV
+       low, and a DUTY frame there cleared the PD history and overshot into
+       averaged OCP on that phase.
+     - ``top_light_step_after`` (exits after an event), which still fails on
+       the slew monitor between its cases, and ``top_phm_light`` and
+       ``top_phm_light_load`` (exits on current). ``ref_smoke`` makes exits
+       in regulate with an event, without one and with ``active`` high only
+       outside light load, an exit again within 18 cycles and a stop at the
+       exit, and the reference checker asserts the request rule in every
+       test.
    * - DR-34
      - low
      - An entry acked in cycle a with ``active`` low, with an event that

@@ -62,13 +62,17 @@ Tests
        and must make none. Two more write a target 200 mV up in that wait, by
        register and by fast-VID, so the late preload must take the DAC code of
        its cycle while the reference ramps, and must start no hold (design
-       review DR-29). Three light-load exits in regulate follow. The first
-       must request the duty of the DAC code 19 cycles after its ack, the
-       second enters and leaves light load again within 18 cycles and must
-       make one request for the second exit, and the third stops the rail in
-       the cycle after the ack and must make none. None may start a hold
-       (DR-33). A register ramp and a fast-VID ramp at ``vid_taper`` 15 and a
-       soft start at ``ss_taper`` 15 must take the updates of a shift of 8
+       review DR-29). Five light-load exits in regulate follow, and in the
+       first three ``active`` is high for 8 cycles while the light table is
+       applied. The first must request the duty of the DAC code 19 cycles
+       after its ack, the second enters and leaves light load again with an
+       event of its own within 18 cycles and must make one request for the
+       second exit, and the third stops the rail in the cycle after the ack
+       and must make none. The fourth has no event, and in the fifth
+       ``active`` is high only up to the entry ack and from the cycle after
+       the exit ack. Neither may request. None may start a hold (DR-33). A
+       register ramp and a fast-VID ramp at ``vid_taper`` 15 and a soft
+       start at ``ss_taper`` 15 must take the updates of a shift of 8
        (DR-35).
    * - ``phm_offsets``
      - both
