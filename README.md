@@ -71,9 +71,10 @@ unless the known issues say otherwise:
   or the error settles. A start near its boot target takes its first preload
   only once a load pulls the output 8 mV below it, and a start that ends with
   light load still applied takes its regulate preload from the DAC code once
-  the phases leave diode emulation. Every later exit from light load in
-  regulate is preloaded from the DAC code as well, so the handback after a
-  load step resumes from the forced-CCM duty (`ref_smoke`, `top_restart_loaded`,
+  the phases leave diode emulation. A later exit from light load in regulate
+  is preloaded from the DAC code as well when a transient event ran in light
+  load, so the handback after a load step resumes from the forced-CCM duty,
+  and an exit on current keeps the present duty (`ref_smoke`, `top_restart_loaded`,
   `top_restart_charged`, `top_prot_random`, `top_findings_near_target`,
   `top_light_restart`, `top_review_target_wait`).
 - Compensator (PID with two extra poles) on one fast path for both rails, bit-exact
@@ -192,7 +193,7 @@ wired into `vgv_top`, but the block is not signed off:
 | Layout unit by unit (`make pnr`) | seven of eleven units run (layout table under Measured results). `vgv_bal`, `vgv_gate`, `vgv_tlm` and `vgv_atr` pass at both corners. `vgv_phm` passes on its second run, on the RTL before this landing's change to the light-load entry. `vgv_dpwm` routed with no DRC and no unrouted net but failed setup on its first run through a path from `safe.safe` to `pwm.mid_on` that the SDC gave no time, and its second run, with the SDC that splits that path and the RTL of this landing, had not finished when this landing was made. `vgv_prot` routed clean but failed WC setup on its first run, which took an SDC that wrongly put `safe.safe_low` on that path as well. `vgv_afe`, `vgv_ref`, `vgv_comp` and `vgv_host` were not run |
 | Full-size synthesis (`make synth`) | run on the RTL of this landing before its last phase-manager change (the DUTY entry preload only while the light request stands): 198,422 cells and +517.2 ps worst setup slack at the WC corner |
 | Gate-level run from X (`make gls`) | passed on the netlist of that synthesis: every control output known in each of 30,958 cycles after reset, and the same pin signature as the RTL run |
-| Design review of the later changes | DR-18 to DR-35 of the design review. DR-32 and DR-35 are fixed, DR-33 is fixed for its load steps but its preload trips averaged OCP at an exit on current, the edge checker still has to follow the exit preload and drop a phase-manager DUTY that an event start clears (DR-34), and the findings that the failing tests below name are open |
+| Design review of the later changes | DR-18 to DR-35 of the design review. DR-32, DR-33 and DR-35 are fixed, the edge checker still has to follow the exit preload and drop a phase-manager DUTY that an event start clears (DR-34), and the findings that the failing tests below name are open |
 
 ## Sign-off
 
@@ -402,22 +403,14 @@ without failing it:
   50 while off), while the monitor already holds the case's slew code of 10.
   The test must remove the load between cases, and `top_light_step_offer`
   must stop the rail between cases.
-- `top_phm_light` and `top_phm_light_load` (default build), which passed
-  before the fix of DR-33: each leaves light load on current while one phase
-  in diode emulation holds the output 29 to 38 mV below the DAC code under a
-  40 A ramp. The exit preload of the reference unit clears the PD history,
-  so its frame sends duty + b0 e, the output overshoots by 10 to 15 mV within
-  2 us and averaged OCP shuts the rail down on phase 0 (at 330.1 and
-  418.2 us). The counts, regulation and slew checks after the restart then
-  fail as well. Keeping the PD history in that frame removed the trip in a
-  trial build, but gave two insertions for two of the steps of
-  `top_light_step_after`, so the rule is open (design review DR-33).
 - `top_review_keep_exit` (default build), which passed before the fix of
-  DR-33: 298 edge-check mismatches from cycle 38472 and one KEEP that no
-  reading took. The edge checker does not yet model the DUTY preload that
-  follows a light-load exit 19 cycles after the KEEP (it expects 160 fine
-  steps where the design sends 1099), so the reference model and the edge
-  checker must take the rule of Start preload.
+  DR-33: 298 edge-check mismatches from cycle 38472 and one more error that
+  the print limit hides (before, one KEEP that no reading took). Each step
+  of the test fires the transient engine in light load, so the reference
+  unit follows its exit with the DUTY preload of Start preload, which the
+  edge checker does not model yet (it expects 160 fine steps where the design
+  sends 1099). The reference model and the edge checker must take the rule
+  of Start preload.
 
 Missed targets:
 
