@@ -30,6 +30,7 @@ package vgv_model_pkg;
 
   localparam int unsigned SLEW_TRACK = 50;  // pre-bias tracking slew code
   localparam int signed PAUSE_ERR = -129;  // falling ramp waits at or below this error
+  localparam int unsigned TAPER_MAX = 8;  // a larger taper shift acts as this one
 
   typedef struct packed {
     rail_state_e state;
@@ -60,9 +61,11 @@ package vgv_model_pkg;
   // between s/16 and s. The shift is applied to each value before the
   // difference, so the low bits of the two do not cancel.
   function automatic wide_t taper_step(ref_t vref, ref_t target, wide_t step, logic [3:0] taper);
+    int unsigned shift;
     wide_t distance;
     wide_t floor_step;
-    distance = wide_t'(target >> taper) - wide_t'(vref >> taper);
+    shift = (taper > TAPER_MAX) ? TAPER_MAX : int'(taper);
+    distance = wide_t'(target >> shift) - wide_t'(vref >> shift);
     if (distance < 0) distance = -distance;
     floor_step = step >>> 4;
     if (distance >= step) return step;
