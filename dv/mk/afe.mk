@@ -13,3 +13,9 @@ afe_smoke.builds := default
 TESTS += ref_smoke
 ref_smoke.top := tb_ref_smoke
 ref_smoke.f := dv/unit/ref/tb_ref_smoke.f
+
+# SHAPED RAMPS AT EVERY TAPER SHIFT
+TESTS += ref_vid_taper
+ref_vid_taper.top := tb_ref_smoke
+ref_vid_taper.f := dv/unit/ref/tb_ref_smoke.f
+ref_vid_taper.args := +vid_taper

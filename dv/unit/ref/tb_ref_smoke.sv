@@ -528,6 +528,7 @@ module tb_ref_smoke
     ramp_to(0, 1800, 0, 0, REF_CFG_RESET.slew);
     ramp_to(0, 1700, 1, 1, SLEW_MAX);
     ramp_to(0, 1750, 1, 0, REF_CFG_RESET.slew);
+    if ($test$plusargs("vid_taper")) taper_cases();
 
     // SAME-CYCLE WRITES: fast-VID wins
     cfg.target_valid[0] = 1'b1;
@@ -838,6 +839,176 @@ module tb_ref_smoke
       $fatal(1);
     end
   end
+
+  // ---------------------------------------------------------------------
+  // SHAPED RAMPS AT EVERY SHIFT (+vid_taper)
+  // ---------------------------------------------------------------------
+  localparam int VID_TAPERS[6] = '{0, 1, 6, 8, 9, 15};
+  localparam int SS_TAPERS[3] = '{0, 8, 15};
+
+  int taper_ramps = 0;  // timed ramps and soft starts of this mode
+  int taper_updates = 0;
+
+  // Updates from a reference to a target under the model's shaped step
+  function automatic int shaped_updates(input ref_t from, input dac_t target, input int slew_code,
+                                        input logic [3:0] shift);
+    ref_t walk;
+    ref_t goal;
+    wide_t size;
+    int count = 0;
+    walk = from;
+    goal = {target, REF_FRAC_W'(0)};
+    size = ramp_step_size(slew_code);
+    while (walk != goal) begin
+      walk = ramp_toward(walk, goal, taper_step(walk, goal, size, shift));
+      count++;
+    end
+    return count;
+  endfunction
+
+  task automatic write_target(input int r, input dac_t target, input bit use_vid, input bit fast);
+    if (use_vid) begin
+      vid.valid[r]  = 1'b1;
+      vid.target[r] = target;
+      vid.fast[r]   = fast;
+    end else begin
+      cfg.target_valid[r] = 1'b1;
+      cfg.target[r] = target;
+    end
+    step(1);
+    vid.valid[r] = 1'b0;
+    vid.fast[r] = 1'b0;
+    cfg.target_valid[r] = 1'b0;
+  endtask
+
+  // Count updates from the cycle after a write to the settled strobe of rail 0. The write edge
+  // may itself be an update toward the old target, so the walk starts from the reference after it.
+  task automatic timed_ramp(input string label, input dac_t target, input int slew_code,
+                            input logic [3:0] shift);
+    int expected;
+    int updates = 0;
+    int waited = 0;
+    expected = shaped_updates(u_ref.vref_q[0], target, slew_code, shift);
+    while (!rail.settled[0]) begin
+      if (!rail.ramp_busy[0]) fail($sformatf("%s: ramp_busy low before the target", label));
+      step(1);
+      if (model_divider == 0) updates++;
+      if (++waited > 200_000) break;
+    end
+    if (updates != expected || rail.vref[0] != target || model_divider != 0 || rail.ramp_busy[0])
+      fail($sformatf(
+           "%s: settled at %0d after %0d updates, model %0d", label, rail.vref[0], updates, expected
+           ));
+    step(1);
+    if (rail.settled[0]) fail($sformatf("%s: settled longer than one cycle", label));
+    $display("%s: %0d updates, model %0d", label, updates, expected);
+    taper_ramps++;
+    taper_updates += updates;
+  endtask
+
+  // Rising and falling ramps by register and fast-VID, and a register ramp that a fast-VID write
+  // reverses once the shaped step has taken over. Rail 0 starts and ends settled at 1750.
+  task automatic regulate_tapers(input logic [3:0] shift);
+    string label;
+    int errors_before;
+    ref_t goal;
+    wide_t size;
+    int shaped;
+    bit tapered;
+    errors_before = errors;
+    label = $sformatf("vid_taper %0d", shift);
+    cfg.refc[0].vid_taper = shift;
+    step(2);
+
+    write_target(0, 12'd1850, 0, 0);
+    timed_ramp({label, ", register up"}, 12'd1850, cfg.refc[0].slew, shift);
+    write_target(0, 12'd1700, 1, 1);
+    timed_ramp({label, ", fast-VID down"}, 12'd1700, SLEW_MAX, shift);
+    write_target(0, 12'd1800, 1, 0);
+    timed_ramp({label, ", fast-VID up at slew"}, 12'd1800, cfg.refc[0].slew, shift);
+    write_target(0, 12'd1750, 0, 0);
+    timed_ramp({label, ", register down"}, 12'd1750, cfg.refc[0].slew, shift);
+
+    // Reversal four updates into the taper, or half way with no taper
+    write_target(0, 12'd1950, 0, 0);
+    goal   = {12'd1950, REF_FRAC_W'(0)};
+    size   = ramp_step_size(cfg.refc[0].slew);
+    shaped = 0;
+    while (shaped < 4 && u_ref.vref_q[0] < goal) begin
+      step(1);
+      tapered = (shift == 0) ? u_ref.vref_q[0] > {12'd1850, REF_FRAC_W'(0)} :
+          taper_step(u_ref.vref_q[0], goal, size, shift) < size;
+      if (model_divider == 0 && tapered) shaped++;
+    end
+    write_target(0, 12'd1750, 1, 1);
+    timed_ramp({label, ", reversed by fast-VID"}, 12'd1750, SLEW_MAX, shift);
+
+    $display("%s: %0d errors", label, errors - errors_before);
+  endtask
+
+  // Restart from a fault with the output held at 1750 and the boot target 100 codes above it
+  task automatic soft_start_taper(input logic [3:0] shift);
+    string label;
+    int errors_before;
+    int expected;
+    int updates = 0;
+    errors_before = errors;
+    label = $sformatf("ss_taper %0d", shift);
+    cfg.refc[0].ss_taper = shift;
+    cfg.refc[0].ss_slew = 6'd20;
+    cfg.refc[0].boot_target = 12'd1850;
+    safe.shutdown[0] = 1'b1;
+    step(200);
+    safe.shutdown[0] = 1'b0;
+    wait_state(0, RAIL_SOFTSTART, 10);
+
+    expected = shaped_updates(u_ref.vref_q[0], cfg.refc[0].boot_target, cfg.refc[0].ss_slew, shift);
+    while (rail.state[0] == RAIL_SOFTSTART && updates < 100_000) begin
+      if (!rail.ramp_busy[0]) fail($sformatf("%s: ramp_busy low in soft start", label));
+      step(1);
+      if (model_divider == 0) updates++;
+    end
+    if (rail.state[0] != RAIL_REGULATE || !rail.settled[0] || updates != expected ||
+        rail.vref[0] != cfg.refc[0].boot_target)
+      fail($sformatf(
+           "%s: soft start ended in %s at %0d after %0d updates, model %0d",
+           label,
+           rail.state[0].name(),
+           rail.vref[0],
+           updates,
+           expected
+           ));
+    $display("%s, soft start: %0d updates, model %0d", label, updates, expected);
+    taper_ramps++;
+    taper_updates += updates;
+
+    cfg.refc[0].ss_taper = REF_CFG_RESET.ss_taper;
+    cfg.refc[0].ss_slew = REF_CFG_RESET.ss_slew;
+    cfg.refc[0].boot_target = REF_CFG_RESET.boot_target;
+    step(2);
+    write_target(0, 12'd1750, 0, 0);
+    timed_ramp({label, ", back to 1750"}, 12'd1750, cfg.refc[0].slew, cfg.refc[0].vid_taper);
+    $display("%s: %0d errors", label, errors - errors_before);
+  endtask
+
+  // Shifts above 8 run last, because a model mismatch there leaves the model off the reference
+  // for the rest of the test. Soft starts run with a regulate shift of 6, so that the state of
+  // the update must select the shift.
+  task automatic taper_cases();
+    longint begin_cycle;
+    begin_cycle = cycle;
+    for (int k = 0; k < 6; k++) if (VID_TAPERS[k] <= TAPER_MAX) regulate_tapers(4'(VID_TAPERS[k]));
+    cfg.refc[0].vid_taper = 4'd6;
+    for (int k = 0; k < 3; k++) if (SS_TAPERS[k] <= TAPER_MAX) soft_start_taper(4'(SS_TAPERS[k]));
+    for (int k = 0; k < 6; k++) if (VID_TAPERS[k] > TAPER_MAX) regulate_tapers(4'(VID_TAPERS[k]));
+    cfg.refc[0].vid_taper = 4'd6;
+    for (int k = 0; k < 3; k++) if (SS_TAPERS[k] > TAPER_MAX) soft_start_taper(4'(SS_TAPERS[k]));
+    cfg.refc[0].vid_taper = REF_CFG_RESET.vid_taper;
+    step(2);
+    $display("taper cases: %0d ramps, %0d updates timed, %0d cycles", taper_ramps, taper_updates,
+             cycle - begin_cycle);
+    if (taper_ramps != 5 * 6 + 2 * 3) fail("a taper case was not reached");
+  endtask
 
   // A table applied at a wrap, with or without light load
   task automatic apply_light(input int r, input bit light);
