@@ -946,23 +946,12 @@ module tb_ref_smoke
     $display("%s: %0d errors", label, errors - errors_before);
   endtask
 
-  // Restart from a fault with the output held at 1750 and the boot target 100 codes above it
-  task automatic soft_start_taper(input logic [3:0] shift);
-    string label;
-    int errors_before;
+  // Count updates from the first cycle of a soft start to regulate on rail 0
+  task automatic timed_soft_start(input string label);
     int expected;
     int updates = 0;
-    errors_before = errors;
-    label = $sformatf("ss_taper %0d", shift);
-    cfg.refc[0].ss_taper = shift;
-    cfg.refc[0].ss_slew = 6'd20;
-    cfg.refc[0].boot_target = 12'd1850;
-    safe.shutdown[0] = 1'b1;
-    step(200);
-    safe.shutdown[0] = 1'b0;
-    wait_state(0, RAIL_SOFTSTART, 10);
-
-    expected = shaped_updates(u_ref.vref_q[0], cfg.refc[0].boot_target, cfg.refc[0].ss_slew, shift);
+    expected = shaped_updates(u_ref.vref_q[0], cfg.refc[0].boot_target, cfg.refc[0].ss_slew,
+                              cfg.refc[0].ss_taper);
     while (rail.state[0] == RAIL_SOFTSTART && updates < 100_000) begin
       if (!rail.ramp_busy[0]) fail($sformatf("%s: ramp_busy low in soft start", label));
       step(1);
@@ -981,6 +970,22 @@ module tb_ref_smoke
     $display("%s, soft start: %0d updates, model %0d", label, updates, expected);
     taper_ramps++;
     taper_updates += updates;
+  endtask
+
+  // Restart from a fault with the output held at 1750 and the boot target 100 codes above it
+  task automatic soft_start_taper(input logic [3:0] shift);
+    string label;
+    int errors_before;
+    errors_before = errors;
+    label = $sformatf("ss_taper %0d", shift);
+    cfg.refc[0].ss_taper = shift;
+    cfg.refc[0].ss_slew = 6'd20;
+    cfg.refc[0].boot_target = 12'd1850;
+    safe.shutdown[0] = 1'b1;
+    step(200);
+    safe.shutdown[0] = 1'b0;
+    wait_state(0, RAIL_SOFTSTART, 10);
+    timed_soft_start(label);
 
     cfg.refc[0].ss_taper = REF_CFG_RESET.ss_taper;
     cfg.refc[0].ss_slew = REF_CFG_RESET.ss_slew;
@@ -989,6 +994,56 @@ module tb_ref_smoke
     write_target(0, 12'd1750, 0, 0);
     timed_ramp({label, ", back to 1750"}, 12'd1750, cfg.refc[0].slew, cfg.refc[0].vid_taper);
     $display("%s: %0d errors", label, errors - errors_before);
+  endtask
+
+  // Shift writes next to an update, then a stop and a restart with the regulate shift set
+  task automatic taper_timing();
+    int errors_before;
+    int expected;
+    int updates = 0;
+    errors_before = errors;
+
+    // SHIFT WRITES AROUND AN UPDATE
+    // The shift of an update is the one of the cycle before it, so a write in the update cycle
+    // is used one update later than a write a cycle earlier. The model checks every cycle.
+    cfg.refc[0].vid_taper = 4'd6;
+    write_target(0, 12'd1950, 0, 0);
+    step(8 * 150);
+    while (model_divider != SAMPLE_DIV - 1) step(1);
+    cfg.refc[0].vid_taper = 4'd8;
+    step(8 * 20);
+    while (model_divider != SAMPLE_DIV - 2) step(1);
+    cfg.refc[0].vid_taper = 4'd1;
+    wait_settled(0);
+    if (rail.vref[0] != 12'd1950) fail($sformatf("shift writes: settled at %0d", rail.vref[0]));
+
+    // STOP AT THE PLAIN STEP
+    cfg.refc[0].vid_taper = 4'd8;
+    cfg.refc[0].ss_slew = 6'd50;
+    cfg.rail_enable[0] = 1'b0;
+    step(1);
+    if (rail.state[0] != RAIL_STOP) fail("disable did not start a stop");
+    expected = shaped_updates(u_ref.vref_q[0], '0, cfg.refc[0].ss_slew, 4'd0);
+    while (rail.state[0] == RAIL_STOP && updates < 100_000) begin
+      step(1);
+      if (model_divider == 0) updates++;
+    end
+    if (rail.state[0] != RAIL_OFF || u_ref.vref_q[0] != '0 || updates != expected)
+      fail($sformatf("stop with vid_taper 8 took %0d updates, model %0d", updates, expected));
+    $display("stop with vid_taper 8: %0d updates, model %0d", updates, expected);
+    taper_ramps++;
+    taper_updates += updates;
+
+    // SOFT START FROM A LOW OUTPUT
+    step(200);
+    cfg.rail_enable[0] = 1'b1;
+    wait_state(0, RAIL_SOFTSTART, 10);
+    timed_soft_start("ss_taper 8 after a stop");
+    cfg.refc[0].ss_slew = REF_CFG_RESET.ss_slew;
+    step(2);
+    write_target(0, 12'd1750, 0, 0);
+    timed_ramp("vid_taper 8, back to 1750", 12'd1750, cfg.refc[0].slew, 4'd8);
+    $display("shift timing and stop: %0d errors", errors - errors_before);
   endtask
 
   // Shifts above 8 run last, because a model mismatch there leaves the model off the reference
@@ -1000,6 +1055,7 @@ module tb_ref_smoke
     for (int k = 0; k < 6; k++) if (VID_TAPERS[k] <= TAPER_MAX) regulate_tapers(4'(VID_TAPERS[k]));
     cfg.refc[0].vid_taper = 4'd6;
     for (int k = 0; k < 3; k++) if (SS_TAPERS[k] <= TAPER_MAX) soft_start_taper(4'(SS_TAPERS[k]));
+    taper_timing();
     for (int k = 0; k < 6; k++) if (VID_TAPERS[k] > TAPER_MAX) regulate_tapers(4'(VID_TAPERS[k]));
     cfg.refc[0].vid_taper = 4'd6;
     for (int k = 0; k < 3; k++) if (SS_TAPERS[k] > TAPER_MAX) soft_start_taper(4'(SS_TAPERS[k]));
@@ -1007,7 +1063,7 @@ module tb_ref_smoke
     step(2);
     $display("taper cases: %0d ramps, %0d updates timed, %0d cycles", taper_ramps, taper_updates,
              cycle - begin_cycle);
-    if (taper_ramps != 5 * 6 + 2 * 3) fail("a taper case was not reached");
+    if (taper_ramps != 5 * 6 + 2 * 3 + 3) fail("a taper case was not reached");
   endtask
 
   // A table applied at a wrap, with or without light load
