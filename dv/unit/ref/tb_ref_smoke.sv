@@ -193,7 +193,7 @@ module tb_ref_smoke
         last_state[r] = RAIL_OFF;
         write_vid[r] = 1'b0;
         write_reg[r] = 1'b0;
-        model_cfg[r] = taper_limited(cfg.refc[r]);
+        model_cfg[r] = cfg.refc[r];
         model_measured_before[r] = '0;
         target_before[r] = '0;
         boot_before[r] = '0;
@@ -359,7 +359,7 @@ module tb_ref_smoke
       target_before[r] = model_target[r];
       boot_before[r] = cfg.refc[r].boot_target;
       model_vref[r] = next;
-      model_cfg[r] = taper_limited(cfg.refc[r]);
+      model_cfg[r] = cfg.refc[r];
 
       // Writes of this cycle take effect at the next edge
       last_state[r] = rail.state[r];
@@ -558,6 +558,7 @@ module tb_ref_smoke
     ramp_to(0, 1800, 0, 0, REF_CFG_RESET.slew);
     ramp_to(0, 1700, 1, 1, SLEW_MAX);
     ramp_to(0, 1750, 1, 0, REF_CFG_RESET.slew);
+    if ($test$plusargs("vid_taper")) taper_cases();
 
     // SAME-CYCLE WRITES: fast-VID wins
     cfg.target_valid[0] = 1'b1;
@@ -824,17 +825,11 @@ module tb_ref_smoke
     safe.shutdown[0] = 1'b0;
     wait_state(0, RAIL_SOFTSTART, 10);
     begin
-      longint step_size;
-      ref_t goal;
       ref_t last;
       int moves = 0;
       int expected;
-      step_size = longint'(REF_CFG_RESET.ss_slew) * SLEW_UNIT;
-      goal = {12'd1800, REF_FRAC_W'(0)};
       last = u_ref.vref_q[0];
-      expected = shaped_updates(last, goal, step_size, 4'd8);
-      if (expected == shaped_updates(last, goal, step_size, 4'd15))
-        fail("taper case: shifts 8 and 15 give the same soft start");
+      expected = shaped_updates(last, 12'd1800, int'(REF_CFG_RESET.ss_slew), 4'd8);
       while (rail.state[0] == RAIL_SOFTSTART) begin
         step(1);
         if (u_ref.vref_q[0] != last) moves++;
@@ -972,24 +967,6 @@ module tb_ref_smoke
     end
   end
 
-  // Taper shifts above 8 act as 8
-  function automatic ref_cfg_t taper_limited(input ref_cfg_t c);
-    if (c.ss_taper > 4'd8) c.ss_taper = 4'd8;
-    if (c.vid_taper > 4'd8) c.vid_taper = 4'd8;
-    return c;
-  endfunction
-
-  // Updates of a ramp from vref to goal at the given step and shift
-  function automatic int shaped_updates(input ref_t vref, input ref_t goal, input longint step_size,
-                                        input logic [3:0] shift);
-    int updates = 0;
-    while (vref != goal) begin
-      vref = ramp_toward(vref, goal, taper_step(vref, goal, step_size, shift));
-      updates++;
-    end
-    return updates;
-  endfunction
-
   // Cycles from now until the next start request of rail r, -1 if none comes within the limit
   task automatic start_offset(input int r, input int limit, output int offset, output int seen);
     offset = -1;
@@ -1002,6 +979,232 @@ module tb_ref_smoke
       if (rail.hold[r]) fail("light exit: hold after an exit from light load");
       step(1);
     end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // SHAPED RAMPS AT EVERY SHIFT (+vid_taper)
+  // ---------------------------------------------------------------------
+  localparam int VID_TAPERS[6] = '{0, 1, 6, 8, 9, 15};
+  localparam int SS_TAPERS[3] = '{0, 8, 15};
+
+  int taper_ramps = 0;  // timed ramps and soft starts of this mode
+  int taper_updates = 0;
+
+  // Updates from a reference to a target under the model's shaped step
+  function automatic int shaped_updates(input ref_t from, input dac_t target, input int slew_code,
+                                        input logic [3:0] shift);
+    ref_t walk;
+    ref_t goal;
+    wide_t size;
+    int count = 0;
+    walk = from;
+    goal = {target, REF_FRAC_W'(0)};
+    size = ramp_step_size(slew_code);
+    while (walk != goal) begin
+      walk = ramp_toward(walk, goal, taper_step(walk, goal, size, shift));
+      count++;
+    end
+    return count;
+  endfunction
+
+  task automatic write_target(input int r, input dac_t target, input bit use_vid, input bit fast);
+    if (use_vid) begin
+      vid.valid[r]  = 1'b1;
+      vid.target[r] = target;
+      vid.fast[r]   = fast;
+    end else begin
+      cfg.target_valid[r] = 1'b1;
+      cfg.target[r] = target;
+    end
+    step(1);
+    vid.valid[r] = 1'b0;
+    vid.fast[r] = 1'b0;
+    cfg.target_valid[r] = 1'b0;
+  endtask
+
+  // Count updates from the cycle after a write to the settled strobe of rail 0. The write edge
+  // may itself be an update toward the old target, so the walk starts from the reference after it.
+  task automatic timed_ramp(input string label, input dac_t target, input int slew_code,
+                            input logic [3:0] shift);
+    int expected;
+    int updates = 0;
+    int waited = 0;
+    expected = shaped_updates(u_ref.vref_q[0], target, slew_code, shift);
+    while (!rail.settled[0]) begin
+      if (!rail.ramp_busy[0]) fail($sformatf("%s: ramp_busy low before the target", label));
+      step(1);
+      if (model_divider == 0) updates++;
+      if (++waited > 200_000) break;
+    end
+    if (updates != expected || rail.vref[0] != target || model_divider != 0 || rail.ramp_busy[0])
+      fail($sformatf(
+           "%s: settled at %0d after %0d updates, model %0d", label, rail.vref[0], updates, expected
+           ));
+    step(1);
+    if (rail.settled[0]) fail($sformatf("%s: settled longer than one cycle", label));
+    $display("%s: %0d updates, model %0d", label, updates, expected);
+    taper_ramps++;
+    taper_updates += updates;
+  endtask
+
+  // Rising and falling ramps by register and fast-VID, and a register ramp that a fast-VID write
+  // reverses once the shaped step has taken over. Rail 0 starts and ends settled at 1750.
+  task automatic regulate_tapers(input logic [3:0] shift);
+    string label;
+    int errors_before;
+    ref_t goal;
+    wide_t size;
+    int shaped;
+    bit tapered;
+    errors_before = errors;
+    label = $sformatf("vid_taper %0d", shift);
+    cfg.refc[0].vid_taper = shift;
+    step(2);
+
+    write_target(0, 12'd1850, 0, 0);
+    timed_ramp({label, ", register up"}, 12'd1850, cfg.refc[0].slew, shift);
+    write_target(0, 12'd1700, 1, 1);
+    timed_ramp({label, ", fast-VID down"}, 12'd1700, SLEW_MAX, shift);
+    write_target(0, 12'd1800, 1, 0);
+    timed_ramp({label, ", fast-VID up at slew"}, 12'd1800, cfg.refc[0].slew, shift);
+    write_target(0, 12'd1750, 0, 0);
+    timed_ramp({label, ", register down"}, 12'd1750, cfg.refc[0].slew, shift);
+
+    // Reversal four updates into the taper, or half way with no taper
+    write_target(0, 12'd1950, 0, 0);
+    goal   = {12'd1950, REF_FRAC_W'(0)};
+    size   = ramp_step_size(cfg.refc[0].slew);
+    shaped = 0;
+    while (shaped < 4 && u_ref.vref_q[0] < goal) begin
+      step(1);
+      tapered = (shift == 0) ? u_ref.vref_q[0] > {12'd1850, REF_FRAC_W'(0)} :
+          taper_step(u_ref.vref_q[0], goal, size, shift) < size;
+      if (model_divider == 0 && tapered) shaped++;
+    end
+    write_target(0, 12'd1750, 1, 1);
+    timed_ramp({label, ", reversed by fast-VID"}, 12'd1750, SLEW_MAX, shift);
+
+    $display("%s: %0d errors", label, errors - errors_before);
+  endtask
+
+  // Count updates from the first cycle of a soft start to regulate on rail 0
+  task automatic timed_soft_start(input string label);
+    int expected;
+    int updates = 0;
+    expected = shaped_updates(u_ref.vref_q[0], cfg.refc[0].boot_target, cfg.refc[0].ss_slew,
+                              cfg.refc[0].ss_taper);
+    while (rail.state[0] == RAIL_SOFTSTART && updates < 100_000) begin
+      if (!rail.ramp_busy[0]) fail($sformatf("%s: ramp_busy low in soft start", label));
+      step(1);
+      if (model_divider == 0) updates++;
+    end
+    if (rail.state[0] != RAIL_REGULATE || !rail.settled[0] || updates != expected ||
+        rail.vref[0] != cfg.refc[0].boot_target)
+      fail($sformatf(
+           "%s: soft start ended in %s at %0d after %0d updates, model %0d",
+           label,
+           rail.state[0].name(),
+           rail.vref[0],
+           updates,
+           expected
+           ));
+    $display("%s, soft start: %0d updates, model %0d", label, updates, expected);
+    taper_ramps++;
+    taper_updates += updates;
+  endtask
+
+  // Restart from a fault with the output held at 1750 and the boot target 100 codes above it
+  task automatic soft_start_taper(input logic [3:0] shift);
+    string label;
+    int errors_before;
+    errors_before = errors;
+    label = $sformatf("ss_taper %0d", shift);
+    cfg.refc[0].ss_taper = shift;
+    cfg.refc[0].ss_slew = 6'd20;
+    cfg.refc[0].boot_target = 12'd1850;
+    safe.shutdown[0] = 1'b1;
+    step(200);
+    safe.shutdown[0] = 1'b0;
+    wait_state(0, RAIL_SOFTSTART, 10);
+    timed_soft_start(label);
+
+    cfg.refc[0].ss_taper = REF_CFG_RESET.ss_taper;
+    cfg.refc[0].ss_slew = REF_CFG_RESET.ss_slew;
+    cfg.refc[0].boot_target = REF_CFG_RESET.boot_target;
+    step(2);
+    write_target(0, 12'd1750, 0, 0);
+    timed_ramp({label, ", back to 1750"}, 12'd1750, cfg.refc[0].slew, cfg.refc[0].vid_taper);
+    $display("%s: %0d errors", label, errors - errors_before);
+  endtask
+
+  // Shift writes next to an update, then a stop and a restart with the regulate shift set
+  task automatic taper_timing();
+    int errors_before;
+    int expected;
+    int updates = 0;
+    errors_before = errors;
+
+    // SHIFT WRITES AROUND AN UPDATE
+    // The shift of an update is the one of the cycle before it, so a write in the update cycle
+    // is used one update later than a write a cycle earlier. The model checks every cycle.
+    cfg.refc[0].vid_taper = 4'd6;
+    write_target(0, 12'd1950, 0, 0);
+    step(8 * 150);
+    while (model_divider != SAMPLE_DIV - 1) step(1);
+    cfg.refc[0].vid_taper = 4'd8;
+    step(8 * 20);
+    while (model_divider != SAMPLE_DIV - 2) step(1);
+    cfg.refc[0].vid_taper = 4'd1;
+    wait_settled(0);
+    if (rail.vref[0] != 12'd1950) fail($sformatf("shift writes: settled at %0d", rail.vref[0]));
+
+    // STOP AT THE PLAIN STEP
+    cfg.refc[0].vid_taper = 4'd8;
+    cfg.refc[0].ss_slew = 6'd50;
+    cfg.rail_enable[0] = 1'b0;
+    step(1);
+    if (rail.state[0] != RAIL_STOP) fail("disable did not start a stop");
+    expected = shaped_updates(u_ref.vref_q[0], '0, cfg.refc[0].ss_slew, 4'd0);
+    while (rail.state[0] == RAIL_STOP && updates < 100_000) begin
+      step(1);
+      if (model_divider == 0) updates++;
+    end
+    if (rail.state[0] != RAIL_OFF || u_ref.vref_q[0] != '0 || updates != expected)
+      fail($sformatf("stop with vid_taper 8 took %0d updates, model %0d", updates, expected));
+    $display("stop with vid_taper 8: %0d updates, model %0d", updates, expected);
+    taper_ramps++;
+    taper_updates += updates;
+
+    // SOFT START FROM A LOW OUTPUT
+    step(200);
+    cfg.rail_enable[0] = 1'b1;
+    wait_state(0, RAIL_SOFTSTART, 10);
+    timed_soft_start("ss_taper 8 after a stop");
+    cfg.refc[0].ss_slew = REF_CFG_RESET.ss_slew;
+    step(2);
+    write_target(0, 12'd1750, 0, 0);
+    timed_ramp("vid_taper 8, back to 1750", 12'd1750, cfg.refc[0].slew, 4'd8);
+    $display("shift timing and stop: %0d errors", errors - errors_before);
+  endtask
+
+  // Shifts above 8 run last, because a model mismatch there leaves the model off the reference
+  // for the rest of the test. Soft starts run with a regulate shift of 6, so that the state of
+  // the update must select the shift.
+  task automatic taper_cases();
+    longint begin_cycle;
+    begin_cycle = cycle;
+    for (int k = 0; k < 6; k++) if (VID_TAPERS[k] <= TAPER_MAX) regulate_tapers(4'(VID_TAPERS[k]));
+    cfg.refc[0].vid_taper = 4'd6;
+    for (int k = 0; k < 3; k++) if (SS_TAPERS[k] <= TAPER_MAX) soft_start_taper(4'(SS_TAPERS[k]));
+    taper_timing();
+    for (int k = 0; k < 6; k++) if (VID_TAPERS[k] > TAPER_MAX) regulate_tapers(4'(VID_TAPERS[k]));
+    cfg.refc[0].vid_taper = 4'd6;
+    for (int k = 0; k < 3; k++) if (SS_TAPERS[k] > TAPER_MAX) soft_start_taper(4'(SS_TAPERS[k]));
+    cfg.refc[0].vid_taper = REF_CFG_RESET.vid_taper;
+    step(2);
+    $display("taper cases: %0d ramps, %0d updates timed, %0d cycles", taper_ramps, taper_updates,
+             cycle - begin_cycle);
+    if (taper_ramps != 5 * 6 + 2 * 3 + 3) fail("a taper case was not reached");
   endtask
 
   // A table applied at a wrap, with or without light load
