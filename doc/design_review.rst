@@ -596,3 +596,40 @@ frame take a phase-manager DUTY that the compensator now clears (DR-34).
      - ``ref_smoke`` runs a register ramp, a fast-VID ramp and a soft start
        at a shift of 15 and expects the updates of a shift of 8. The
        reference checker asserts the limit in every cycle of every test.
+
+Review of the paths between units in layout
+-------------------------------------------
+
+The first layout of the modulator alone failed setup on a path that no unit
+test or full-size synthesis shows, because the full block has no port delays
+between units. We listed every interface signal that its sender forms in logic
+and checked that no such signal is used in logic by a unit that passes it on
+in the same cycle. Only ``pwm.mid_on`` did so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 32 30 24
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-36
+     - medium
+     - ``vgv_dpwm`` laid out alone with the SDC of the project. The modulator
+       formed ``pwm.mid_on`` from ``safe.safe`` in the same cycle, and
+       ``safe.safe`` is formed in logic in protection, so one path ran through
+       logic in protection, modulator and front end. With half of the cycle
+       on each side of an interface signal formed in logic, the modulator had
+       no time for it and failed setup by 333 ps at WC. A 40/20/40 split of
+       the cycle then left protection 5 ps short at WC.
+     - Fixed. The modulator forms ``mid_on`` without ``safe``, and the front
+       end, which sees ``safe`` and ``cut`` itself, ignores a trigger under
+       ``safe`` without ``cut`` and does not count it as a drop (Modulator,
+       Sense, reference and phase table). The SDC gives every signal formed
+       in logic half of the cycle on each side again.
+     - ``make pnr-dpwm``, ``make pnr-prot`` and ``make pnr-afe``, the
+       modulator and front-end properties of ``make formal`` with the
+       deliberate fault F35, ``dpwm_unit`` (safe without cut in the cycle of
+       a due trigger) and ``afe_smoke``.
