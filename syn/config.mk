@@ -52,3 +52,8 @@ endif
 ifeq ($(VGV_UNIT),vgv_afe)
 export CORE_UTILIZATION    = 35
 endif
+
+# The reference unit has 2,820 pins, which need a die perimeter of about 271 um.
+ifeq ($(VGV_UNIT),vgv_ref)
+export CORE_UTILIZATION    = 30
+endif
