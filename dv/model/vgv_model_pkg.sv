@@ -156,6 +156,13 @@ package vgv_model_pkg;
     return int'(measured) + START_MARGIN < int'(boot_target);
   endfunction
 
+  // Late regulate request: the applied light flag clears in a cycle in which the rail is in
+  // regulate and stays there, which covers every light-load exit in regulate
+  function automatic bit late_request(rail_state_e state, rail_state_e state_next, bit light,
+                                      bit light_before);
+    return state == RAIL_REGULATE && state_next == RAIL_REGULATE && !light && light_before;
+  endfunction
+
   // Output that the regulate preload is formed for: the target after the load line
   function automatic dac_t regulate_level(dac_t target, wide_t droop);
     return dac_t'(clamp_range(wide_t'(target) - droop, 0, (1 << DAC_W) - 1));
@@ -403,6 +410,13 @@ package vgv_model_pkg;
     if (atr_active) return (preload_pending && use_duty) ? FRAME_FROZEN_DUTY : FRAME_FROZEN;
     if (preload_pending) return use_duty ? FRAME_DUTY : FRAME_KEEP;
     return FRAME_NORMAL;
+  endfunction
+
+  // First frame that starts at or after a DUTY request of the phase manager. The request needs
+  // active low in the cycle before it, so an event that freezes this frame began in the request
+  // cycle or later, and that start clears the request. Only a running frame takes it.
+  function automatic frame_mode_e phm_duty_mode(logic frozen);
+    return frozen ? FRAME_FROZEN : FRAME_DUTY;
   endfunction
 
   // ---------------------------------------------------------------------
