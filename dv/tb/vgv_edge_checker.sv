@@ -173,8 +173,8 @@ module vgv_edge_checker
 
   // A phase-count or mode change preloads the compensator (KEEP, or DUTY at a
   // light-load entry) at a frame the tables decide, so every sample until
-  // preload_done may be the one. A frozen frame takes a DUTY as it takes a
-  // start preload.
+  // preload_done may be the one. A frozen frame takes neither, because the
+  // start of the event clears a DUTY of the phase manager.
   function automatic void expect_preload(int rail, bit use_duty = 1'b0, duty_t duty = '0);
     preload_open[rail]  = 1'b1;
     preload_duty[rail]  = use_duty;
@@ -211,8 +211,9 @@ module vgv_edge_checker
   // which the output is that low, and every entry into regulate from soft start
   // (for the target less the droop) request a DUTY preload 18 cycles later; a
   // later entry within those cycles cancels the request. A regulate entry while
-  // the applied table has light load set makes its request at the first cycle in
-  // regulate with the flag clear instead. The first frame from
+  // the applied table has light load set makes no request. Every cycle in
+  // regulate in which the applied flag clears makes one instead, so a light-load
+  // exit asks for the duty of forced CCM. The first frame from
   // the request cycle on takes it, a frozen one as well. The frame of a port
   // sample starts a cycle after the port, and a request while run is low is
   // lost. The integrator hold after soft start comes from the reference unit,
@@ -224,7 +225,7 @@ module vgv_edge_checker
   bit     start_asked  [NUM_RAILS] = '{default: 1'b0};  // the soft start has made its request
   bit     light_applied[NUM_RAILS] = '{default: 1'b0};
   bit     light_seen   [NUM_RAILS] = '{default: 1'b0};  // applied flag of the cycle before
-  bit     regulate_late[NUM_RAILS] = '{default: 1'b0};  // regulate request waits for CCM
+  bit     light_before [NUM_RAILS] = '{default: 1'b0};  // and of the cycle before that
   rail_state_e state_seen[NUM_RAILS] = '{default: RAIL_OFF};
   dac_t   boot_seen    [NUM_RAILS] = '{default: '0};
   wide_t  droop_seen   [NUM_RAILS] = '{default: 0};
@@ -308,19 +309,20 @@ module vgv_edge_checker
     foreach (grown[k]) begin
       automatic candidate_t c = grown[k];
       if (c.running) begin
-        options.push_back(frozen_frame ? freeze(rail, c, raw, taken, start_value[rail]) :
-                              advance(rail, c, raw, mode, settle_frame, start_value[rail]));
+        automatic candidate_t next = frozen_frame ? freeze(rail, c, raw, taken, start_value[rail]) :
+            advance(rail, c, raw, mode, settle_frame, start_value[rail]);
+        // The event of a frozen frame has cleared a DUTY of the phase manager, so
+        // this reading goes on without it.
+        if (preload_open[rail] && !c.preloaded && preload_duty[rail] &&
+            phm_duty_mode(frozen_frame) == FRAME_FROZEN)
+          next.preloaded = 1'b1;
+        options.push_back(next);
         if (preload_open[rail] && !c.preloaded && !frozen_frame) begin
           automatic candidate_t keep = advance(
               rail, c, raw, preload_duty[rail] ? FRAME_DUTY : FRAME_KEEP, 1'b0, preload_value[rail]
           );
           keep.preloaded = 1'b1;
           options.push_back(keep);
-        end
-        if (preload_open[rail] && !c.preloaded && frozen_frame && preload_duty[rail]) begin
-          automatic candidate_t held = freeze(rail, c, raw, 1'b1, preload_value[rail]);
-          held.preloaded = 1'b1;
-          options.push_back(held);
         end
         if (stop_open[rail]) begin
           c.running = 1'b0;
@@ -495,8 +497,8 @@ module vgv_edge_checker
       automatic bit low = start_wanted(measured[r][1], boot_seen[r]);
       automatic bit entry_sag = state[r] == RAIL_SOFTSTART && state_seen[r] == RAIL_SOFTSTART &&
           !start_asked[r] && low;
-      automatic bit entry_late = regulate_late[r] && !light_seen[r] &&
-          state[r] == RAIL_REGULATE && state_seen[r] == RAIL_REGULATE;
+      automatic bit entry_late = late_request(state_seen[r], state[r], light_seen[r],
+                                              light_before[r]);
       automatic bit regulate_now = entry_regulate || entry_late;
       if (entry_start) start_asked[r] = low;
       if (entry_sag) start_asked[r] = 1'b1;
@@ -507,8 +509,7 @@ module vgv_edge_checker
             entry_late ? dac_model[r][1] :
             regulate_now ? regulate_level(vref[r], droop_seen[r]) : measured[r][1], vin_before);
       end
-      if (state[r] != RAIL_REGULATE || entry_late) regulate_late[r] = 1'b0;
-      else if (entry_regulate) regulate_late[r] = light_seen[r];
+      light_before[r] = light_seen[r];
       light_seen[r] = light_applied[r];
       if (table_ack[r]) light_applied[r] = table_light[r];
       if (start_due[r] && cycle == start_due_at[r]) begin
@@ -554,7 +555,7 @@ module vgv_edge_checker
         start_asked[r] = 1'b0;
         light_applied[r] = 1'b0;
         light_seen[r] = 1'b0;
-        regulate_late[r] = 1'b0;
+        light_before[r] = 1'b0;
         state_seen[r] = RAIL_OFF;
         boot_seen[r] = '0;
         droop_seen[r] = 0;
