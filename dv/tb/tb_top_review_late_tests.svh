@@ -20,7 +20,8 @@ localparam int EXIT_PASSES = 8;  // one per position of the sample grid against 
 // An apply that changes the count or the light flag of a regulating rail is a
 // preload request q in the cycle after its ack. A light-load entry acked
 // outside an event requests DUTY with the minimum-pulse duty, and the first
-// frame that starts at or after q takes it. Every other request is KEEP. A
+// frame that starts at or after q takes it unless that frame is frozen, because
+// the start of the event clears such a DUTY. Every other request is KEEP. A
 // KEEP is ignored in an event and from the exit up to the cycle in which the
 // first frame after it starts, and otherwise the first frame that starts at
 // or after q takes it, unless that frame is frozen. The edge checker is given
@@ -47,6 +48,7 @@ int review_count = 0;
 bit review_light = 1'b0;
 longint review_fates[4] = '{default: 0};
 longint review_entry_duties = 0;  // DUTY requests taken
+longint review_duties_cleared = 0;  // DUTY requests cleared by an event
 keep_record_t review_last = '{ack: -1, count: 0, light: 1'b0, duty: 1'b0, fate: KEEP_TAKEN,
                               exit_cycle: -1, take: -1};
 
@@ -100,11 +102,8 @@ task automatic review_keep(keep_record_t record, bit light_entry);
     end while (take < 0);
     record.take = review_ports[take];
     review_last = record;
-    // The edge checker follows a preload only in a frame that runs, so a DUTY
-    // taken by a frozen frame is reported rather than left to a later mismatch.
-    if (review_frozen[take]) begin
-      tb_error($sformatf("DUTY request of cycle %0d is taken by a frozen frame, which the bench does not follow",
-                         request));
+    if (vgv_model_pkg::phm_duty_mode(review_frozen[take]) == vgv_model_pkg::FRAME_FROZEN) begin
+      review_duties_cleared++;
       return;
     end
     review_entry_duties++;
@@ -467,7 +466,8 @@ task automatic test_review_target_wait();
   $display("KEEP requests: %0d taken, %0d in an event, %0d at an exit, %0d cleared",
            review_fates[KEEP_TAKEN], review_fates[KEEP_IN_EVENT], review_fates[KEEP_AT_EXIT],
            review_fates[KEEP_CLEARED]);
-  $display("DUTY requests at a light-load entry: %0d taken, duty %0d", review_entry_duties,
+  $display("DUTY requests at a light-load entry: %0d taken, %0d cleared by an event, duty %0d",
+           review_entry_duties, review_duties_cleared,
            vgv_model_pkg::phm_entry_duty(setup[0].min_on, setup[0].dead_rise, setup[0].period));
   if (review_entry_duties == 0) tb_error("no light-load entry in regulate made a DUTY request");
 endtask
@@ -593,7 +593,8 @@ task automatic test_review_keep_exit();
   $display("KEEP requests: %0d taken, %0d in an event, %0d at an exit, %0d cleared",
            review_fates[KEEP_TAKEN], review_fates[KEEP_IN_EVENT], review_fates[KEEP_AT_EXIT],
            review_fates[KEEP_CLEARED]);
-  $display("DUTY requests at a light-load entry: %0d taken, duty %0d", review_entry_duties,
+  $display("DUTY requests at a light-load entry: %0d taken, %0d cleared by an event, duty %0d",
+           review_entry_duties, review_duties_cleared,
            vgv_model_pkg::phm_entry_duty(setup[0].min_on, setup[0].dead_rise, setup[0].period));
   if (review_entry_duties == 0) tb_error("no light-load entry in regulate made a DUTY request");
   $display("MEASURE keep at an event exit: %0d of %0d steps applied the table from the last cycle of the event to the first frame after it",
