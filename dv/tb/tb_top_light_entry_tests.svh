@@ -67,20 +67,30 @@ task automatic light_entry_case(real amps);
     return;
   end
 
-  // output against the DAC code from the apply on
-  repeat (int'(LIGHT_WATCH_US * CYCLES_PER_US)) begin
-    automatic real off_mv;
-    @(posedge clk);
-    off_mv = (vout[0] - real'(dac_code[0]) * 0.5e-3) * 1000.0;
-    if (off_mv > high_mv) high_mv = off_mv;
-    if (off_mv < low_mv) low_mv = off_mv;
-    if (ended_cycle() - apply >= longint'(LIGHT_SETTLE_US * CYCLES_PER_US)) begin
-      if (off_mv > settled_high_mv) settled_high_mv = off_mv;
-      if (off_mv < settled_low_mv) settled_low_mv = off_mv;
+  // Output against the DAC code from the apply on, and PHM_STAT beside it. An
+  // exit is seen by the next read, because a new entry takes a dwell of 16
+  // periods.
+  fork
+    repeat (int'(LIGHT_WATCH_US * CYCLES_PER_US)) begin
+      automatic real off_mv;
+      @(posedge clk);
+      off_mv = (vout[0] - real'(dac_code[0]) * 0.5e-3) * 1000.0;
+      if (off_mv > high_mv) high_mv = off_mv;
+      if (off_mv < low_mv) low_mv = off_mv;
+      if (ended_cycle() - apply >= longint'(LIGHT_SETTLE_US * CYCLES_PER_US)) begin
+        if (off_mv > settled_high_mv) settled_high_mv = off_mv;
+        if (off_mv < settled_low_mv) settled_low_mv = off_mv;
+      end
+      if (!pgood[0] && pgood_lost < 0) pgood_lost = ended_cycle();
     end
-    if (!pgood[0] && pgood_lost < 0) pgood_lost = ended_cycle();
-    if (!dut.stat_if.phm[0].light) left_light = 1'b1;
-  end
+    while (ended_cycle() < apply + longint'(LIGHT_WATCH_US * CYCLES_PER_US)) begin
+      automatic bit light;
+      automatic int count;
+      cycles(200);
+      read_light_stat(light, count);
+      if (!light) left_light = 1'b1;
+    end
+  join
 
   $display(
       "light entry at %.0f A: table applied %.2f us after regulate entry, vout - dac %.2f to %.2f mV, after %.0f us %.2f to %.2f mV, pgood %s",
