@@ -6,37 +6,45 @@ localparam real LIGHT_STEP_SMALL_AMPS = 60.0;
 localparam real LIGHT_STEP_WATCH_US = 100.0;
 localparam real LIGHT_STEP_SETTLE_US = 30.0;
 localparam real LIGHT_STEP_CHECK_US = 20.0;
+localparam real LIGHT_STEP_STOP_US = 200.0;
 localparam int LIGHT_STEP_PGOOD_FILTER = 400;  // reset FILTER, in samples
 localparam int LIGHT_STEP_SAMPLE_CYCLES = 8;
 localparam int LIGHT_STEP_INSERTIONS = 1;
 
-// One step on a fresh start of rail 0 at light load. The step is placed
-// delay cycles after the light table is offered, or after it applies.
-task automatic light_step_case(string what, bit after_apply, int delay, real amps);
-  longint entry;
-  longint origin = -1;
-  longint step_at;
-  longint limit;
-  longint insertions;
-  longint unloads;
-  longint pgood_lost = -1;
-  longint down_at = -1;
-  longint out_start = -1;
-  longint longest_out = 0;
-  bit seen;
-  real low_mv = 1.0e9;
-  real high_mv = -1.0e9;
-  real settled_low_mv = 1.0e9;
-  real settled_high_mv = -1.0e9;
-  logic [31:0] stat;
-  string origin_name = "offered";
-
-  if (after_apply) origin_name = "applied";
+// COMMON START
+// Rail 0 alone with the engine armed and eight phases in a fixed count at
+// light load. The bench resets and programs the block once per test.
+task automatic light_step_program();
   findings_program(1'b1);
   phm_settings[0] = light_entry_setup(LIGHT_STEP_BASE_AMPS);
   write_phm(0);
   commit(0);
+endtask
+
+// A case starts as a user restarts the rail: a running rail is disabled and
+// left to reach OFF, and the plant is then preset to 0 V at the base load.
+// The loop checks are off the rail from the disable to the next enable.
+task automatic light_step_start(string what, output longint entry);
+  int state;
+  logic [31:0] status;
+  bit seen;
+  entry = -1;
+  read_state(0, state, status);
+  if (state != int'(RAIL_OFF)) begin
+    atr_mon.armed[0] = 1'b0;
+    order_enable[0] = 1'b0;
+    rail_timed[0] = 1'b0;
+    strict_changes = 1'b0;
+    slew_code[0] = SLEW_MAX;  // pre-bias tracking while the rail is down
+    disable_rail(0);
+    wait_state(0, RAIL_OFF, LIGHT_STEP_STOP_US, seen);
+    if (!seen) begin
+      tb_error($sformatf("%s: rail 0 not off %.0f us after the disable", what, LIGHT_STEP_STOP_US));
+      return;
+    end
+  end
   plant.preset(0, 0.0, LIGHT_STEP_BASE_AMPS);
+  arm_at_boot[0] = 1'b1;
   findings_enable();
   wait_regulate_entry(300.0, entry);
   if (entry < 0) return;
@@ -48,30 +56,27 @@ task automatic light_step_case(string what, bit after_apply, int delay, real amp
   wait_pgood(0, 20.0, seen);
   if (!seen) begin
     tb_error($sformatf("%s: pgood[0] did not rise after regulate entry", what));
-    return;
+    entry = -1;
   end
+endtask
 
-  // offer or apply of the light table
-  limit = entry + longint'(LIGHT_APPLY_US * CYCLES_PER_US);
-  while (origin < 0 && ended_cycle() < limit) begin
-    @(posedge clk);
-    if (!pgood[0] && pgood_lost < 0) pgood_lost = ended_cycle();
-    if (dut.table_if.req[0] && dut.table_if.light[0] && dut.table_if.ack[0] == after_apply)
-      origin = ended_cycle();
-  end
-  if (origin < 0) begin
-    tb_error(
-        $sformatf(
-        "%s: no light table %s within %.0f us of regulate entry", what, origin_name, LIGHT_APPLY_US
-        ));
-    return;
-  end
-  repeat (delay) begin
-    @(posedge clk);
-    if (!pgood[0] && pgood_lost < 0) pgood_lost = ended_cycle();
-  end
+// The step is made now, watched for 100 us and judged against the bounds of
+// the test plan.
+task automatic light_step_watch(string what, string when, real amps, longint pgood_lost);
+  longint step_at;
+  longint insertions;
+  longint unloads;
+  longint down_at = -1;
+  longint out_start = -1;
+  longint longest_out = 0;
+  real low_mv = 1.0e9;
+  real high_mv = -1.0e9;
+  real settled_low_mv = 1.0e9;
+  real settled_high_mv = -1.0e9;
+  logic [31:0] stat;
+  bit light;
+  int count;
 
-  // step and watch
   insertions = atr_mon.insertions[0];
   unloads = atr_mon.unloads[0];
   step_at = ended_cycle();
@@ -100,13 +105,14 @@ task automatic light_step_case(string what, bit after_apply, int delay, real amp
   insertions = atr_mon.insertions[0] - insertions;
   unloads = atr_mon.unloads[0] - unloads;
   read_prot_stat(0, stat);
+  read_light_stat(light, count);
 
   $display(
-      "%s: %.0f A step %0d cycles after the light table is %s, vout - dac %.2f to %.2f mV, longest run outside %.0f mV %.2f us, %.0f to %.0f us after the step %.2f to %.2f mV, %0d insertions, %0d unloads, light %0b, PROT_STAT 0x%08x, pgood %s, shutdown %s",
-      what, amps, delay, origin_name, low_mv, high_mv, LIGHT_PGOOD_BAND_MV,
+      "%s: %.0f A step %s, vout - dac %.2f to %.2f mV, longest run outside %.0f mV %.2f us, %.0f to %.0f us after the step %.2f to %.2f mV, %0d insertions, %0d unloads, PHM_STAT light %0b count %0d, PROT_STAT 0x%08x, pgood %s, shutdown %s",
+      what, amps, when, low_mv, high_mv, LIGHT_PGOOD_BAND_MV,
       real'(longest_out) / CYCLES_PER_US, LIGHT_STEP_SETTLE_US,
       LIGHT_STEP_SETTLE_US + LIGHT_STEP_CHECK_US, settled_low_mv, settled_high_mv, insertions,
-      unloads, dut.stat_if.phm[0].light, stat, (pgood_lost < 0) ? "held" : $sformatf
+      unloads, light, count, stat, (pgood_lost < 0) ? "held" : $sformatf
       ("lost at step + %.2f us", real'(pgood_lost - step_at) / CYCLES_PER_US),
       (down_at < 0) ? "none" : $sformatf("at step + %.2f us",
                                          real'(down_at - step_at) / CYCLES_PER_US));
@@ -140,9 +146,47 @@ task automatic light_step_case(string what, bit after_apply, int delay, real amp
              ));
 endtask
 
+// One step on a fresh start of rail 0 at light load. The step is placed
+// delay cycles after the light table is offered, or after it applies.
+task automatic light_step_case(string what, bit after_apply, int delay, real amps);
+  longint entry;
+  longint origin = -1;
+  longint limit;
+  longint pgood_lost = -1;
+  string origin_name = "offered";
+
+  if (after_apply) origin_name = "applied";
+  light_step_start(what, entry);
+  if (entry < 0) return;
+
+  // offer or apply of the light table
+  limit = entry + longint'(LIGHT_APPLY_US * CYCLES_PER_US);
+  while (origin < 0 && ended_cycle() < limit) begin
+    @(posedge clk);
+    if (!pgood[0] && pgood_lost < 0) pgood_lost = ended_cycle();
+    if (dut.table_if.req[0] && dut.table_if.light[0] && dut.table_if.ack[0] == after_apply)
+      origin = ended_cycle();
+  end
+  if (origin < 0) begin
+    tb_error(
+        $sformatf(
+        "%s: no light table %s within %.0f us of regulate entry", what, origin_name, LIGHT_APPLY_US
+        ));
+    return;
+  end
+  repeat (delay) begin
+    @(posedge clk);
+    if (!pgood[0] && pgood_lost < 0) pgood_lost = ended_cycle();
+  end
+
+  light_step_watch(what, $sformatf("%0d cycles after the light table is %s", delay, origin_name),
+                   amps, pgood_lost);
+endtask
+
 // STEP BETWEEN THE OFFER AND THE APPLY
 task automatic test_light_step_offer();
   int offsets[4] = '{20, 100, 300, 500};
+  light_step_program();
   foreach (offsets[k])
     light_step_case($sformatf("offer + %0d", offsets[k]), 1'b0, offsets[k], LIGHT_STEP_LARGE_AMPS);
 endtask
@@ -150,6 +194,7 @@ endtask
 // STEP AFTER THE APPLY
 task automatic test_light_step_after();
   real times_us[3] = '{1.0, 10.0, 100.0};
+  light_step_program();
   light_step_case("apply + 5", 1'b1, 5, LIGHT_STEP_LARGE_AMPS);
   foreach (times_us[k])
     light_step_case($sformatf("apply + %.0f us", times_us[k]), 1'b1,
