@@ -10,6 +10,7 @@ localparam real LIGHT_STEP_STOP_US = 200.0;
 localparam int LIGHT_STEP_PGOOD_FILTER = 400;  // reset FILTER, in samples
 localparam int LIGHT_STEP_SAMPLE_CYCLES = 8;
 localparam int LIGHT_STEP_INSERTIONS = 1;
+localparam int LIGHT_STEP_ENTRY_WAIT = 64;  // cycles from the step to the insertion
 
 // COMMON START
 // Rail 0 alone with the engine armed and eight phases in a fixed count at
@@ -203,5 +204,118 @@ task automatic test_light_step_after();
                   LIGHT_STEP_SMALL_AMPS);
 endtask
 
+// STEP JUST BEFORE THE ACK
+// The entry is acked at the wrap a with active low, so the phase manager asks
+// for the minimum-pulse DUTY in q = a + 1. The sample grid is moved so that a
+// port sample falls in a - 1, and a step that this sample sees starts the
+// event in q, where the compensator ignores the DUTY. A later step is first
+// seen by the sample in a + 7, so the event starts in a + 9, after the DUTY
+// request and after the frame of that sample.
+typedef struct {
+  longint ack;
+  longint entry_port;  // port cycle of the sample that starts the event
+  bit duty;  // kind of the request in the cycle after the ack
+} ack_case_t;
+
+ack_case_t ack_seen;
+int ack_request_events = 0;  // cases whose event starts in the request cycle
+
+task automatic watch_ack(longint ack, longint insertions);
+  longint limit;
+  bit light_next;
+  ack_case_t seen = '{ack: -1, entry_port: -1, duty: 1'b0};
+  while (ended_cycle() < ack) @(posedge clk);
+  if (dut.table_if.ack[0] && dut.table_if.req[0] && dut.table_if.light[0]) seen.ack = ack;
+  @(posedge clk);
+  light_next = dut.u_phm.light_req[0];
+  limit = ack + LIGHT_STEP_ENTRY_WAIT;
+  while (atr_mon.insertions[0] == insertions && ended_cycle() < limit) @(posedge clk);
+  if (atr_mon.insertions[0] != insertions) seen.entry_port = atr_mon.last_entry[0];
+  // active rises two cycles after the port sample that starts the event
+  seen.duty = vgv_model_pkg::phm_preload_duty(
+      1'b1, 1'b0, seen.entry_port >= 0 && seen.entry_port + 2 <= ack, light_next);
+  ack_seen = seen;
+endtask
+
+// Moves the sample grid of rail 0 so that a port sample falls one cycle
+// before every wrap.
+task automatic align_sample_grid();
+  longint wrap = next_wrap(ended_cycle());
+  longint shift;
+  if (wrap < 0) begin
+    tb_error("no table of rail 0 applied, so the wraps are not known");
+    return;
+  end
+  do @(posedge clk); while (!err_valid[0]);
+  shift = (wrap - 1 - ended_cycle()) % longint'(SAMPLE_DIV);
+  if (shift < 0) shift += SAMPLE_DIV;
+  repeat (int'(shift)) delay_sample_grid();
+endtask
+
+task automatic light_step_ack_case(int lead);
+  string what = $sformatf("ack - %0d", lead);
+  longint entry;
+  longint offer = -1;
+  longint ack;
+  longint limit;
+  longint pgood_lost = -1;
+
+  light_step_start(what, entry);
+  if (entry < 0) return;
+  align_sample_grid();
+
+  limit = entry + longint'(LIGHT_APPLY_US * CYCLES_PER_US);
+  while (offer < 0 && ended_cycle() < limit) begin
+    @(posedge clk);
+    if (!pgood[0] && pgood_lost < 0) pgood_lost = ended_cycle();
+    if (dut.table_if.req[0] && dut.table_if.light[0] && !dut.table_if.ack[0])
+      offer = ended_cycle();
+  end
+  if (offer < 0) begin
+    tb_error($sformatf("%s: no light table offered within %.0f us of regulate entry", what,
+                       LIGHT_APPLY_US));
+    return;
+  end
+  ack = next_wrap(offer);
+  if (ack - lead <= ended_cycle()) begin
+    tb_error($sformatf("%s: the light table was offered %0d cycles before the wrap", what,
+                       ack - offer));
+    return;
+  end
+  fork
+    watch_ack(ack, atr_mon.insertions[0]);
+  join_none
+  while (ended_cycle() < ack - lead) begin
+    @(posedge clk);
+    if (!pgood[0] && pgood_lost < 0) pgood_lost = ended_cycle();
+  end
+
+  light_step_watch(what, $sformatf("%0d cycles before the ack of the light table", lead),
+                   LIGHT_STEP_LARGE_AMPS, pgood_lost);
+
+  // the case must be made
+  $display("%s: table offered %0d cycles before the wrap, ack %s, event from the sample of ack %s, request %s",
+           what, ack - offer, (ack_seen.ack == ack) ? "at the wrap" : "missing",
+           (ack_seen.entry_port < 0) ? "none" : $sformatf("%0d", ack_seen.entry_port - ack),
+           ack_seen.duty ? "DUTY" : "KEEP");
+  if (ack_seen.ack != ack)
+    tb_error($sformatf("%s: the light table was not acked at the wrap after its offer", what));
+  else if (ack_seen.entry_port < 0) tb_error($sformatf("%s: the step started no event", what));
+  else if (!ack_seen.duty)
+    tb_error($sformatf("%s: the entry requested KEEP, the case needs DUTY", what));
+  else if (ack_seen.entry_port + 2 < ack + 1)
+    tb_error($sformatf("%s: the event started before the DUTY request", what));
+  else if (ack_seen.entry_port + 2 == ack + 1) ack_request_events++;
+endtask
+
+task automatic test_light_step_ack();
+  int leads[3] = '{3, 2, 1};
+  ack_request_events = 0;
+  light_step_program();
+  foreach (leads[k]) light_step_ack_case(leads[k]);
+  if (ack_request_events == 0) tb_error("no step started its event in the cycle of the DUTY request");
+endtask
+
 `VGV_TEST(light_step_offer)
 `VGV_TEST(light_step_after)
+`VGV_TEST(light_step_ack)
