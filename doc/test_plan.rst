@@ -530,7 +530,8 @@ Tests
        At 10 A the reset entry level (10 A) would leave the entry to the
        current noise, so that case raises the levels to 12 and 24 A. The
        light table must be applied within 150 us of regulate entry, and from
-       that apply for 200 us the rail must stay in light load, the engine
+       that apply for 200 us the rail must stay in light load (PHM_STAT, read
+       every 200 cycles, since a new entry takes 16 periods), the engine
        monitor must count no event, ``pgood`` must stay high, and the output
        must stay within 50 mV of the DAC code (the reset power-good band of
        the protection note). Over the last 50 us it must be within 6 mV of
@@ -547,7 +548,11 @@ Tests
        protection levels. The load steps at once to 250 A 20, 100, 300 and
        500 cycles after the light table is offered (request high with the
        light flag and no ack), so that the event falls between the offer and
-       the apply. Each step runs from a fresh start and is watched for 100 us.
+       the apply. The block is reset and programmed once. Each step then runs
+       from a stopped rail, as a user restarts one: the rail is disabled, STATUS
+       must show OFF within 200 us, and the plant is preset to 0 V at 2 A before
+       the enable. The loop checks are off the rail from the disable to the
+       enable. Each step is watched for 100 us.
        The notes give no bounds for this case, so we derive them:
 
        - ``pgood`` must stay high and the rail must not be shut down (no
@@ -579,10 +584,29 @@ Tests
        The case is design review DR-32. The reduced build has no light load.
    * - ``top_light_step_after``
      - default
-     - The same rail and bounds with a 250 A step 5 cycles, 1 us, 10 us and
-       100 us after the light table applies, and a 60 A step 10 us after it,
-       each from a fresh start (design review DR-33). The reduced build has no
-       light load.
+     - The same rail, restarts and bounds with a 250 A step 5 cycles, 1 us,
+       10 us and 100 us after the light table applies, and a 60 A step 10 us
+       after it (design review DR-33). Every step leaves light load in
+       regulate, so the reference unit requests the forced-CCM duty of the DAC
+       code 19 cycles after the ack of the full-count table. The reduced build
+       has no light load.
+   * - ``top_light_step_ack``
+     - default
+     - The same rail, restarts and bounds with a 250 A step 3, 2 and 1 cycles
+       before the ack a of the light table, which comes at the wrap after the
+       offer. The entry is acked with ``active`` low, so the phase manager
+       requests the minimum-pulse DUTY in q = a + 1. Before the offer the
+       error samples are delayed one cycle at a time until a port sample falls
+       in a - 1. A step that this sample sees fires the engine on it, so
+       ``active`` rises in q and the compensator must ignore the DUTY (the
+       compensator note, "Preload"). A step that it misses is first seen by the
+       sample in a + 7, so ``active`` rises in a + 9, after the request. The
+       case must be made (checked): the ack at the predicted wrap, an
+       insertion on the step, the request DUTY by the rule of the phase
+       balance note ("Compensator preload"), taken from the requested light
+       flag in q by hierarchical name, and ``active`` rising in q or later. At
+       least one step must start its event in q. The 3-cycle step is the open
+       case of design review DR-32. The reduced build has no light load.
    * - ``top_review_target_wait``
      - default
      - The second restart of ``top_light_restart`` (light table applied when
@@ -647,9 +671,9 @@ Tests
        outside an event is a DUTY request instead, of the minimum-pulse duty
        of the phase balance note ("Compensator preload"). The bench computes
        the duty from the formula of the note, the first frame that starts at
-       or after q must take it (a frozen one is reported, because the edge
-       checker follows a preload only in a frame that runs), and the edge
-       checker is given that frame only. These requests are counted apart from
+       or after q must take it, and the edge checker is given that frame only.
+       When that frame is frozen, the event started in q or later and cleared
+       the DUTY, so no frame takes it. These requests are counted apart from
        the KEEP requests, and both tests must see at least one taken. The KEEP
        request of the full-count table after an insertion is unchanged. In a
        trial run outside the suite, with the bench told to expect the KEEP at
@@ -951,9 +975,13 @@ is s + 17 or later runs a DUTY frame with that duty. The protection tests take
 the checker off a rail before a fault, so only ``top_restart_loaded`` checks
 a hiccup restart this way, by starting the checker again in the off time.
 It follows a request on a sag in soft start and the regulate preload of the
-target less the droop in the same way, with the regulate request moved to the
-first cycle in regulate without light load when the applied table had it set at
-the entry, and a frozen frame that takes a start preload. It holds the integrator of a sample whose frame starts with
+target less the droop in the same way, with a frozen frame that takes a start
+preload. A regulate entry with the applied light flag set makes no request.
+Every cycle c in regulate, with regulate in c + 1, the applied flag clear in c
+and set in c - 1, requests the duty of the DAC code of c instead, which covers
+every light-load exit in regulate. The first frame after a DUTY request of the
+phase manager takes it only if that frame runs. A frozen one means that an event
+started in the request cycle or later, which clears the request. It holds the integrator of a sample whose frame starts with
 ``rail.hold`` high, and the reference checker asserts that signal in every
 cycle against its own copy of the rule.
 
