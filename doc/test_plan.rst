@@ -599,13 +599,15 @@ Tests
        error samples are delayed one cycle at a time until a port sample falls
        in a - 1. A step that this sample sees fires the engine on it, so
        ``active`` rises in q and the compensator must ignore the DUTY (the
-       compensator note, "Preload"). A step that it misses is first seen by the
-       sample in a + 7, so ``active`` rises in a + 9, after the request. The
+       compensator note, "Preload"). On the bench plant the 3- and 2-cycle
+       steps are seen by it. The 1-cycle step is first seen by the sample in
+       a + 7, whose frame is the first after the request and takes the DUTY
+       with ``active`` still low, and the event starts in a + 9. The
        case must be made (checked): the ack at the predicted wrap, an
        insertion on the step, the request DUTY by the rule of the phase
        balance note ("Compensator preload"), taken from the requested light
        flag in q by hierarchical name, and ``active`` rising in q or later. At
-       least one step must start its event in q. The 3-cycle step is the open
+       least one step must start its event in q. The steps make the open
        case of design review DR-32. The reduced build has no light load.
    * - ``top_review_target_wait``
      - default

@@ -22,12 +22,14 @@ task automatic light_step_program();
   commit(0);
 endtask
 
-// A case starts as a user restarts the rail: a running rail is disabled and
-// left to reach OFF, and the plant is then preset to 0 V at the base load.
-// The loop checks are off the rail from the disable to the next enable.
+// A case starts as a user restarts the rail: a running rail is disabled, a
+// shutdown of the case before is cleared, and the rail is left to reach OFF.
+// The plant is then preset to 0 V at the base load. The loop checks are off
+// the rail from the disable to the next enable.
 task automatic light_step_start(string what, output longint entry);
   int state;
   logic [31:0] status;
+  logic [31:0] stat;
   bit seen;
   entry = -1;
   read_state(0, state, status);
@@ -38,13 +40,26 @@ task automatic light_step_start(string what, output longint entry);
     strict_changes = 1'b0;
     slew_code[0] = SLEW_MAX;  // pre-bias tracking while the rail is down
     disable_rail(0);
+    read_prot_stat(0, stat);
+    if (stat[3:0] != 4'd0) clear_faults(0);
     wait_state(0, RAIL_OFF, LIGHT_STEP_STOP_US, seen);
     if (!seen) begin
       tb_error($sformatf("%s: rail 0 not off %.0f us after the disable", what, LIGHT_STEP_STOP_US));
       return;
     end
   end
+
+  // Pre-bias tracking follows the preset at the largest slew code, so the
+  // enable, which lowers the bound of the slew monitor, waits until the DAC
+  // code is down to 0.
   plant.preset(0, 0.0, LIGHT_STEP_BASE_AMPS);
+  for (int k = 0; k < int'(LIGHT_STEP_STOP_US * CYCLES_PER_US) && dac_code[0] != '0; k++)
+    @(posedge clk);
+  if (dac_code[0] != '0) begin
+    tb_error($sformatf("%s: DAC code %0d after the preset to 0 V", what, dac_code[0]));
+    return;
+  end
+  cycles(2 * SAMPLE_DIV);
   arm_at_boot[0] = 1'b1;
   findings_enable();
   wait_regulate_entry(300.0, entry);
