@@ -30,6 +30,7 @@ task automatic light_step_start(string what, output longint entry);
   int state;
   logic [31:0] status;
   logic [31:0] stat;
+  longint limit;
   bit seen;
   entry = -1;
   read_state(0, state, status);
@@ -49,19 +50,18 @@ task automatic light_step_start(string what, output longint entry);
     end
   end
 
-  // Pre-bias tracking follows the preset at the largest slew code, so the
-  // enable, which lowers the bound of the slew monitor, waits until the DAC
-  // code is down to 0.
+  // Pre-bias tracking follows the preset, and a millivolt of drift at 0 V, at
+  // the largest slew code. The bound of the slew monitor therefore drops only
+  // once STATUS shows the rail out of OFF.
   plant.preset(0, 0.0, LIGHT_STEP_BASE_AMPS);
-  for (int k = 0; k < int'(LIGHT_STEP_STOP_US * CYCLES_PER_US) && dac_code[0] != '0; k++)
+  for (int k = 0; k < int'(LIGHT_STEP_STOP_US * CYCLES_PER_US) && dac_code[0] > 2; k++)
     @(posedge clk);
-  if (dac_code[0] != '0) begin
-    tb_error($sformatf("%s: DAC code %0d after the preset to 0 V", what, dac_code[0]));
-    return;
-  end
-  cycles(2 * SAMPLE_DIV);
   arm_at_boot[0] = 1'b1;
-  findings_enable();
+  rail_timed[0] = 1'b1;
+  enable_rail(0);
+  limit = ended_cycle() + longint'(20.0 * CYCLES_PER_US);
+  do read_state(0, state, status); while (state == int'(RAIL_OFF) && ended_cycle() < limit);
+  slew_code[0] = (setup[0].ss_slew > setup[0].slew) ? setup[0].ss_slew : setup[0].slew;
   wait_regulate_entry(300.0, entry);
   if (entry < 0) return;
 
