@@ -157,10 +157,19 @@ package vgv_model_pkg;
   endfunction
 
   // Late regulate request: the applied light flag clears in a cycle in which the rail is in
-  // regulate and stays there, which covers every light-load exit in regulate
+  // regulate and stays there, and either a regulate entry with the flag set still waits for
+  // it or the engine fired while the flag was set. An exit on current or by the host after
+  // no event gets only the KEEP of the phase manager, because its DUTY clears the PD history
+  // and overshoots a rail that leaves light load on a slow ramp.
   function automatic bit late_request(rail_state_e state, rail_state_e state_next, bit light,
-                                      bit light_before);
-    return state == RAIL_REGULATE && state_next == RAIL_REGULATE && !light && light_before;
+                                      bit light_before, bit entry_waiting, bit event_seen);
+    return state == RAIL_REGULATE && state_next == RAIL_REGULATE && !light && light_before &&
+        (entry_waiting || event_seen);
+  endfunction
+
+  // Event flag of the next cycle: set by active while the light flag is set, clear while not
+  function automatic bit light_event_next(bit event_seen, bit light, bit active);
+    return light && (event_seen || active);
   endfunction
 
   // Output that the regulate preload is formed for: the target after the load line
