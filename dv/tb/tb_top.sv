@@ -304,7 +304,8 @@ module tb_top
       .vt_chan (vt_rsp_chan),
       .vt_data (vt_rsp_data),
       .table_ack  (dut.table_if.ack),
-      .table_light(dut.table_if.light)
+      .table_light(dut.table_if.light),
+      .active     (dut.atr_if.active)
   );
 
   // Blanking cuts pulses regardless of min on, so pulses cut by an unload are

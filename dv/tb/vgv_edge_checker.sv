@@ -21,7 +21,8 @@ module vgv_edge_checker
     input logic                   vt_chan,
     input vt_t                    vt_data,
     input logic  [ NUM_RAILS-1:0] table_ack,
-    input logic  [ NUM_RAILS-1:0] table_light
+    input logic  [ NUM_RAILS-1:0] table_light,
+    input logic  [ NUM_RAILS-1:0] active      // transient event of the engine
 );
 
   localparam int MAX_CANDIDATES = 24;
@@ -70,6 +71,7 @@ module vgv_edge_checker
   longint         changes_taken   [NUM_RAILS] = '{default: 0};
   longint         frozen_checked  [NUM_RAILS] = '{default: 0};
   longint         start_preloads  [NUM_RAILS] = '{default: 0};
+  longint         exit_requests   [NUM_RAILS] = '{default: 0};  // light-load exits after an event
   longint         dropped         [NUM_RAILS] = '{default: 0};  // samples closer than 8 cycles
   longint         mismatches = 0;
   int             largest_set = 0;
@@ -211,9 +213,11 @@ module vgv_edge_checker
   // which the output is that low, and every entry into regulate from soft start
   // (for the target less the droop) request a DUTY preload 18 cycles later; a
   // later entry within those cycles cancels the request. A regulate entry while
-  // the applied table has light load set makes no request. Every cycle in
-  // regulate in which the applied flag clears makes one instead, so a light-load
-  // exit asks for the duty of forced CCM. The first frame from
+  // the applied table has light load set makes no request, and the first cycle
+  // in regulate in which the applied flag clears makes it instead. A later exit
+  // from light load requests the duty of forced CCM only if active was high in
+  // a cycle with the flag set, and every other exit gets the KEEP of the phase
+  // manager alone. The first frame from
   // the request cycle on takes it, a frozen one as well. The frame of a port
   // sample starts a cycle after the port, and a request while run is low is
   // lost. The integrator hold after soft start comes from the reference unit,
@@ -226,6 +230,9 @@ module vgv_edge_checker
   bit     light_applied[NUM_RAILS] = '{default: 1'b0};
   bit     light_seen   [NUM_RAILS] = '{default: 1'b0};  // applied flag of the cycle before
   bit     light_before [NUM_RAILS] = '{default: 1'b0};  // and of the cycle before that
+  bit     entry_waiting[NUM_RAILS] = '{default: 1'b0};  // regulate entry with the flag set
+  bit     event_seen   [NUM_RAILS] = '{default: 1'b0};  // active while the flag was set
+  bit     active_seen  [NUM_RAILS] = '{default: 1'b0};
   rail_state_e state_seen[NUM_RAILS] = '{default: RAIL_OFF};
   dac_t   boot_seen    [NUM_RAILS] = '{default: '0};
   wide_t  droop_seen   [NUM_RAILS] = '{default: 0};
@@ -498,8 +505,9 @@ module vgv_edge_checker
       automatic bit entry_sag = state[r] == RAIL_SOFTSTART && state_seen[r] == RAIL_SOFTSTART &&
           !start_asked[r] && low;
       automatic bit entry_late = late_request(state_seen[r], state[r], light_seen[r],
-                                              light_before[r]);
+                                              light_before[r], entry_waiting[r], event_seen[r]);
       automatic bit regulate_now = entry_regulate || entry_late;
+      if (entry_late && !entry_waiting[r]) exit_requests[r]++;
       if (entry_start) start_asked[r] = low;
       if (entry_sag) start_asked[r] = 1'b1;
       if (entry_start || regulate_now || entry_sag) begin
@@ -509,6 +517,10 @@ module vgv_edge_checker
             entry_late ? dac_model[r][1] :
             regulate_now ? regulate_level(vref[r], droop_seen[r]) : measured[r][1], vin_before);
       end
+      if (state[r] != RAIL_REGULATE || entry_late) entry_waiting[r] = 1'b0;
+      else if (entry_regulate) entry_waiting[r] = light_seen[r];
+      event_seen[r] = light_event_next(event_seen[r], light_seen[r], active_seen[r]);
+      active_seen[r] = active[r];
       light_before[r] = light_seen[r];
       light_seen[r] = light_applied[r];
       if (table_ack[r]) light_applied[r] = table_light[r];
@@ -556,6 +568,9 @@ module vgv_edge_checker
         light_applied[r] = 1'b0;
         light_seen[r] = 1'b0;
         light_before[r] = 1'b0;
+        entry_waiting[r] = 1'b0;
+        event_seen[r] = 1'b0;
+        active_seen[r] = 1'b0;
         state_seen[r] = RAIL_OFF;
         boot_seen[r] = '0;
         droop_seen[r] = 0;
