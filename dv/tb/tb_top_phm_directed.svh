@@ -516,6 +516,7 @@ task automatic test_phm_light_load();
   int low_to_tri;
   int idle_periods;
   longint limit;
+  longint exits;
   setup[1].phases = '0;
   // One phase in and out of light load needs a set for one to eight phases,
   // and the current scaling needs DE_RATIO matched to the plant.
@@ -549,6 +550,7 @@ task automatic test_phm_light_load();
   check_regulation(2'b01, 20.0, 30.0, "0 A");
 
   // Ramp out
+  exits = edges.exit_requests[0];
   plant.set_load(0, 40.0, 20.0);
   limit = ended_cycle() + longint'(100.0 * CYCLES_PER_US);
   while (dut.stat_if.phm[0].light && ended_cycle() < limit) @(posedge clk);
@@ -558,6 +560,8 @@ task automatic test_phm_light_load();
   wait_count(0, LIGHT_LOAD_EN ? count_after_fall(40.0, 8) : count_after_rise(40.0, 8), 200.0,
              "after the light-load exit");
   run_us(100.0);
+  if (edges.exit_requests[0] != exits)
+    tb_error("the engine fired in light load, so the exit on current was not one");
   check_regulation(2'b01, 20.0, 30.0, "after light load");
 endtask
 `VGV_TEST(phm_light_load)

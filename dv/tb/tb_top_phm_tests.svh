@@ -477,6 +477,8 @@ task automatic test_phm_light();
   longint pulses_start;
   longint periods;
   longint port_cycle;
+  longint exits;
+  longint current_exits;
   phm_settings[0] = default_phm_setup();
   phm_settings[0].dwell = 2;
   phm_settings[0].light_en = 1'b1;
@@ -526,10 +528,14 @@ task automatic test_phm_light();
   rest_watch = 1'b0;
 
   // exit on current
+  exits = edges.exit_requests[0];
   plant.set_load(0, 40.0, 2.0);
   run_us(60.0);
   read_phm(0, status);
   if (status.light) tb_error("light flag still set at 40 A");
+  current_exits = edges.exit_requests[0] - exits;
+  if (current_exits != 0)
+    tb_error("the engine fired in light load, so the exit on current was not one");
   check_count(0, 40.0, "after the light-load exit");
   tri_rests  = 0;
   rest_watch = 1'b1;
@@ -543,11 +549,17 @@ task automatic test_phm_light();
   run_us(120.0);
   read_phm(0, status);
   if (LIGHT_LOAD_EN && !status.light) tb_error("light load not entered the second time");
+  exits = edges.exit_requests[0];
   inject_sample(0, 70.0, port_cycle);
   cycles(2 * setup[0].period + 64);  // the flag shows with the next applied table
   read_phm(0, status);
   if (ATR_EN && status.light) tb_error("light flag still set after an insertion");
   run_us(40.0);
+  $display("forced-CCM preload requests at the exit on current %0d, after the insertion %0d",
+           current_exits, edges.exit_requests[0] - exits);
+  if (ATR_EN && LIGHT_LOAD_EN && edges.exit_requests[0] - exits != 1)
+    tb_error($sformatf("%0d forced-CCM preload requests after the insertion in light load, expected one",
+                       edges.exit_requests[0] - exits));
   check_regulation(2'b01, 10.0, 8.0, "after the insertion in light load");
 endtask
 
