@@ -288,7 +288,10 @@ Tests
    * - ``top_phm_light``
      - both
      - Light-load entry at 2 A, pulse skipping at no load, exit on current and on
-       an insertion.
+       an insertion. The engine is not armed before the exit on current, so
+       that exit must make no forced-CCM request of the reference unit, and the
+       exit after the insertion must make exactly one (both counted by the edge
+       checker from the rule below).
    * - ``top_bal_target``, ``top_bal_derate``, ``top_bal_weight``
      - both
      - The balance target, the same with every weight derated above the
@@ -339,6 +342,7 @@ Tests
      - both
      - Light-load entry at 2 A, diode emulation and skipped periods at the pins,
        exit on a step to 40 A. Without ``LIGHT_LOAD_EN`` the rail must stay out.
+       The exit follows no event, so it must make no forced-CCM request.
    * - ``top_phm_add_jump``
      - both
      - A ramp from 5 A to 220 A in 8 us on eight members. At every wrap the add
@@ -586,10 +590,11 @@ Tests
      - default
      - The same rail, restarts and bounds with a 250 A step 5 cycles, 1 us,
        10 us and 100 us after the light table applies, and a 60 A step 10 us
-       after it (design review DR-33). Every step leaves light load in
-       regulate, so the reference unit requests the forced-CCM duty of the DAC
-       code 19 cycles after the ack of the full-count table. The reduced build
-       has no light load.
+       after it (design review DR-33). A step that fires the engine while the
+       light table is applied ends light load after an event, so the reference
+       unit requests the forced-CCM duty of the DAC code 19 cycles after the ack
+       of the full-count table. The log gives the number of such requests for
+       every step. The reduced build has no light load.
    * - ``top_light_step_ack``
      - default
      - The same rail, restarts and bounds with a 250 A step 3, 2 and 1 cycles
@@ -979,9 +984,13 @@ a hiccup restart this way, by starting the checker again in the off time.
 It follows a request on a sag in soft start and the regulate preload of the
 target less the droop in the same way, with a frozen frame that takes a start
 preload. A regulate entry with the applied light flag set makes no request.
-Every cycle c in regulate, with regulate in c + 1, the applied flag clear in c
-and set in c - 1, requests the duty of the DAC code of c instead, which covers
-every light-load exit in regulate. The first frame after a DUTY request of the
+A light-load exit in regulate requests the duty of the DAC code instead, in a
+cycle c with regulate in c + 1, the applied flag clear in c and set in c - 1,
+if it is the first such cycle after that entry or if ``atr`` ``active`` of the
+rail was high in a cycle with the flag set since the flag last rose. The
+checker keeps that event flag per rail from ``active`` and the applied flag of
+every cycle, and counts the exits that follow an event. An exit on current or by the
+host after no event gets only the KEEP of the phase manager. The first frame after a DUTY request of the
 phase manager takes it only if that frame runs. A frozen one means that an event
 started in the request cycle or later, which clears the request. It holds the integrator of a sample whose frame starts with
 ``rail.hold`` high, and the reference checker asserts that signal in every
