@@ -305,7 +305,8 @@ module tb_top
       .vt_data (vt_rsp_data),
       .table_ack  (dut.table_if.ack),
       .table_light(dut.table_if.light),
-      .active     (dut.atr_if.active)
+      .active     (dut.atr_if.active),
+      .start_strobe(dut.rail_if.start)
   );
 
   // Blanking cuts pulses regardless of min on, so pulses cut by an unload are

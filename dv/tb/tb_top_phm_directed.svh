@@ -517,6 +517,7 @@ task automatic test_phm_light_load();
   int idle_periods;
   longint limit;
   longint exits;
+  longint starts;
   setup[1].phases = '0;
   // One phase in and out of light load needs a set for one to eight phases,
   // and the current scaling needs DE_RATIO matched to the plant.
@@ -551,6 +552,7 @@ task automatic test_phm_light_load();
 
   // Ramp out
   exits = edges.exit_requests[0];
+  starts = edges.regulate_starts[0];
   plant.set_load(0, 40.0, 20.0);
   limit = ended_cycle() + longint'(100.0 * CYCLES_PER_US);
   while (dut.stat_if.phm[0].light && ended_cycle() < limit) @(posedge clk);
@@ -562,6 +564,9 @@ task automatic test_phm_light_load();
   run_us(100.0);
   if (edges.exit_requests[0] != exits)
     tb_error("the engine fired in light load, so the exit on current was not one");
+  if (edges.regulate_starts[0] != starts)
+    tb_error($sformatf("%0d start preloads at the exit on current, expected none",
+                       edges.regulate_starts[0] - starts));
   check_regulation(2'b01, 20.0, 30.0, "after light load");
 endtask
 `VGV_TEST(phm_light_load)

@@ -478,6 +478,7 @@ task automatic test_phm_light();
   longint periods;
   longint port_cycle;
   longint exits;
+  longint starts;
   longint current_exits;
   phm_settings[0] = default_phm_setup();
   phm_settings[0].dwell = 2;
@@ -529,6 +530,7 @@ task automatic test_phm_light();
 
   // exit on current
   exits = edges.exit_requests[0];
+  starts = edges.regulate_starts[0];
   plant.set_load(0, 40.0, 2.0);
   run_us(60.0);
   read_phm(0, status);
@@ -536,6 +538,9 @@ task automatic test_phm_light();
   current_exits = edges.exit_requests[0] - exits;
   if (current_exits != 0)
     tb_error("the engine fired in light load, so the exit on current was not one");
+  if (edges.regulate_starts[0] != starts)
+    tb_error($sformatf("%0d start preloads at the exit on current, expected none",
+                       edges.regulate_starts[0] - starts));
   check_count(0, 40.0, "after the light-load exit");
   tri_rests  = 0;
   rest_watch = 1'b1;
@@ -550,6 +555,7 @@ task automatic test_phm_light();
   read_phm(0, status);
   if (LIGHT_LOAD_EN && !status.light) tb_error("light load not entered the second time");
   exits = edges.exit_requests[0];
+  starts = edges.regulate_starts[0];
   inject_sample(0, 70.0, port_cycle);
   cycles(2 * setup[0].period + 64);  // the flag shows with the next applied table
   read_phm(0, status);
@@ -560,6 +566,9 @@ task automatic test_phm_light();
   if (ATR_EN && LIGHT_LOAD_EN && edges.exit_requests[0] - exits != 1)
     tb_error($sformatf("%0d forced-CCM preload requests after the insertion in light load, expected one",
                        edges.exit_requests[0] - exits));
+  if (edges.regulate_starts[0] - starts != edges.exit_requests[0] - exits)
+    tb_error($sformatf("%0d start preloads after the insertion, the rule gives %0d",
+                       edges.regulate_starts[0] - starts, edges.exit_requests[0] - exits));
   check_regulation(2'b01, 10.0, 8.0, "after the insertion in light load");
 endtask
 

@@ -22,7 +22,8 @@ module vgv_edge_checker
     input vt_t                    vt_data,
     input logic  [ NUM_RAILS-1:0] table_ack,
     input logic  [ NUM_RAILS-1:0] table_light,
-    input logic  [ NUM_RAILS-1:0] active      // transient event of the engine
+    input logic  [ NUM_RAILS-1:0] active,     // transient event of the engine
+    input logic  [ NUM_RAILS-1:0] start_strobe  // start preload of the reference unit
 );
 
   localparam int MAX_CANDIDATES = 24;
@@ -72,6 +73,7 @@ module vgv_edge_checker
   longint         frozen_checked  [NUM_RAILS] = '{default: 0};
   longint         start_preloads  [NUM_RAILS] = '{default: 0};
   longint         exit_requests   [NUM_RAILS] = '{default: 0};  // light-load exits after an event
+  longint         regulate_starts [NUM_RAILS] = '{default: 0};  // start strobes seen in regulate
   longint         dropped         [NUM_RAILS] = '{default: 0};  // samples closer than 8 cycles
   longint         mismatches = 0;
   int             largest_set = 0;
@@ -508,6 +510,7 @@ module vgv_edge_checker
                                               light_before[r], entry_waiting[r], event_seen[r]);
       automatic bit regulate_now = entry_regulate || entry_late;
       if (entry_late && !entry_waiting[r]) exit_requests[r]++;
+      if (start_strobe[r] && state[r] == RAIL_REGULATE) regulate_starts[r]++;
       if (entry_start) start_asked[r] = low;
       if (entry_sag) start_asked[r] = 1'b1;
       if (entry_start || regulate_now || entry_sag) begin
