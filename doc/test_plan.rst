@@ -289,9 +289,9 @@ Tests
      - both
      - Light-load entry at 2 A, pulse skipping at no load, exit on current and on
        an insertion. The engine is not armed before the exit on current, so
-       that exit must make no forced-CCM request of the reference unit, and the
-       exit after the insertion must make exactly one (both counted by the edge
-       checker from the rule below).
+       that exit must make no forced-CCM request and no ``rail.start`` strobe,
+       and the exit after the insertion must make exactly one of each (the
+       requests counted by the edge checker from the rule below).
    * - ``top_bal_target``, ``top_bal_derate``, ``top_bal_weight``
      - both
      - The balance target, the same with every weight derated above the
@@ -342,7 +342,8 @@ Tests
      - both
      - Light-load entry at 2 A, diode emulation and skipped periods at the pins,
        exit on a step to 40 A. Without ``LIGHT_LOAD_EN`` the rail must stay out.
-       The exit follows no event, so it must make no forced-CCM request.
+       The exit follows no event, so it must make no forced-CCM request and no
+       ``rail.start`` strobe.
    * - ``top_phm_add_jump``
      - both
      - A ramp from 5 A to 220 A in 8 us on eight members. At every wrap the add
@@ -593,8 +594,10 @@ Tests
        after it (design review DR-33). A step that fires the engine while the
        light table is applied ends light load after an event, so the reference
        unit requests the forced-CCM duty of the DAC code 19 cycles after the ack
-       of the full-count table. The log gives the number of such requests for
-       every step. The reduced build has no light load.
+       of the full-count table. For every step without a shutdown the
+       ``rail.start`` strobes in regulate must match the requests that the
+       edge checker derives from the rule. The reduced build has no light
+       load.
    * - ``top_light_step_ack``
      - default
      - The same rail, restarts and bounds with a 250 A step 3, 2 and 1 cycles
@@ -989,8 +992,9 @@ cycle c with regulate in c + 1, the applied flag clear in c and set in c - 1,
 if it is the first such cycle after that entry or if ``atr`` ``active`` of the
 rail was high in a cycle with the flag set since the flag last rose. The
 checker keeps that event flag per rail from ``active`` and the applied flag of
-every cycle, and counts the exits that follow an event. An exit on current or by the
-host after no event gets only the KEEP of the phase manager. The first frame after a DUTY request of the
+every cycle. It counts the exits that follow an event and the ``rail.start``
+strobes in regulate, so that a test can compare the two. An exit on current or
+by the host after no event gets only the KEEP of the phase manager. The first frame after a DUTY request of the
 phase manager takes it only if that frame runs. A frozen one means that an event
 started in the request cycle or later, which clears the request. It holds the integrator of a sample whose frame starts with
 ``rail.hold`` high, and the reference checker asserts that signal in every
