@@ -685,7 +685,10 @@ Tests
        When that frame is frozen, the event started in q or later and cleared
        the DUTY, so no frame takes it. These requests are counted apart from
        the KEEP requests, and both tests must see at least one taken. The KEEP
-       request of the full-count table after an insertion is unchanged. In a
+       request of the full-count table after an insertion is unchanged. Every
+       step ends light load after an event, so the edge checker also follows
+       the forced-CCM DUTY of the reference unit that comes 19 cycles after
+       the cycle in which the applied flag clears. In a
        trial run outside the suite, with the bench told to expect the KEEP at
        that frame instead, the first such step gave a mismatch of 22 fine
        steps. At least one step must apply the table at the exit, and the log
