@@ -305,7 +305,9 @@ module tb_top
       .vt_chan (vt_rsp_chan),
       .vt_data (vt_rsp_data),
       .table_ack  (dut.table_if.ack),
-      .table_light(dut.table_if.light)
+      .table_light(dut.table_if.light),
+      .active     (dut.atr_if.active),
+      .start_strobe(dut.rail_if.start)
   );
 
   // The firing order restarts one period after a transient event.
