@@ -475,9 +475,9 @@ the falling-ramp pause, a load-line move, a ``vid_taper`` commit in a ramp, a
 stop from a shaped ramp, every shift, and ``ramp_busy``, ``settled`` and power
 good over the added time. Only the larger shifts gave a finding. DR-33 was
 found while the entry was checked, and it does not depend on the changes.
-DR-32, DR-33 and DR-35 are fixed. The edge checker of the top-level bench
-does not yet follow the exit preload of DR-33, and it still lets a frozen
-frame take a phase-manager DUTY that the compensator now clears (DR-34).
+DR-32 to DR-35 are fixed, and the edge checker of the top-level bench
+follows the exit preload of DR-33 and drops a phase-manager DUTY that an
+event start clears.
 
 .. list-table::
    :header-rows: 1
@@ -525,8 +525,13 @@ frame take a phase-manager DUTY that the compensator now clears (DR-34).
        ``comp_smoke`` make the event start before, at and after a
        phase-manager DUTY, with and without a start preload pending, and
        the compensator checker asserts that the next frame takes no dropped
-       DUTY. No registered top-level test makes an event start after the
-       request.
+       DUTY. ``top_light_step_ack`` steps the load 3, 2 and 1 cycles before
+       the ack. Error samples come every 8 cycles, and the sample that starts
+       an event runs a normal frame before ``active`` rises, so only a sample
+       in the cycle before the request can start an event that meets a
+       pending DUTY (the 3 and 2 cycle steps). At 1 cycle the DUTY frame runs
+       before the event, and the exit preload of DR-33 repairs the handback.
+       Each step gives one insertion with power good held.
    * - DR-33
      - high
      - The same rail with a 250 A step from 5 cycles to 100 us after the light
@@ -553,8 +558,8 @@ frame take a phase-manager DUTY that the compensator now clears (DR-34).
        current one phase in diode emulation holds the output 29 to 38 mV
        low, and a DUTY frame there cleared the PD history and overshot into
        averaged OCP on that phase.
-     - ``top_light_step_after`` (exits after an event), which still fails on
-       the slew monitor between its cases, and ``top_phm_light`` and
+     - ``top_light_step_after`` and ``top_light_step_ack`` (exits after an
+       event, one insertion per step), and ``top_phm_light`` and
        ``top_phm_light_load`` (exits on current). ``ref_smoke`` makes exits
        in regulate with an event, without one and with ``active`` high only
        outside light load, an exit again within 18 cycles and a stop at the
@@ -573,12 +578,12 @@ frame take a phase-manager DUTY that the compensator now clears (DR-34).
      - Fixed. The light tests take the kind from ``active`` at the ack and
        from the requested light flag after it, and follow a DUTY whether or
        not an event starts. A frozen frame of the edge checker takes a
-       phase-manager DUTY as it takes a start preload. Once the compensator
-       clears such a DUTY at the start of an event (DR-32), the edge checker
-       must drop it in a frozen frame instead.
+       phase-manager DUTY as it takes a start preload, and since the
+       compensator clears such a DUTY at the start of an event (DR-32), the
+       edge checker drops it in the cycle in which ``active`` rises.
      - ``top_light_entry_0a``, ``top_light_entry_2a``,
-       ``top_light_restart`` and ``top_light_keep_event``. No registered test
-       starts an event right after a DUTY request yet.
+       ``top_light_restart``, ``top_light_keep_event``,
+       ``top_review_keep_exit`` and ``top_light_step_ack``.
    * - DR-35
      - low
      - ``vid_taper`` takes 0 to 15, but the added time is given for 6 only.
@@ -594,7 +599,9 @@ frame take a phase-manager DUTY that the compensator now clears (DR-34).
      - Fixed. A value above 8 acts as 8 for both shifts (Registers, Sense,
        reference and phase table).
      - ``ref_smoke`` runs a register ramp, a fast-VID ramp and a soft start
-       at a shift of 15 and expects the updates of a shift of 8. The
+       at a shift of 15 and expects the updates of a shift of 8.
+       ``ref_vid_taper`` times regulate ramps at shifts 0, 1, 6, 8, 9 and 15
+       and soft starts at 0, 8 and 15 against the reference model. The
        reference checker asserts the limit in every cycle of every test.
 
 Review of the paths between units in layout
