@@ -74,6 +74,16 @@ Tests
        register ramp and a fast-VID ramp at ``vid_taper`` 15 and a soft
        start at ``ss_taper`` 15 must take the updates of a shift of 8
        (DR-35).
+   * - ``ref_vid_taper``
+     - both
+     - The reference bench with ``+vid_taper``. Register writes and fast-VID
+       moves, up and down, and a reversal inside the taper, at ``vid_taper``
+       0, 1, 6, 8, 9 and 15, and soft starts from a fault at ``ss_taper`` 0,
+       8 and 15 with ``vid_taper`` at 6. Each ramp must end at exactly the
+       update count of the reference model, with ``settled`` for one cycle
+       and ``ramp_busy`` high until then, and the per-cycle model check of
+       ``ref_smoke`` runs throughout. Shift writes in and just before an
+       update cycle and a stop at ``vid_taper`` 8 (plain step) are included.
    * - ``phm_offsets``
      - both
      - round(kP/N) for every P from 160 to 1067 and N from 1 to 16, against exact
