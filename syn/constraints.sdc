@@ -18,7 +18,7 @@ set ref_pin [lindex [all_registers -clock_pins] 0]
 # a flop on the sending side except for the signals listed here, which the sender
 # forms in logic from its flops.
 set logic_signals {
-  rail.* rail_if.*
+  rail.hold rail_if.hold
   pwm.mid_on pwm_if.mid_on pwm.active pwm_if.active
   safe.safe safe_if.safe safe.safe_low safe_if.safe_low safe.shutdown safe_if.shutdown
   tbl.ack table_if.ack ontime.apply ontime_if.apply

@@ -76,6 +76,8 @@ module vgv_ref
   logic                        fast_q        [NUM_RAILS];
   logic                        busy_q        [NUM_RAILS];
   logic                        settled_q     [NUM_RAILS];
+  logic                        run_q         [NUM_RAILS];  // state of the next cycle decoded ahead
+  logic                        ss_done_q     [NUM_RAILS];
   step_t                       step_ss_q     [NUM_RAILS];
   step_t                       step_reg_q    [NUM_RAILS];
   logic        [          3:0] taper_q       [NUM_RAILS];  // shift of the state in this cycle
@@ -299,8 +301,12 @@ module vgv_ref
           fast_q[r]    <= 1'b0;
           busy_q[r]    <= 1'b0;
           settled_q[r] <= 1'b0;
+          run_q[r]     <= 1'b0;
+          ss_done_q[r] <= 1'b0;
         end else begin
           state_q[r] <= state_next;
+          run_q[r]   <= state_next inside {RAIL_SOFTSTART, RAIL_REGULATE, RAIL_STOP};
+          ss_done_q[r] <= (state_next == RAIL_REGULATE);
           if (tick) vref_q[r] <= vref_next;
 
           if (state_next == RAIL_SOFTSTART && state_q[r] != RAIL_SOFTSTART) begin
@@ -485,6 +491,8 @@ module vgv_ref
         fast_q[r]     <= 1'b0;
         busy_q[r]     <= 1'b0;
         settled_q[r]  <= 1'b0;
+        run_q[r]      <= 1'b0;
+        ss_done_q[r]  <= 1'b0;
         step_ss_q[r]  <= '0;
         step_reg_q[r] <= '0;
         taper_q[r]    <= '0;
@@ -507,9 +515,11 @@ module vgv_ref
     end
 
     // OUTPUTS
+    // Run and ss_done leave from their own flops, because the compensator gates
+    // its lane operands with run in the same cycle.
     assign rail.state[r]     = state_q[r];
-    assign rail.run[r]       = state_q[r] inside {RAIL_SOFTSTART, RAIL_REGULATE, RAIL_STOP};
-    assign rail.ss_done[r]   = (state_q[r] == RAIL_REGULATE);
+    assign rail.run[r]       = run_q[r];
+    assign rail.ss_done[r]   = ss_done_q[r];
     assign rail.ramp_busy[r] = busy_q[r];
     assign rail.settled[r]   = settled_q[r];
     assign rail.dac[r]       = dac_q[r];
