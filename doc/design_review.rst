@@ -611,7 +611,9 @@ The first layout of the modulator alone failed setup on a path that no unit
 test or full-size synthesis shows, because the full block has no port delays
 between units. We listed every interface signal that its sender forms in logic
 and checked that no such signal is used in logic by a unit that passes it on
-in the same cycle. Only ``pwm.mid_on`` did so.
+in the same cycle. Only ``pwm.mid_on`` did so. The first layout of the
+compensator then failed on a signal that the sender formed in logic and the
+receiver used deep in its own logic (DR-37).
 
 .. list-table::
    :header-rows: 1
@@ -640,3 +642,17 @@ in the same cycle. Only ``pwm.mid_on`` did so.
        modulator and front-end properties of ``make formal`` with the
        deliberate fault F35, ``dpwm_unit`` (safe without cut in the cycle of
        a due trigger) and ``afe_smoke``.
+   * - DR-37
+     - medium
+     - ``vgv_comp`` laid out alone. The reference unit decoded ``rail.run``
+       from its state register, so the SDC gave it half of the cycle on each
+       side, and the compensator gates the operands of its multiply lane with
+       ``run`` ahead of the product and the sum. That path failed WC setup by
+       30.4 ps from ``rail_if.run[1]`` to the low half of the lane.
+     - Fixed. The reference unit drives ``run`` and ``ss_done`` from flops
+       loaded with the decode of the next state, so both change in the same
+       cycles as before, and the SDC lists only ``rail.hold`` among the
+       reference outputs formed in logic.
+     - ``make pnr-comp`` and ``make pnr-ref``, and every test that checks the
+       edge registers bit-exactly against the model (the run flag gates the
+       lane in each of them).
