@@ -115,7 +115,10 @@ unless the known issues say otherwise:
   request stands, and a skipped period in light load ends a rest on the low
   side, so diode emulation starts without the forced-CCM duty
   (`top_light_entry_0a`, `top_light_entry_2a`, `top_light_entry_10a`,
-  `top_vid_down_light`). The phase
+  `top_vid_down_light`). A 250 A or 60 A step at any time around the entry,
+  from the offer of the light table to 100 us after it applies, gives one
+  insertion with power good held (`top_light_step_offer`,
+  `top_light_step_ack`, `top_light_step_after`). The phase
   balance note gives the rules a user follows for automatic mode: the balance
   gains from the plant, and N_MIN from the ramp rate and, without the engine,
   from the largest load step.
@@ -163,7 +166,8 @@ make lint test coverage elab formal mutants
 
 CI runs the same command through `.ci/run`, after installing NumPy, SciPy and
 ccache. Lint runs Verilator `-Wall` and slang on the default build and on the
-build with all four parameters at 0. Test builds each testbench once per build,
+build with all four parameters at 0, and slang on every testbench with the
+checkers (the top bench in both builds). Test builds each testbench once per build,
 with Verilator's line, branch and cover-point counters on the RTL, and runs every
 registered test from that binary in both builds unless the test names one.
 Coverage merges the counts of the passing tests over both builds and fails below
@@ -185,15 +189,16 @@ NumPy and SciPy, which the CI script installs from PyPI with pip.
 ## Release status
 
 This landing is not release 1.0. Every feature of the requirements is built and
-wired into `vgv_top`, but the block is not signed off:
+wired into `vgv_top`, and every sign-off run below passes, but two tests still
+fail (known issues), so the block is not released:
 
 | Item | State on this landing |
 | --- | --- |
 | Lint, test, coverage, elaboration, formal and mutants, both builds | run by `.ci/run` on this landing (figures below), with the failing tests of the known issues |
-| Layout unit by unit (`make pnr`) | seven of eleven units run (layout table under Measured results). `vgv_bal`, `vgv_gate`, `vgv_tlm` and `vgv_atr` pass at both corners. `vgv_phm` passes on its second run, on the RTL before this landing's change to the light-load entry. `vgv_dpwm` routed with no DRC and no unrouted net but failed setup on its first run through a path from `safe.safe` to `pwm.mid_on` that the SDC gave no time, and its second run, with the SDC that splits that path and the RTL of this landing, had not finished when this landing was made. `vgv_prot` routed clean but failed WC setup on its first run, which took an SDC that wrongly put `safe.safe_low` on that path as well. `vgv_afe`, `vgv_ref`, `vgv_comp` and `vgv_host` were not run |
-| Full-size synthesis (`make synth`) | run on the RTL of this landing before its last phase-manager change (the DUTY entry preload only while the light request stands): 198,422 cells and +517.2 ps worst setup slack at the WC corner |
+| Layout unit by unit (`make pnr`) | every unit passes at both corners (layout table under Measured results). `vgv_bal`, `vgv_gate`, `vgv_tlm` and `vgv_atr` ran on earlier landings, and their RTL has not changed since |
+| Full-size synthesis (`make synth`) | run on the RTL of this landing: 199,660 cells and +584.2 ps worst setup slack at the WC corner |
 | Gate-level run from X (`make gls`) | passed on the netlist of that synthesis: every control output known in each of 30,958 cycles after reset, and the same pin signature as the RTL run |
-| Design review of the later changes | DR-18 to DR-35 of the design review. DR-32, DR-33 and DR-35 are fixed, the edge checker still has to follow the exit preload and drop a phase-manager DUTY that an event start clears (DR-34), and the findings that the failing tests below name are open |
+| Design review of the later changes | DR-18 to DR-37 of the design review, all fixed. The findings that the two failing tests below name are open |
 
 ## Sign-off
 
@@ -250,36 +255,34 @@ in both builds.
 
 | Target | Specification | Measured | Make target |
 | --- | --- | --- | --- |
-| Linear loop, sample to edge register, both rails active | at most 6 cycles | 5 cycles over the passing tests (4 without a coincident sample), and one update of 7 cycles in the failing `top_light_step_offer` (known issues) | `make test` (`top_*`) |
+| Linear loop, sample to edge register, both rails active | at most 6 cycles | 5 cycles (4 without a coincident sample) | `make test` (`top_*`) |
 | Transient engine, sample to all phases high or blanked | at most 4 cycles plus min off and dead time | 4 cycles | `make test-top_atr_bank_swap`, `top_atr_lost_sample`, `top_atr_unload_low` |
 | Protection, fault pin or over-voltage sample to safe state | at most 3 cycles | 3 cycles | `make test-top_prot_stage_each`, `top_prot_ovp`, `top_prot_short`, `top_cbc_force_cut` |
 | Current balance, 12 phases at 600 A, DCR spread 10% | within 4% of the mean after 400 us | 0.90% | `make test-top_bal_target` |
 | Compensator against the floating-point model | at most 2 LSB | 0.5 LSB over 71,116 on-times | `make test-comp_float` |
 | Line coverage of the RTL, both builds merged | at least 90% | 99.2% | `make coverage` |
 | Branch coverage of the RTL, both builds merged | at least 90% | 97.9% | `make coverage` |
-| Formal proofs | every proof closes | 7 of 7 full proofs, 34 of 34 deliberate faults caught | `make formal`, `make formal-faults` |
-| Timing after synthesis, slow corner, default build | 320 MHz, no negative setup slack | +517.2 ps worst slack | `make synth` |
-| Cells after synthesis, default build | 50,000 to 70,000 expected by the architecture | 198,422 | `make synth` |
-| Layout per unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | five of eleven units pass (vgv_phm on the RTL before this landing), see the table below | `make pnr-UNIT` |
+| Formal proofs | every proof closes | 7 of 7 full proofs, 35 of 35 deliberate faults caught | `make formal`, `make formal-faults` |
+| Timing after synthesis, slow corner, default build | 320 MHz, no negative setup slack | +584.2 ps worst slack | `make synth` |
+| Cells after synthesis, default build | 50,000 to 70,000 expected by the architecture | 199,660 | `make synth` |
+| Layout per unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | all eleven units pass, see the table below | `make pnr-UNIT` |
 | Synthesized netlist started from X in Icarus, control outputs from the first cycle after reset | every one known | every one known in each of 30,958 cycles | `make gls` |
 | Synthesized netlist in closed loop, one rail soft-started to 0.8 V | in band, safe state at n+3 | 0.7983 to 0.8009 V at no load, at most 34.7 mV above the DAC code after the enable (bound 50 mV), stage flag to tri-state at n+3, pin signature equal to the RTL run | `make gls` |
 
-Cells per unit from `make synth` on this landing, before its last change to
-the phase manager: dpwm 37,070, comp 34,836, bal 22,598, host 22,252, afe
-16,713, phm 16,687, ref 13,126, tlm 12,179, prot 12,157, gate 7,221 and 3,583 in
-the top. That is 2,197 cells above the 196,225 of the run before, most of it in
-phm (2,221), which forms the duty of the minimum pulse for a light-load entry.
-The counts of units whose RTL did not change move by up to 2% between runs,
+Cells per unit from `make synth` on this landing: dpwm 37,588, comp 35,328,
+bal 22,225, host 22,196, afe 16,952, phm 16,761, ref 13,432, tlm 12,262, prot
+12,066, gate 7,267 and 3,583 in the top, 1,238 cells above the run before. The
+counts of units whose RTL did not change move by up to 2% between runs,
 because the flow flattens and maps each run anew. The worst path runs from the
 reset input to PREADY, which is gated by the reset.
 
 The synthesis figures are from the flow's synthesis and OpenSTA at the WC corner
-with an ideal clock and no wire load. `make synth JOBS=2` took 17 minutes on a
+with an ideal clock and no wire load. `make synth JOBS=3` took 9 minutes on a
 machine shared with other jobs. The reduced build was not synthesized.
 
 The gate-level run simulates 30,958 cycles after reset on that netlist, and
-`make gls JOBS=2` took 45 minutes in all on the same machine, which was also
-running two layouts and the CI run, most of it in Icarus. The RTL reference and
+`make gls JOBS=3` took 29 minutes on the same machine, which was also running
+a layout and the CI run, most of it in Icarus. The RTL reference and
 the netlist passed with the same pin signature (6a0df40e).
 
 Layout figures per unit, from `syn/pnr_report.py` after `make pnr-UNIT`
@@ -287,62 +290,64 @@ Layout figures per unit, from `syn/pnr_report.py` after `make pnr-UNIT`
 
 | Unit | WC setup | WC hold | BC setup | BC hold | Unrouted | DRC | Cells | Area | Result | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| vgv_dpwm | +187.4 | +59.8 | +418.0 | +17.4 | 0 | 0 | 38,681 | 4647.7 | pass | `make pnr-dpwm` |
+| vgv_comp, first run | -30.4 | +46.4 | +553.4 | +9.3 | 0 | 0 | 38,247 | 4686.8 | fails WC setup | `make pnr-comp` |
+| vgv_comp, second run, after DR-37 | +109.6 | +40.6 | +571.4 | +9.5 | 0 | 0 | 36,396 | 4540.7 | pass | `make pnr-comp` |
+| vgv_host | +157.4 | +63.1 | +589.4 | +18.7 | 0 | 0 | 25,352 | 3312.5 | pass | `make pnr-host` |
 | vgv_bal | +514.6 | +30.4 | +603.3 | +1.2 | 0 | 0 | 22,581 | 2979.1 | pass | `make pnr-bal` |
-| vgv_phm, first run | +413.9 | +18.6 | +547.7 | -1.1 | 0 | 0 | 16,299 | 2203.7 | fails BC hold | `make pnr-phm` |
-| vgv_phm, second run, hold margin 20 ps | +415.4 | +63.8 | +547.7 | +18.4 | 0 | 0 | 16,428 | 2213.1 | pass | `make pnr-phm` |
-| vgv_gate, core utilization 20% | +684.4 | +48.6 | +1102.5 | +11.6 | 0 | 0 | 7,673 | 827.3 | pass | `make pnr-gate` |
+| vgv_afe, core utilization 35% | +482.1 | +47.6 | +590.1 | +14.2 | 0 | 0 | 19,089 | 2333.5 | pass | `make pnr-afe` |
+| vgv_phm | +444.4 | +50.1 | +573.9 | +14.8 | 0 | 0 | 18,698 | 2519.1 | pass | `make pnr-phm` |
+| vgv_ref, core utilization 30% | +376.6 | +45.4 | +564.3 | +11.5 | 0 | 0 | 13,625 | 1557.8 | pass | `make pnr-ref` |
+| vgv_prot, core utilization 33% | +49.0 | +58.1 | +393.3 | +17.1 | 0 | 0 | 13,172 | 1683.2 | pass | `make pnr-prot` |
 | vgv_tlm, core utilization 30% | +506.6 | +74.1 | +599.1 | +20.3 | 0 | 0 | 12,624 | 1606.2 | pass | `make pnr-tlm` |
+| vgv_gate, core utilization 20% | +684.4 | +48.6 | +1102.5 | +11.6 | 0 | 0 | 7,673 | 827.3 | pass | `make pnr-gate` |
 | vgv_atr, core utilization 6% | +480.4 | +59.6 | +592.2 | +17.2 | 0 | 0 | 2,246 | 223.1 | pass | `make pnr-atr` |
-| vgv_dpwm, first run | -333.4 | +47.1 | -223.2 | +11.0 | 0 | 0 | 38,091 | 4568.6 | fails WC and BC setup | `make pnr-dpwm` |
-| vgv_prot, core utilization 33%, first run | -123.0 | +53.2 | +142.8 | +16.8 | 0 | 0 | 13,216 | 1,690.9 | fails WC setup | `make pnr-prot` |
 
-The first `vgv_phm` run repaired hold at the WC corner only and left one input
-path (`cfg.pwm` to the snapshot of the period) 1.1 ps short at BC. The flow now
-repairs hold with a margin of 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`),
-which is not a relaxed clock. The `vgv_bal` row predates that setting. The
-`vgv_phm` rows are of the RTL before this landing's change to the light-load
-entry, which added about 2,200 cells to that unit.
+The rows of bal, gate, tlm and atr come from earlier landings. The RTL of
+those units has not changed since, apart from a field that the shared
+package added to the reference unit's configuration, which they do not use.
+The `vgv_bal` row predates the hold margin of 20 ps (`HOLD_SLACK_MARGIN` in
+`syn/config.mk`), which the flow now uses because the first `vgv_phm` run
+left one hold path 1.1 ps short at BC. The other rows are of the RTL of this
+landing. Every unit but `vgv_ref` and the second `vgv_comp` run took the SDC
+from before the change of DR-37, which gave the rail signals that they receive
+half of the cycle instead of the quarter of a flop-driven port, so their
+figures are on the safe side for the SDC of this landing.
 
-The gate, telemetry, transient and protection units have far more pins than
-their cells need die edge for at 45% utilization (2,222 to 2,878 pins), so their
-first runs stopped at pin placement and the config sets a lower utilization for
-each. The `vgv_gate` row predates the SDC change below, which only gives its
-`safe` inputs more time.
+The front end, reference, gate, telemetry, transient and protection units have
+far more pins than their cells need die edge for at 45% utilization (2,222 to
+3,230 pins), so their first runs stopped at pin placement and the config sets
+a lower utilization for each.
 
-The first `vgv_dpwm` run failed setup on 16 paths, all from `safe.safe` through
-a few gates to `pwm.mid_on` (233 ps of logic), because the SDC gave a signal
-formed in logic half of the cycle on each side and so left nothing for a unit
-that passes such a signal on in the same cycle. The path runs through logic in
-protection, modulator and front end, and the SDC now splits it 40/20/40. Timed
-again with that SDC on the same routed design, the first run gives +282.5 ps at
-WC and +401.8 ps at BC with hold unchanged, but it is of the RTL before this
-landing's change to the skip rule of light load, so it is not counted. The second
-run, with the SDC and the RTL of this landing, had not finished when this
-landing was made.
+The first `vgv_dpwm` run failed setup by 333 ps at WC on a path from
+`safe.safe` through the modulator to `pwm.mid_on`, which then ran on through
+logic in the front end, so one path crossed protection, modulator and front
+end (design review DR-36). A 40/20/40 split of the cycle in the SDC left
+protection 5 ps short. The modulator now forms `pwm.mid_on` without `safe`,
+and the front end ignores a trigger under `safe` without `cut` as it already
+refused it. The SDC gives every signal formed in logic half of the cycle on
+each side again, and dpwm, prot and afe pass on this RTL.
 
-The first `vgv_prot` run took a version of that SDC which gave protection 40%
-of the cycle for `safe.safe_low` and `safe.shutdown` too, which are not on the
-three-unit path, and it failed WC setup by 123 ps from `cfg.fault_clear` to
-`safe.safe_low`. Timed again with the SDC of this landing, the same layout
-still misses WC setup by 5.1 ps, on `safe.safe` from the same input. The path
-from a flop of the host through protection, modulator and front end is
-therefore too long for the budget that a unit-by-unit layout gives it. We
-will move the protection mask of `pwm.mid_on` from the modulator into the front
-end, which sees `safe` and `cut` itself, so that no path crosses three units,
-and lay out dpwm, prot and afe again. The afe, ref, comp and host units were
-not laid out.
+The first `vgv_comp` run failed WC setup by 30.4 ps from `rail_if.run[1]`,
+which the reference unit decoded from its state register, through the
+operand gating of the compensator's multiply lane (design review DR-37). The
+reference unit now drives `run` and `ss_done` from flops that change in the
+same cycles as before, and the SDC lists only `rail.hold` among its outputs
+formed in logic. The second run passes at both corners, and the `vgv_ref`
+row is of this change.
 
 Coverage counts Verilator's line and branch points in `rtl/` over the passing
 tests of both builds. Verilator counts procedural statements only, so continuous
 assignments are not in the line figure, and a failing test adds no counts. The
 cover points of the test plan are listed with their counts by `make coverage`.
 
-`.ci/run` from a clean clone with an empty HOME took 21 minutes on an 8-core
-machine that was running two layouts and a gate-level run at the same time:
-lint 6 s, test 1066 s (the two top benches take most of it to build), coverage
-3 s, elaboration 12 s, formal 11 s and mutants 162 s. It passed, with 226
-passing tests and the six known failing tests reported. `make formal-faults`,
-which is outside CI, caught 34 of 34 deliberate faults on this RTL.
+`.ci/run` from a clean clone with an empty HOME took 14 minutes on an 8-core
+machine that was running a layout and a gate-level run at the same time:
+lint 7 s, test 732 s (the two top benches take most of it to build), coverage
+2 s, elaboration 6 s, formal 7 s and mutants 110 s. It passed, with 231
+passing tests and the four known failing tests reported. The test builds keep
+only the bench binaries, so the clone grew to 1.6 GB. `make formal-faults`,
+which is outside CI, caught 35 of 35 deliberate faults on this RTL.
 
 ## Known issues
 
@@ -357,10 +362,13 @@ without failing it:
   shift at 5 on the bench plant. The bench's eight-phase coefficient set uses
   one of the two extra poles only, so a one-LSB toggle reaches the edges at the
   full high-frequency gain. With its second pole at 1 MHz the same run gives
-  0.80% (`top_phm_balance_gain7_filtered`, passing), but a full run with such
-  a set as the bench default broke eight other runs (phase balance note), so
-  the default set is unchanged. A faster integral and an on-time carry in the
-  modulator were tried as well and are described in the note.
+  0.80% (`top_phm_balance_gain7_filtered`, passing). Two-pole sets as the bench
+  default were screened by their gains (phase balance note). The best,
+  (20, 4880, -4871, 121107, -55746), passes this test in both builds (worst
+  period 0.95%) and lowers the closed-loop peak from 1.40 to 1.20, but it
+  breaks `top_restart_charged` (-5.72 A against the -5 A bound, not
+  explained) and `top_atr_both_rails` (rail 1 leaves its 8 mV band after the
+  first release) in the default build, so the bench default is unchanged.
 - `top_findings_hold_step` (both builds): every load-line and fast-VID move
   settles after 25 to 30 us against the 10 us that the test plan derives, inside
   the integrator hold and after it alike, and in the default build the fast-VID
@@ -369,48 +377,16 @@ without failing it:
   feed-forward explains the load-line moves: with the load line off, the load
   step alone took 17 and 25 us to come within 6 mV. The eight-phase coefficient
   set that the test runs peaks at about 1.38 near 34 kHz in closed loop (about
-  10 us of decay), and no reference, load-line or preload change shortens that
-  ring. In trial runs outside the suite the range set settled the load-line
-  steps within 1 us, and a feed-forward of the reference move into the
-  integrator settled the first fast-VID move in 2.3 us with the range set and a
-  regulate taper, but it fought the load line, which counts the charge current
-  of a ramp as load. The feed-forward is not in this landing. The regulate
-  taper (`VID_TAPER`) is, and resets to 0, so the test runs without it. The
-  test plan takes its 10 us as 1.5 time constants of the integral path, which
-  brings an error down to 22% only, so the bound holds only for moves that
-  leave less than about 27 mV.
-- `top_light_step_offer` (default build): with the phase-manager fix of
-  DR-32, each 250 A step on eight phases at light load, 20 to 500 cycles after
-  the light table is offered, gives one insertion with power good held and the
-  output back within 4.4 mV of the DAC code 30 us after the step. The test
-  still fails. Each case programs and enables rail 0 again and presets the
-  plant to 0 V without stopping the running rail, and where the second case
-  begins the loop monitor records one edge update 7 cycles after its sample
-  (target 6) and the slew monitor reference moves of 2.5 steps. The test must
-  stop the rail between cases. We have not found out whether the 7-cycle
-  update is the monitor's or the design's, so the linear-loop figure under
-  Measured results holds for the passing tests only.
-- `top_light_step_after` (default build): with the fix of DR-33 the same
-  step 5 cycles to 100 us after the light table applies, and a 60 A step, each
-  give one insertion with power good held, no shutdown and the output within
-  -5.4 to +4.2 mV of the DAC code 30 to 50 us after the step (before the fix
-  5 to 17 insertions, two averaged-OCP shutdowns and about 40 mV low). The
-  test still fails with 644 errors, all from the slew monitor, 161 at the
-  start of each of cases 2 to 5. Each case resets the design while the 250 A
-  load of the case before is still applied. The output drains at about
-  50 mV/us, and the reference of the rail, now off, follows it by pre-bias
-  tracking at 2.5 codes per update, which the specification allows (slew code
-  50 while off), while the monitor already holds the case's slew code of 10.
-  The test must remove the load between cases, and `top_light_step_offer`
-  must stop the rail between cases.
-- `top_review_keep_exit` (default build), which passed before the fix of
-  DR-33: 298 edge-check mismatches from cycle 38472 and one more error that
-  the print limit hides (before, one KEEP that no reading took). Each step
-  of the test fires the transient engine in light load, so the reference
-  unit follows its exit with the DUTY preload of Start preload, which the
-  edge checker does not model yet (it expects 160 fine steps where the design
-  sends 1099). The reference model and the edge checker must take the rule
-  of Start preload.
+  10 us of decay). The damped two-pole set above still settles the later moves
+  in 27 to 30 us, so that ring is not the only cause. In trial runs outside
+  the suite the range set settled the load-line steps within 1 us, and a
+  feed-forward of the reference move into the integrator settled the first
+  fast-VID move in 2.3 us with the range set and a regulate taper, but it
+  fought the load line, which counts the charge current of a ramp as load.
+  The feed-forward is not built. The regulate taper (`VID_TAPER`) is, and
+  resets to 0, so the test runs without it. The test plan takes its 10 us as
+  1.5 time constants of the integral path, which brings an error down to 22%
+  only, so the bound holds only for moves that leave less than about 27 mV.
 
 Missed targets:
 
@@ -428,16 +404,14 @@ Missed targets:
 
 Weaknesses:
 
-- No top-level test starts a transient event between the DUTY request of a
-  light-load entry and its frame (DR-32). The compensator unit bench makes
-  that case, and the edge checker of the top bench still lets a frozen frame
-  take such a DUTY (DR-34).
-- `make lint` runs slang on the RTL only. slang on the top bench with the
-  checkers reports 10 errors that Verilator accepts: identifiers used before
-  their declaration in bench files, an import that collides with a local name,
-  and a member of a dynamic type outside a procedural context in
-  `vgv_afe_tag_fifo_checker`.
-
+- `top_light_restart` passes on the benches that `make test` builds, but on a
+  bench built with `COVERAGE=0`, whose random initial state draws another
+  plant, it ends 0.8032 to 0.8080 V against its 6 mV band. The band is
+  marginal for that test.
+- The exit preload of DR-33 follows an exit from light load after a
+  transient event only. An exit on current keeps the present duty, and a load
+  that rises to the exit level without an event still starts from the duty of
+  diode emulation (`top_phm_light`, `top_phm_light_load` bound that case).
 - The integrator hold after soft start ends on a settled error only after 64
   samples in a row within 4 mV. A load whose missing share drives the error
   through that band in less than 1.6 us keeps the full 12.8 us hold.
@@ -533,9 +507,11 @@ Weaknesses:
   modules' ports and the state of the reference unit), the expected-output checks
   of `top_atr_directed`, the add model and table checks of the phase-manager
   tests, the rail-state watches of the protection and start tests,
-  `top_restart_charged`, the light request of the phase manager that the
-  light-load tests read to tell a DUTY entry preload from a KEEP, and the run
-  flags that the edge checker of every top test takes.
+  `top_restart_charged`, the light request of the phase manager and the table
+  handshake that the light-load tests read to tell a DUTY entry preload from a
+  KEEP and to find the apply cycle (the applied light flag they read from
+  PHM_STAT), and the run, transient and start flags that the edge checker of
+  every top test takes.
 - The transient monitor of the top bench leaves a phase with a stage flag out of
   the forced set until it turns on again, so only `top_cbc_shed_cut` and
   `dpwm_unit` check that a shed phase cut in one event is forced by the next.
