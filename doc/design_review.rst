@@ -262,8 +262,11 @@ the known issues of the README.
        of the target less the droop.
      - ``ref_smoke`` (each way of ending the hold, a regulate preload with
        droop), the reference checker in every test, ``comp_unit`` (random hold
-       windows) and ``top_restart_loaded`` (the 120 A band). No top-level test
-       of the load-line or fast-VID case yet.
+       windows), ``top_restart_loaded`` (the 120 A band) and
+       ``top_findings_hold_step`` (a load-line step and a fast-VID step in the
+       hold, each repeated after it). That test fails, because every move,
+       inside the hold and after it, settles slower than its 10 us bound
+       (known issues of the README).
    * - DR-20
      - medium
      - A start no more than 16 codes below the boot target gets no soft-start
@@ -274,9 +277,9 @@ the known issues of the README.
        once the measured output falls more than 16 codes below the boot
        target, so an unloaded output is not pumped up and a loaded one gets its
        duty after a sag of about 8 mV.
-     - ``ref_smoke`` (starts on a sag) and the reference checker in every
-       test. No top-level test of a 20 A restart yet (``top_restart_loaded``
-       runs 0, 60 and 120 A).
+     - ``ref_smoke`` (starts on a sag), the reference checker in every test,
+       and ``top_findings_near_target`` (restarts at 20, 8 and 4 A, at least
+       one within 16 codes of the boot target).
    * - DR-21
      - medium
      - The sag bound of a loaded restart gave no off time. At the reset off time
@@ -296,8 +299,9 @@ the known issues of the README.
        same true sample, high by at most half the ripple in a flagged period.
      - ``dpwm_unit`` (trigger at the flag), ``afe_smoke`` (kept requests and
        their readings), the bound checkers of vgv_dpwm and vgv_afe in every
-       test, and the proofs ``dpwm_phase`` and ``afe_iadc``. No top-level test
-       of a soft start into a short yet.
+       test, the proofs ``dpwm_phase`` and ``afe_iadc``, and
+       ``top_findings_cut_short`` (a soft start into a short with
+       ``cbc_count`` 0).
    * - DR-23
      - low
      - A bus timeout in the acknowledge of the PEC byte leaves the write made while
@@ -316,8 +320,9 @@ the known issues of the README.
        with the history of the event. A KEEP preload that meets the event is
        dropped, because the handback stands in for it.
      - ``comp_unit`` (start and KEEP preloads just before and inside events,
-       bit-exact against the model) and the compensator checker. No top-level
-       test yet.
+       bit-exact against the model), the compensator checker and
+       ``top_findings_atr_regulate`` (an insertion within 26 cycles of regulate
+       entry, with the eight on-times after it against the model).
    * - DR-25
      - low
      - The soft-start request flag ``M < boot_target - 16`` wraps for a boot
