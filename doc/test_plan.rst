@@ -2556,8 +2556,12 @@ first. All rows draw on one GNU make job pool as large as the core count, so the
 compile of a large bench spreads over the cores that the other rows leave idle. A
 mutant's bench compiles through the same ccache as ``make test``, so only the C++
 of the mutated module is compiled again. A row
-whose line number no longer holds its old text is found again by that text in the
-same file, and the new line is reported. A row counts as killed only when its test
+is placed by its old text, which must equal a whole line of the file apart from
+white space. The line number in the row is only a hint. Where the old text
+occurs more than once, the copy nearest the hint is taken, and a line other
+than the hint is reported. A row whose old text is missing, or whose two
+nearest copies are equally far from the hint, is an error of the table, and the
+step fails before any row runs. A row counts as killed only when its test
 fails on a check or on the cycle watchdog. A build error, a missing result or a
 wall-clock time-out is reported as a failure of the step.
 
@@ -2573,7 +2577,7 @@ two rows are waived, each with its reason in the table. A survivor that is neith
 proved nor waived fails the step unless it is listed in ``dv/known_failures.txt``
 as ``mutants/<id>``.
 
-``scripts/mutants.py prune`` moves a row whose old text is gone or ambiguous to
+``scripts/mutants.py prune`` moves a row with such an error to
 ``dv/mutants/removed.tsv`` with the reason. ``scripts/mutants.py draw UNIT``
 draws the rest of a unit's share with ``shuf`` and only adds rows.
 

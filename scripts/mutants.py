@@ -77,16 +77,41 @@ def write_table(rows):
 
 
 def locate(row, lines):
-    """Index of the row's line, found again by its old text if it has moved."""
-    index = int(row["line"]) - 1
-    if index < len(lines) and normal(lines[index]) == normal(row["old"]):
-        return index, ""
+    """Index of the row's old text, and a note when it is not on the hinted line.
+    Of several copies the one nearest the hint is taken, and a tie is no match."""
+    hint = int(row["line"]) - 1
     found = [i for i, text in enumerate(lines) if normal(text) == normal(row["old"])]
-    if len(found) == 1:
-        return found[0], f"moved from line {row['line']} to {found[0] + 1}"
     if not found:
         return None, "old text gone"
-    return None, "old text ambiguous at lines " + " ".join(str(i + 1) for i in found)
+    nearest = sorted(found, key=lambda i: abs(i - hint))
+    if len(nearest) > 1 and abs(nearest[0] - hint) == abs(nearest[1] - hint):
+        return None, (f"old text ambiguous at lines {nearest[0] + 1} and {nearest[1] + 1}, "
+                      f"equally near line {hint + 1}")
+    notes = []
+    if nearest[0] != hint:
+        notes.append(f"moved from line {row['line']} to {nearest[0] + 1}")
+    if len(found) > 1:
+        notes.append(f"nearest of {len(found)} copies")
+    return nearest[0], ", ".join(notes)
+
+
+def table_errors(rows):
+    """Rows that cannot be applied as written, each with its reason."""
+    errors = []
+    for row in rows:
+        if not os.path.isfile(row["file"]):
+            errors.append(f"{row['id']}: no file {row['file']}")
+            continue
+        if not row["line"].isdigit():
+            errors.append(f"{row['id']}: line hint {row['line']} is not a number")
+            continue
+        index, note = locate(row, open(row["file"]).read().splitlines())
+        if index is None:
+            errors.append(f"{row['id']}: {note} in {row['file']} (hint line {row['line']}): "
+                          f"{row['old']}")
+        if row["test"] == "eqy" and not os.path.isfile(os.path.join(PROOFS, f"{row['id']}.eqy")):
+            errors.append(f"{row['id']}: no proof {PROOFS}/{row['id']}.eqy")
+    return errors
 
 
 # DRAW
@@ -212,8 +237,6 @@ def run_one(row, root, jobserver, timeout):
     work = os.path.join(root, row["id"])
     lines = open(row["file"]).read().splitlines(keepends=True)
     index, note = locate(row, lines)
-    if index is None:
-        return row, "gone", note, 0
     copy_tree(work)
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
@@ -265,6 +288,15 @@ def run(units, root, timeout):
     # The longest rows start first: proofs, which use no bench, then top-level tests, which
     # compile the largest one.
     rows.sort(key=lambda r: (r["test"] != "eqy", not r["test"].startswith("top_"), r["id"]))
+
+    # A row that cannot be placed is an error of the table, and nothing runs
+    errors = table_errors(rows)
+    for error in errors:
+        print(f"mutants: table error: {error}")
+    if errors:
+        print(f"mutants: FAILED, {TABLE} has rows that cannot be placed, fix or prune them")
+        return False
+
     known = known_mutants()
     start = time.time()
     cores = os.cpu_count() or 2
