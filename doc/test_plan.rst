@@ -1931,8 +1931,12 @@ The rules of the count:
   merged figure is the union of both builds, so that logic is counted from the
   default build and the rest from both. The merged figure is the one compared
   with 90%, because it counts every line of the RTL once.
-- Exclusions are listed in ``dv/coverage/exclusions.txt`` as file, lines and
-  reason. An exclusion that no longer matches a point fails the target.
+- Each exclusion in ``dv/coverage/exclusions.txt`` gives the file, a text of
+  the first line, a text of the last line or the line count (empty for one
+  line), and the reason. A text is matched within a line, apart from white
+  space, and must occur exactly once in the file, so an edit above the region
+  does not move it. An exclusion whose text is missing or repeated, or that no
+  longer matches a point, fails the target.
 - The target fails when verilator_coverage is missing, when a registered test has
   no result, when a passing test has no data file, or when a line of a data file
   cannot be read. A figure below 90% fails it unless ``dv/known_failures.txt``

@@ -22,18 +22,57 @@ def read_known():
     return known
 
 
+def normal(text):
+    return " ".join(text.split())
+
+
+def find_line(source, lines, text, number, after=0):
+    """Line number of the one line below line `after` that contains text."""
+    found = [i + 1 for i, line in enumerate(lines) if normal(text) in normal(line)]
+    if len(found) != 1:
+        where = "not found" if not found else "found on lines " + " ".join(map(str, found))
+        errors.append(f"{EXCLUSIONS}:{number}: '{text}' {where} in {source}, "
+                      "it must occur exactly once")
+        return None
+    if found[0] <= after:
+        errors.append(f"{EXCLUSIONS}:{number}: '{text}' is not below line {after} of {source}")
+        return None
+    return found[0]
+
+
 def read_exclusions():
+    """Spans of excluded lines, each found by the text of its first line and
+    by the text of its last line or its line count."""
     spans = []
     for number, line in enumerate(open(EXCLUSIONS), 1):
         if not line.strip() or line.startswith("#"):
             continue
         fields = line.rstrip("\n").split("\t")
-        match = re.fullmatch(r"(\d+)(?:-(\d+))?", fields[1]) if len(fields) == 3 else None
-        if not match or not fields[2].strip():
-            errors.append(f"{EXCLUSIONS}:{number}: expected file, lines and reason")
+        if len(fields) != 4 or not fields[1].strip() or not fields[3].strip():
+            errors.append(f"{EXCLUSIONS}:{number}: expected file, first line, last line or count, "
+                          "and reason")
             continue
-        first = int(match[1])
-        spans.append([fields[0], first, int(match[2] or first), 0])
+        source, first_text, last_text = fields[0], fields[1], fields[2].strip()
+        if not os.path.isfile(source):
+            errors.append(f"{EXCLUSIONS}:{number}: no file {source}")
+            continue
+        lines = open(source).read().splitlines()
+        first = find_line(source, lines, first_text, number)
+        if first is None:
+            continue
+        if not last_text:
+            last = first
+        elif last_text.isdigit():
+            last = first + int(last_text) - 1
+            if int(last_text) == 0 or last > len(lines):
+                errors.append(f"{EXCLUSIONS}:{number}: {last_text} lines from line {first} "
+                              f"do not fit in {source}")
+                continue
+        else:
+            last = find_line(source, lines, last_text, number, first)
+            if last is None:
+                continue
+        spans.append([source, first, last, 0])
     return spans
 
 
