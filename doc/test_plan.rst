@@ -1931,8 +1931,12 @@ The rules of the count:
   merged figure is the union of both builds, so that logic is counted from the
   default build and the rest from both. The merged figure is the one compared
   with 90%, because it counts every line of the RTL once.
-- Exclusions are listed in ``dv/coverage/exclusions.txt`` as file, lines and
-  reason. An exclusion that no longer matches a point fails the target.
+- Each exclusion in ``dv/coverage/exclusions.txt`` gives the file, a text of
+  the first line, a text of the last line or the line count (empty for one
+  line), and the reason. A text is matched within a line, apart from white
+  space, and must occur exactly once in the file, so an edit above the region
+  does not move it. An exclusion whose text is missing or repeated, or that no
+  longer matches a point, fails the target.
 - The target fails when verilator_coverage is missing, when a registered test has
   no result, when a passing test has no data file, or when a line of a data file
   cannot be read. A figure below 90% fails it unless ``dv/known_failures.txt``
@@ -2556,8 +2560,12 @@ first. All rows draw on one GNU make job pool as large as the core count, so the
 compile of a large bench spreads over the cores that the other rows leave idle. A
 mutant's bench compiles through the same ccache as ``make test``, so only the C++
 of the mutated module is compiled again. A row
-whose line number no longer holds its old text is found again by that text in the
-same file, and the new line is reported. A row counts as killed only when its test
+is placed by its old text, which must equal a whole line of the file apart from
+white space. The line number in the row is only a hint. Where the old text
+occurs more than once, the copy nearest the hint is taken, and a line other
+than the hint is reported. A row whose old text is missing, or whose two
+nearest copies are equally far from the hint, is an error of the table, and the
+step fails before any row runs. A row counts as killed only when its test
 fails on a check or on the cycle watchdog. A build error, a missing result or a
 wall-clock time-out is reported as a failure of the step.
 
@@ -2573,7 +2581,7 @@ two rows are waived, each with its reason in the table. A survivor that is neith
 proved nor waived fails the step unless it is listed in ``dv/known_failures.txt``
 as ``mutants/<id>``.
 
-``scripts/mutants.py prune`` moves a row whose old text is gone or ambiguous to
+``scripts/mutants.py prune`` moves a row with such an error to
 ``dv/mutants/removed.tsv`` with the reason. ``scripts/mutants.py draw UNIT``
 draws the rest of a unit's share with ``shuf`` and only adds rows.
 
