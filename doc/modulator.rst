@@ -389,6 +389,28 @@ cycle T + D, where
 A leading edge before cycle T + D ends the low interval as usual. The DE mode
 is sampled in cycle T - 1.
 
+Only a low interval that begins in DE mode is limited. A phase that is LOW
+from a trailing edge in forced CCM when the rail enters DE mode stays LOW
+until its next leading edge. In light load a skipped period ends that rest as
+well. In stop a skipped period leaves it LOW, so the rest lasts until the
+next pulse of the phase or until ``run`` falls.
+
+The limit bounds the time of a low interval, not the current. A pulse in DE
+mode that starts at inductor current I0, with an on-time t of E -
+``dead_rise`` fine steps, ends its low interval of D cycles at about
+
+``I0 + (t (Vin - Vout) - D t_clk Vout) / L``
+
+With D = D_ratio this is I0 at the matched ``de_ratio`` of 8 (Vin - Vout) /
+Vout and (Vin - 2 Vout) t / L above I0 at the reset value 8. A phase that
+rests TRI before its next pulse starts that pulse at zero current, once the
+body diode has carried the current there. The lowest current of a rail in
+stop is therefore set by the first pulse of each phase after the entry, which
+starts at the forced-CCM trough of its phase, half the ripple below the
+phase's own average current, and lower by Vout P t_clk / L for every skipped
+period before it. A short first pulse ends its low interval close to that
+trough. Where D_min sets D, the interval ends up to Vout D_min t_clk / L lower.
+
 Pulse example
 ~~~~~~~~~~~~~
 
