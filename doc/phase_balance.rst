@@ -916,11 +916,43 @@ The release of ``top_atr_both_rails`` asks for a higher PD gain at DC than
 the 320 A insertion of ``top_atr_steps`` allows, and we found no set between
 the two. In ``top_restart_charged`` the other two-pole sets gave -5.4 to
 -9.0 A. With this set and with the one-pole set alike, the lowest current is
-reached by phase 1 about 2.4 us into the stop, in the low interval after a
-trailing edge, and the output falls by about 5 mV and 4 mV in the first 2 us
-of the stop. The set therefore changes how far a phase current falls in a
-low interval of the stop, which the diode-emulation limit of that interval
-should bound, and we have not diagnosed this further.
+reached by phase 1, and the output falls by about 5 mV and 4 mV in the first
+2 us of the stop. A trace of that phase shows the diode-emulation limit
+holding. Phase 1 is the last phase to fire in the first period of the stop,
+so the forced-CCM low interval that it began in regulate runs on for 1.8 us
+into the stop, which the limit does not cover (Modulator and output stage, Off
+states). Its first pulse of the stop then starts at the forced-CCM trough and
+is too short to bring the current back above zero, and the DE low interval
+after it ends close to where the pulse began.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase 1 at the entry into stop
+     - One-pole set
+     - This set
+   * - Average current before the stop
+     - -3.1 A
+     - -4.5 A
+   * - Current at the first leading edge in stop
+     - -10.2 A
+     - -11.6 A
+   * - Edge register of that pulse
+     - 613
+     - 584
+   * - Current at its trailing edge
+     - -4.3 A
+     - -6.0 A
+   * - Lowest current, at the end of the DE low interval
+     - -4.0 A (17 cycles)
+     - -5.7 A (16 cycles)
+
+The set moves the average current of the phase at no load, which is not
+balanced in this test, and with it the trough by 1.4 A. It also moves the
+on-time that the loop leaves for the first pulse under the stop ramp, which
+accounts for another 0.3 A. The -5 A of the test is therefore a margin on the
+forced-CCM trough of the phase that fires last, not a bound that the limit
+gives.
 The moves of ``top_findings_hold_step``, including the load-line step after
 the hold, settle no faster with this set, so the ring of the one-pole set is
 not their only cause. The bench default therefore stays the one-pole set.
