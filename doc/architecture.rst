@@ -130,9 +130,10 @@ the register file.
      - dpwm, comp, phm, ref
      - Phase table request, compensator ready, modulator acknowledge.
    * - ``vgv_trim_if``
-     - bal
-     - dpwm
-     - On-time trim per phase.
+     - bal, dpwm
+     - dpwm, bal
+     - On-time trim per phase, and back to the balance the on-time deviation
+       of each phase's last pulse.
    * - ``vgv_atr_if``
      - atr
      - dpwm, comp, phm

@@ -45,8 +45,9 @@ vgv_dpwm:
      - in/out
      - phase table per rail in, ``ack`` out
    * - ``trim_if`` (vgv_trim_if.dpwm)
-     - in
-     - balance trim per phase, signed fine steps
+     - in/out
+     - balance trim per phase in, pulse deviation per phase out, both signed
+       fine steps
    * - ``atr_if`` (vgv_atr_if.sink)
      - in
      - ``force_on``, ``blank`` and ``blank_low`` per rail
@@ -186,6 +187,27 @@ period.
 While ``rail_if.run[r]`` is low the skip flag of rail r is held set, so a
 restart fires no pulse until the compensator sends its first on-time. After
 reset every edge register is 0 and every skip flag is set.
+
+Pulse deviations
+~~~~~~~~~~~~~~~~
+
+The balance needs the part of each phase's on-time that the voltage loop gives
+it and not the other phases (phase balance note, "On-time offset filter"), so
+the modulator reports it per pulse. Each rail keeps T_l, the last T written to
+its edge registers, and a running mean A (21 bits, reset 0) that every edge
+register write updates to
+
+``A = A - (A >> 5) + T``
+
+so A >> 5 follows the on-time over 32 writes (256 cycles). Every cycle the
+rail forms D = T_l - (A >> 5), registered, 17 bits signed. In the cycle after
+a cycle in which phase k was HIGH, ``trim_if.pulse[k]`` takes D, so after its
+trailing edge it holds D of the last high cycle, which is the deviation of the
+T that set the edge. The trim and the limits are not part of it.
+
+A phase that leaves the applied mask of its rail in cycle X and is not HIGH
+shows 0 from X + 2, and it keeps 0 until it ends a pulse inside the mask, so a
+phase that has just been added reads as no deviation.
 
 Phase scheduler
 ---------------

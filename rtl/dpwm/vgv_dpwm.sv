@@ -16,6 +16,12 @@ module vgv_dpwm
 );
 
   localparam int unsigned SumW = TIME_W + 2;  // on-time plus signed trim
+  localparam int unsigned AverageShift = 5;  // on-time average, 32 loads
+  localparam int unsigned AverageW = TIME_W + AverageShift;
+  localparam int unsigned DevW = TIME_W + 1;
+
+  typedef logic [AverageW-1:0] average_t;
+  typedef logic signed [DevW-1:0] deviation_t;
 
   // RAIL STATE
   coarse_t     [ NUM_RAILS-1:0]       period_q;
@@ -45,6 +51,13 @@ module vgv_dpwm
   coarse_t     [NUM_PHASES-1:0]       offset_next;
   logic        [NUM_PHASES-1:0]       active_next;
   logic        [NUM_PHASES-1:0]       crossing;
+
+  // ON-TIME DEVIATIONS FOR THE BALANCE
+  time_t       [ NUM_RAILS-1:0]       loaded_q;  // on-time of the last edge load
+  average_t    [ NUM_RAILS-1:0]       average_q;  // 32 times the mean load
+  deviation_t  [ NUM_RAILS-1:0]       deviation_q;  // last load less the mean
+  logic        [NUM_PHASES-1:0]       fired_q;  // a pulse ended since joining the mask
+  logic        [NUM_PHASES-1:0]       high_q;
 
   // ---------------------------------------------------------------------
   // PER RAIL
@@ -79,6 +92,9 @@ module vgv_dpwm
       if (!rst_n) begin
         mask_q[r]        <= '0;
         light_q[r]       <= 1'b0;
+        loaded_q[r]      <= '0;
+        average_q[r]     <= '0;
+        deviation_q[r]   <= '0;
         skip_q[r]        <= 1'b1;
         min_edge_q[r]    <= '0;
         max_on_q[r]      <= '0;
@@ -98,6 +114,11 @@ module vgv_dpwm
           mask_q[r]  <= table_if.mask[r];
           light_q[r] <= table_if.light[r];
         end
+        if (apply[r] || ontime_if.valid[r]) begin
+          loaded_q[r] <= load_ontime[r];
+          average_q[r] <= average_q[r] - (average_q[r] >> AverageShift) + AverageW'(load_ontime[r]);
+        end
+        deviation_q[r] <= DevW'(loaded_q[r]) - DevW'(average_q[r] >> AverageShift);
 
         // skip flag
         if (!rail_if.run[r]) skip_q[r] <= 1'b1;
@@ -169,6 +190,22 @@ module vgv_dpwm
       end else begin
         offset_q[k] <= offset_next[k];
         if (reload || ontime_if.valid[rail]) edge_q[k] <= edge_new;
+      end
+    end
+
+    // On-time deviation of the last pulse, for the balance. The cycle after
+    // the last high cycle holds the deviation of the load that set the edge.
+    // A phase that has not fired since it joined the mask shows 0.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        fired_q[k]       <= 1'b0;
+        high_q[k]        <= 1'b0;
+        trim_if.pulse[k] <= '0;
+      end else begin
+        fired_q[k] <= mask_q[rail][k] && (fired_q[k] || pwm_if.trail[k]);
+        high_q[k]  <= (pwm_if.state[k] == PWM_HIGH);
+        if (high_q[k]) trim_if.pulse[k] <= deviation_q[rail];
+        else if (!fired_q[k]) trim_if.pulse[k] <= '0;
       end
     end
 
