@@ -493,16 +493,17 @@ Ports
      - in
      - ``ss_done`` per rail
    * - ``trim`` (vgv_trim_if.bal)
-     - out
-     - signed trim per phase, fine steps
+     - in/out
+     - ``pulse`` per phase in, signed trim per phase out, both in fine steps
 
 Rounds
 ~~~~~~
 
 The balance works in rounds, one every 256 cycles for both rails, counted from
 the end of reset. In the first cycle of a round (the snapshot cycle) it takes
-``phase_cur``, ``temp``, the applied masks, ``atr_if.active``,
-``rail_if.ss_done`` and the configuration. Phase k takes part when
+``phase_cur``, ``temp``, ``trim_if.pulse``, the applied masks,
+``atr_if.active``, ``rail_if.ss_done`` and the configuration. Phase k takes
+part when
 ``bal.enable`` is 1, k is in the applied mask of its rail and the rail is in
 regulate (``ss_done``). A rail is held in a round when ``active`` of the rail
 is high at the snapshot.
@@ -557,21 +558,59 @@ takes part in a rail that is not held:
 
 - mean m = (A * R[N_a]) >>> 19,
 - a_k = clamp(a_k - m + u_k, -B, B), with B = (L << (g + 8)) + (2^(g+8) - 1),
-- trim_k = clamp(-((a_k >>> (g + 8)) + (u_k >>> g)), -L, L).
+- the offset state f_k as given under "On-time offset filter",
+- trim_k = clamp(-((a_k >>> (g + 8)) + (u_k >>> g) + (f_k >>> 4)), -L, L).
 
 The trim is a proportional term plus the integral, so the loop stays damped
 against the inductor, whose current responds to a trim with a time constant of
 L/DCR. Subtracting the mean of the integrators every round keeps them
 zero-sum, so the trims carry no common part that the voltage loop would have
-to cancel. The rounding leaves the trims of an unclamped rail summing to at
-most 2 N_a + 2 fine steps in magnitude.
+to cancel. The offset states are kept zero-sum in the same way. The rounding
+leaves the trims of an unclamped rail summing to at most 3 N_a + 4 fine steps
+in magnitude.
 
-A phase that does not take part has a_k = 0 and trim 0 after the round, so a
-dropped phase loses its state and a phase that is added later starts from a
-zero trim. A rail that stops or restarts has no current samples, and its
-trims would otherwise wind up on the last ones, so it leaves soft start with
-every trim at 0. The phases of a held rail keep their integrators and trims. With
-``bal.enable`` 0 every integrator and trim is 0 after the next round.
+A phase that does not take part has a_k = 0, f_k = 0 and trim 0 after the
+round, so a dropped phase loses its state and a phase that is added later
+starts from a zero trim. A rail that stops or restarts has no current samples,
+and its trims would otherwise wind up on the last ones, so it leaves soft start
+with every trim at 0. The phases of a held rail keep their integrators, offset
+states and trims. With ``bal.enable`` 0 every integrator, offset state and trim
+is 0 after the next round.
+
+On-time offset filter
+~~~~~~~~~~~~~~~~~~~~~
+
+The third term of the trim cancels the part of a phase's on-time that the
+voltage loop gives it and not the other phases, which is described under
+"On-time offsets from the voltage loop". It acts on the on-times themselves,
+so it does not wait for the current to move.
+
+The modulator shows in ``trim_if.pulse[k]`` the deviation d_k of the
+on-time that set the last trailing edge of phase k from the running mean of
+the rail's on-times (modulator note, "Pulse deviations"). The mean lags a
+steady ramp by the same amount for every phase, so such a ramp adds nothing
+that differs between phases. Each phase has an offset state f_k, 22 bits signed, reset 0.
+With d_k of the snapshot cycle, and N_a and R[N_a] as above, a round computes
+for every phase that takes part in a rail that is not held:
+
+- Z = sum of f_k + d_k over the phases of the rail that take part,
+- m_z = (Z * R[N_a]) >>> 19,
+- c_k = f_k + d_k - m_z,
+- f_k = c_k - (c_k >>> 4).
+
+Subtracting m_z removes the common part of the deviations and the mean of the
+states, so the states stay zero-sum. A deviation that lasts settles f_k >>> 4
+at 15/16 of its own value against the other phases, with a time constant of
+16 rounds (13 us).
+
+After a load step the voltage loop changes the on-time within a period, and
+the phases whose pulses end in the next few hundred cycles see a part of the
+step that the others do not. The filter passes 1/16 of such a deviation in
+one round, so a load step moves the trims by little. The offset pattern
+lasts about 170 us, which a time constant of 13 us follows. A trailing edge
+that the modulator ends early or late for another reason (min on, max on, a
+forced or cut pulse) shows the on-time that it was set from, so such an edge
+adds no deviation of its own.
 
 On-time offsets from the voltage loop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -587,23 +626,26 @@ fine steps, with P in cycles and kf = ki + b0 of the active bank (compensator
 note, "Design" and "Number formats"). A phase whose trailing edges fall on such
 samples runs q_v shorter than the others for as long as the pattern lasts. The
 pattern follows the output ripple, which the phase currents shape, so it moves
-from phase to phase over tens of microseconds. The balance answers with a trim
-of about q_v on the phase that is hit, and the trims of the rail swing with the
-pattern.
+from phase to phase over tens of microseconds. The offset filter answers with
+a trim of about q_v on the phase that is hit, built over about 16 rounds, and
+the trims of the rail swing with the pattern.
 
-The proportional term gives 2^(10 - g) fine steps of trim per ampere of
-deviation. The integrator needs about 2^8 rounds (200 us) to build a trim,
-which is longer than a pattern lasts, so the proportional term holds the
-offset alone and a phase runs up to q_v / 2^(10 - g) amperes from its share.
-The user picks g so that
+While the filter builds its term, the current loop holds the offset. Its
+proportional term gives 2^(10 - g) fine steps of trim per ampere of deviation,
+and the integrator needs about 2^8 rounds (200 us) to build a trim. A pattern
+much shorter than the filter's 13 us is therefore held by the proportional
+term alone, and a phase runs up to q_v / 2^(10 - g) amperes from its share.
+For such patterns the user picks g so that
 
 ``2^(10 - g) dI >= q_v``
 
 where dI is the largest deviation from the share that the application allows,
 and programs ``trim_limit`` above q_v. This rule bounds g from above, and the
-rule under "Gains for automatic mode" bounds it from below. A set that places
-its second pole below the error pattern has a smaller kf and q_v, as described
-under "Error pattern and the second pole".
+rule under "Gains for automatic mode" bounds it from below. The pattern on the
+bench plant lasts about 170 us, which the filter follows, so there the bench
+holds 4% two steps above the rule. A set that places its second pole below the
+error pattern has a smaller kf and q_v, as described under "Error pattern and
+the second pole".
 
 .. list-table::
    :header-rows: 1
@@ -616,15 +658,18 @@ under "Error pattern and the second pole".
      - 39 fine steps
    * - dI, 4% of the 50 A share at 12 phases and 600 A
      - 2 A
-   * - Largest ``gain_shift``
+   * - Largest ``gain_shift`` by the rule
      - 5 (32 fine steps per ampere, at most 1.2 A)
+   * - Worst period from 400 us to 1 ms at ``gain_shift`` 7, offset filter on
+     - 2.36% (both builds)
 
 At ``gain_shift`` 7 the proportional term gives 8 fine steps per ampere, and
-a whole q_v holds a phase up to 4.9 A from its share. ``top_phm_balance_gain7``
-runs the ``top_phm_balance`` setup there and also takes the spread of every
-period from 400 us to 1 ms. The trims of the phases that the pattern hits
-swing with it, so the spread at 400 us depends on where the swing stands, and
-the worst period is the figure to compare with the 4% bound.
+a whole q_v would hold a phase up to 4.9 A from its share.
+``top_phm_balance_gain7`` runs the ``top_phm_balance`` setup there and also
+takes the spread of every period from 400 us to 1 ms. The trims of the phases
+that the pattern hits swing with it, so the spread at 400 us depends on where
+the swing stands, and the worst period is the figure to compare with the 4%
+bound.
 
 Gains for automatic mode
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -756,10 +801,35 @@ inverted copy of them:
 - ``top_bal_hold_drop`` saw the edges move across a transient event, because
   the event cleared the carries.
 
-The modulator therefore has no carry, and the offset rule stands. A carry that
-removes only the slow offset pattern would have to filter the deviations over
-several periods so that it stays out of the loop's bandwidth, and we have not
-tried that.
+The modulator therefore has no carry. The offset filter (under "On-time
+offset filter") takes the same deviations but averages them over 16 rounds, so
+the loop's own on-time changes within a period hardly reach it, and it keeps
+its state through a transient event as the integrators do. Our first version
+of it compared each phase's last pulse with the rail's on-time at the
+snapshot and showed a phase that had not yet fired after an add with that
+on-time. During a ramp the other phases' last pulses are older than the
+snapshot by up to a period, so we read the failure below as the phases that
+ran before an add being seen as short and lengthened while they carried the
+ramp. We did not record the trims to confirm it. The modulator now measures every pulse against a running mean of the rail's
+on-times and shows 0 for a phase that has not fired.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Correction at ``gain_shift`` 7
+     - ``top_phm_balance_gain7``, at 400 us and worst period
+     - Other runs
+   * - Carry in the modulator, one period
+     - 0.81% and 2.32%, both builds
+     - ``top_phm_range16`` (both builds), ``top_phm_fast_ramp`` (reduced) and
+       ``top_bal_hold_drop`` failed
+   * - Offset filter, deviation from the rail's on-time at the snapshot
+     - 1.35% and 2.44%, both builds
+     - ``top_phm_two_rails`` failed in the default build, with ``alert_oe``
+       raised and rail 1 shut down during its ramp from one phase
+   * - Offset filter, deviation from the running mean (as built)
+     - 1.04% and 2.36%, both builds
+     - every run under "Verification status" passed
 
 Error pattern and the second pole
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -925,14 +995,15 @@ The moves of ``top_findings_hold_step``, including the load-line step after
 the hold, settle no faster with this set, so the ring of the one-pole set is
 not their only cause. The bench default therefore stays the one-pole set.
 
-We did not change the RTL. A trailing edge that took its duty from a sample in
-a consistent position would need samples that follow each phase, which the
+The loop and the modulator's edges are unchanged, and the balance's offset
+filter corrects the pattern after the fact. A trailing edge that took its duty
+from a sample in a consistent position would need samples that follow each phase, which the
 error port at one eighth of the clock does not give, or an edge that ignores
 later samples, which the in-cycle update forbids. A filter ahead of the fast
 path would repeat the second pole in fixed form and change the modelled
 compensator. A set whose second pole sits well below the pattern frequency
-of the application is the user's remedy, and the q_v of the offset rule is
-that of the set in use.
+of the application also shortens the patterns that the filter is too slow
+for, and the q_v of the offset rule is that of the set in use.
 
 Checks and figures
 ~~~~~~~~~~~~~~~~~~

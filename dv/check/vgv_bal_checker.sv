@@ -69,7 +69,7 @@ module vgv_bal_checker
     a_trims_zero_mean :
     assert property (@(posedge clk) disable iff (!rst_n)
         round_q == CHECK_AT && !hold_s[r] && !at_limit[r] |->
-        trim_sum[r] <= 2 * active_n[r] + 2 && trim_sum[r] >= -(2 * active_n[r] + 2))
+        trim_sum[r] <= 3 * active_n[r] + 4 && trim_sum[r] >= -(3 * active_n[r] + 4))
     else $error("rail %0d: trims of %0d active phases sum to %0d", r, active_n[r], trim_sum[r]);
   end
 

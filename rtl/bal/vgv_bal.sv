@@ -30,6 +30,10 @@ module vgv_bal
   localparam int unsigned SUM_W = ACC_W + 2;
   localparam int unsigned TEMP_DIFF_W = VT_W + 2;
   localparam int unsigned DPROD_W = VT_W + 8 - 4;  // product of diff and slope, over 16
+  localparam int unsigned DEV_W = TIME_W + 1;
+  localparam int unsigned OFF_W = TIME_W + BAL_OFFSET_SHIFT + 2;  // 16 times the offset term
+  localparam int unsigned OSUM_W = OFF_W + 1;
+  localparam int unsigned ZSUM_W = OSUM_W + 4;
 
   // Schedule within a round, in values of the round counter
   localparam int unsigned PASS1_FIRST = 4;
@@ -47,6 +51,10 @@ module vgv_bal
   typedef logic signed [UNORM_W-1:0] unorm_t;
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [ASUM_W-1:0] asum_t;
+  typedef logic signed [DEV_W-1:0] dev_t;
+  typedef logic signed [OFF_W-1:0] off_t;
+  typedef logic signed [OSUM_W-1:0] osum_t;
+  typedef logic signed [ZSUM_W-1:0] zsum_t;
 
   typedef struct packed {
     logic       valid;
@@ -160,16 +168,21 @@ module vgv_bal
   // PASS 1: GAIN-CORRECTED CURRENTS, WEIGHTS AND RAIL SUMS
   // ---------------------------------------------------------------------
   acc_t        [NUM_PHASES-1:0]             acc_q;
+  off_t        [NUM_PHASES-1:0]             off_q;
+  dev_t        [NUM_PHASES-1:0]             dev_s;  // pulse deviation
 
   // Pass 1 and pass 2 never overlap, so they share the phase read ports.
   phase_idx_t                               read_phase;
   cur_t                                     cur_read;
   logic        [  WEIGHT_W-1:0]             weight_read;
   acc_t                                     acc_read;
+  dev_t                                     dev_read;
+  off_t                                     off_read;
 
   tag_t                                     tag_a_q;
   logic signed [   GPROD_W-1:0]             gprod_q;
   logic        [  WEIGHT_W-1:0]             wsub_q;
+  dev_t                                     dev_a_q;
   logic                                     pass1;
   phase_idx_t                               pass1_phase;
   logic signed [   GPROD_W-1:0]             gshift;
@@ -178,6 +191,7 @@ module vgv_bal
   cur_sum_t    [ NUM_RAILS-1:0]             isum_q;
   logic        [ NUM_RAILS-1:0][WSUM_W-1:0] wsum_q;
   asum_t       [ NUM_RAILS-1:0]             asum_q;
+  zsum_t       [ NUM_RAILS-1:0]             zsum_q;  // offset states plus deviations
   phase_cnt_t  [ NUM_RAILS-1:0]             nact_q;
 
   assign pass1 = (round_q >= ROUND_W'(PASS1_FIRST)) && (round_q <= ROUND_W'(PASS1_LAST));
@@ -188,6 +202,7 @@ module vgv_bal
       tag_a_q <= '0;
       gprod_q <= '0;
       wsub_q  <= '0;
+      dev_a_q <= '0;
     end else begin
       tag_a_q.valid <= pass1;
       tag_a_q.phase <= pass1_phase;
@@ -196,6 +211,7 @@ module vgv_bal
       tag_a_q.hold <= hold_s[rail_s[pass1_phase]];
       gprod_q <= cur_read * $signed({1'b0, gain_s[pass1_phase]});
       wsub_q <= (weight_read > derate_q) ? weight_read - derate_q : '0;
+      dev_a_q <= dev_read;
     end
   end
 
@@ -211,18 +227,22 @@ module vgv_bal
     if (!rst_n) begin
       cur_s    <= '0;
       weight_s <= '0;
+      dev_s    <= '0;
       isum_q   <= '0;
       wsum_q   <= '0;
       asum_q   <= '0;
+      zsum_q   <= '0;
       nact_q   <= '0;
     end else if (snapshot) begin
       for (int k = 0; k < NUM_PHASES; k++) begin
         cur_s[k]    <= meas.phase_cur[k];
         weight_s[k] <= cfg.phase[k].bal_weight;
+        dev_s[k]    <= trim.pulse[k];
       end
       isum_q <= '0;
       wsum_q <= '0;
       asum_q <= '0;
+      zsum_q <= '0;
       nact_q <= '0;
     end else if (tag_a_q.valid) begin
       cur_s[tag_a_q.phase]    <= gsat;
@@ -231,19 +251,21 @@ module vgv_bal
         isum_q[tag_a_q.rail] <= isum_q[tag_a_q.rail] + CUR_SUM_W'(gsat);
         wsum_q[tag_a_q.rail] <= wsum_q[tag_a_q.rail] + WSUM_W'(wsub_q);
         asum_q[tag_a_q.rail] <= asum_q[tag_a_q.rail] + ASUM_W'(acc_read);
+        zsum_q[tag_a_q.rail] <= zsum_q[tag_a_q.rail] + ZSUM_W'(off_read) + ZSUM_W'(dev_a_q);
         nact_q[tag_a_q.rail] <= nact_q[tag_a_q.rail] + 1'b1;
       end
     end
   end
 
   // ---------------------------------------------------------------------
-  // INTEGRATOR MEAN
-  // The mean is needed once a round, so each rail forms A * R[N_a] by shift
-  // and add, one bit of R per cycle from the LSB. The shift by 19 of the
-  // product keeps the accumulator and the last bit shifted out.
+  // INTEGRATOR AND OFFSET MEANS
+  // The means are needed once a round, so each rail forms A * R[N_a] and
+  // Z * R[N_a] by shift and add, one bit of R per cycle from the LSB. The
+  // shift by 19 of each product keeps the accumulator and the last bit.
   // ---------------------------------------------------------------------
-  acc_t [NUM_RAILS-1:0] mean;
-  logic                 mean_step;
+  acc_t  [NUM_RAILS-1:0] mean;
+  osum_t [NUM_RAILS-1:0] zmean;
+  logic                  mean_step;
 
   assign mean_step = (round_q >= ROUND_W'(MEAN_FIRST)) && (round_q <= ROUND_W'(MEAN_LAST));
 
@@ -254,28 +276,42 @@ module vgv_bal
       logic                            mean_low_q;
       logic signed [         ASUM_W:0] mean_add;
       logic signed [         ASUM_W:0] mean_sum;
+      zsum_t                           zmean_acc_q;
+      logic                            zmean_low_q;
+      logic signed [         ZSUM_W:0] zmean_add;
+      logic signed [         ZSUM_W:0] zmean_sum;
 
-      assign mean_add = mean_bits_q[0] ? (ASUM_W + 1)'(asum_q[r]) : '0;
-      assign mean_sum = (ASUM_W + 1)'(mean_acc_q) + mean_add;
-      assign mean[r]  = ACC_W'({mean_acc_q, mean_low_q});
+      assign mean_add  = mean_bits_q[0] ? (ASUM_W + 1)'(asum_q[r]) : '0;
+      assign mean_sum  = (ASUM_W + 1)'(mean_acc_q) + mean_add;
+      assign mean[r]   = ACC_W'({mean_acc_q, mean_low_q});
+      assign zmean_add = mean_bits_q[0] ? (ZSUM_W + 1)'(zsum_q[r]) : '0;
+      assign zmean_sum = (ZSUM_W + 1)'(zmean_acc_q) + zmean_add;
+      assign zmean[r]  = OSUM_W'({zmean_acc_q, zmean_low_q});
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           mean_bits_q <= '0;
           mean_acc_q  <= '0;
           mean_low_q  <= 1'b0;
+          zmean_acc_q <= '0;
+          zmean_low_q <= 1'b0;
         end else if (round_q == ROUND_W'(RECIP_AT)) begin
           mean_bits_q <= PHASE_RECIP[nact_q[r][PHASE_IDX_W:0]];
           mean_acc_q  <= '0;
           mean_low_q  <= 1'b0;
+          zmean_acc_q <= '0;
+          zmean_low_q <= 1'b0;
         end else if (mean_step) begin
           mean_bits_q <= mean_bits_q >> 1;
           mean_acc_q  <= ASUM_W'(mean_sum >>> 1);
           mean_low_q  <= mean_sum[0];
+          zmean_acc_q <= ZSUM_W'(zmean_sum >>> 1);
+          zmean_low_q <= zmean_sum[0];
         end
       end
     end else begin : g_off
-      assign mean[r] = '0;
+      assign mean[r]  = '0;
+      assign zmean[r] = '0;
     end
   end
 
@@ -327,29 +363,36 @@ module vgv_bal
   tag_t                         tag_c1_q;
   logic signed [ ERR_W_BAL-1:0] share_i_q;  // G_k times W
   logic signed [ ERR_W_BAL-1:0] share_w_q;  // w_k times S
+  dev_t                         dev_c1_q;
 
   tag_t                         tag_c2_q;
   bal_err_t                     err_q;
+  dev_t                         dev_c2_q;
 
   tag_t                         tag_c3_q;
   logic signed [   UPROD_W-1:0] uprod_q;
+  dev_t                         dev_c3_q;
 
   tag_t                         tag_c4_q;
   unorm_t                       unorm_q;
   logic signed [     SUM_W-1:0] less_mean_q;
+  osum_t                        off_less_q;  // offset state plus deviation, less the mean
 
   tag_t                         tag_c5_q;
   unorm_t                       unorm_c5_q;
   logic signed [     SUM_W-1:0] acc_sum_q;
+  off_t                         off_new_q;
 
   tag_t                         tag_c6_q;
   unorm_t                       unorm_c6_q;
   acc_t                         acc_new_q;
   acc_t                         acc_clamped;
+  off_t                         off_c6_q;
 
   tag_t                         tag_c7_q;
   acc_t                         trim_int_q;
   unorm_t                       trim_prop_q;
+  off_t                         trim_off_q;
 
   tag_t                         tag_c8_q;
   logic signed [     SUM_W-1:0] trim_sum_q;
@@ -368,6 +411,8 @@ module vgv_bal
   assign cur_read = cur_s[read_phase];
   assign weight_read = weight_s[read_phase];
   assign acc_read = acc_q[tag_c3_q.valid?tag_c3_q.phase : tag_a_q.phase];
+  assign dev_read = dev_s[read_phase];
+  assign off_read = off_q[tag_c3_q.valid?tag_c3_q.phase : tag_a_q.phase];
 
   // Shares
   always_ff @(posedge clk) begin
@@ -375,6 +420,7 @@ module vgv_bal
       tag_c1_q  <= '0;
       share_i_q <= '0;
       share_w_q <= '0;
+      dev_c1_q  <= '0;
     end else begin
       tag_c1_q.valid <= pass2;
       tag_c1_q.phase <= pass2_phase;
@@ -383,6 +429,7 @@ module vgv_bal
       tag_c1_q.hold <= hold_s[pass2_rail];
       share_i_q <= ERR_W_BAL'(cur_read) * $signed({1'b0, wsum_q[pass2_rail]});
       share_w_q <= $signed({1'b0, weight_read}) * ERR_W_BAL'(isum_q[pass2_rail]);
+      dev_c1_q <= dev_read;
     end
   end
 
@@ -391,9 +438,11 @@ module vgv_bal
     if (!rst_n) begin
       tag_c2_q <= '0;
       err_q    <= '0;
+      dev_c2_q <= '0;
     end else begin
       tag_c2_q <= tag_c1_q;
       err_q    <= share_i_q - share_w_q;
+      dev_c2_q <= dev_c1_q;
     end
   end
 
@@ -402,9 +451,11 @@ module vgv_bal
     if (!rst_n) begin
       tag_c3_q <= '0;
       uprod_q  <= '0;
+      dev_c3_q <= '0;
     end else begin
       tag_c3_q <= tag_c2_q;
       uprod_q  <= err_q * $signed({1'b0, wrecip_q[tag_c2_q.rail]});
+      dev_c3_q <= dev_c2_q;
     end
   end
 
@@ -414,10 +465,12 @@ module vgv_bal
       tag_c4_q    <= '0;
       unorm_q     <= '0;
       less_mean_q <= '0;
+      off_less_q  <= '0;
     end else begin
       tag_c4_q    <= tag_c3_q;
       unorm_q     <= UNORM_W'(uprod_q >>> PHASE_RECIP_SHIFT);
       less_mean_q <= SUM_W'(acc_read) - SUM_W'(mean[tag_c3_q.rail]);
+      off_less_q  <= OSUM_W'(off_read) + OSUM_W'(dev_c3_q) - zmean[tag_c3_q.rail];
     end
   end
 
@@ -427,10 +480,12 @@ module vgv_bal
       tag_c5_q   <= '0;
       unorm_c5_q <= '0;
       acc_sum_q  <= '0;
+      off_new_q  <= '0;
     end else begin
       tag_c5_q   <= tag_c4_q;
       unorm_c5_q <= unorm_q;
       acc_sum_q  <= less_mean_q + SUM_W'(unorm_q);
+      off_new_q  <= OFF_W'(off_less_q - (off_less_q >>> BAL_OFFSET_SHIFT));
     end
   end
 
@@ -447,12 +502,16 @@ module vgv_bal
       unorm_c6_q <= '0;
       acc_new_q  <= '0;
       acc_q      <= '0;
+      off_c6_q   <= '0;
+      off_q      <= '0;
     end else begin
       tag_c6_q   <= tag_c5_q;
       unorm_c6_q <= unorm_c5_q;
       acc_new_q  <= acc_clamped;
+      off_c6_q   <= off_new_q;
       if (tag_c5_q.valid && !tag_c5_q.hold) begin
         acc_q[tag_c5_q.phase] <= tag_c5_q.active ? acc_clamped : '0;
+        off_q[tag_c5_q.phase] <= tag_c5_q.active ? off_new_q : '0;
       end
     end
   end
@@ -463,10 +522,12 @@ module vgv_bal
       tag_c7_q    <= '0;
       trim_int_q  <= '0;
       trim_prop_q <= '0;
+      trim_off_q  <= '0;
     end else begin
       tag_c7_q    <= tag_c6_q;
       trim_int_q  <= acc_new_q >>> (5'(shift_s) + 5'd8);
       trim_prop_q <= unorm_c6_q >>> shift_s;
+      trim_off_q  <= off_c6_q >>> BAL_OFFSET_SHIFT;
     end
   end
 
@@ -476,7 +537,7 @@ module vgv_bal
       trim_sum_q <= '0;
     end else begin
       tag_c8_q   <= tag_c7_q;
-      trim_sum_q <= SUM_W'(trim_int_q) + SUM_W'(trim_prop_q);
+      trim_sum_q <= SUM_W'(trim_int_q) + SUM_W'(trim_prop_q) + SUM_W'(trim_off_q);
     end
   end
 

@@ -39,6 +39,7 @@ package vgv_pkg;
   localparam int unsigned PHM_FILTER_SHIFT = 2;  // rail current filter, periods
   localparam int unsigned BAL_ROUND = 256;  // cycles between balance rounds
   localparam int unsigned BAL_LATENCY = 72;  // snapshot to new trims at the output
+  localparam int unsigned BAL_OFFSET_SHIFT = 4;  // on-time offset filter, 2^4 rounds
 
   // ceil(2^19 / N); with rounding at bit 18 this gives round(k P / N) exactly
   // for every period and count in range, halves rounded up.

@@ -39,6 +39,7 @@ module tb_bal
 
   // MODEL STATE
   longint acc[NUM_PHASES];
+  longint offset[NUM_PHASES];
   int model_trim[NUM_PHASES];
   phase_mask_t applied[NUM_RAILS];
 
@@ -51,7 +52,8 @@ module tb_bal
   endfunction
 
   // One round from the values of the snapshot cycle
-  task automatic model_round(int cur[NUM_PHASES], int temp, logic [NUM_RAILS-1:0] hold);
+  task automatic model_round(int cur[NUM_PHASES], int pulse[NUM_PHASES], int temp,
+                             logic [NUM_RAILS-1:0] hold);
     int g = int'(cfg.bal.gain_shift);
     longint limit = longint'(cfg.bal.trim_limit);
     longint bound = ((limit + 1) <<< (g + 8)) - 1;
@@ -62,8 +64,10 @@ module tb_bal
     longint isum[NUM_RAILS];
     longint wsum[NUM_RAILS];
     longint asum[NUM_RAILS];
+    longint zsum[NUM_RAILS];
     int count[NUM_RAILS];
     longint mean[NUM_RAILS];
+    longint zmean[NUM_RAILS];
     if (temp > int'(cfg.bal.temp_knee)) begin
       derate = ((temp - int'(cfg.bal.temp_knee)) * int'(cfg.bal.derate_slope)) >>> 4;
       if (derate > 255) derate = 255;
@@ -72,6 +76,7 @@ module tb_bal
       isum[r] = 0;
       wsum[r] = 0;
       asum[r] = 0;
+      zsum[r] = 0;
       count[r] = 0;
     end
     for (int k = 0; k < NUM_PHASES; k++) begin
@@ -85,37 +90,50 @@ module tb_bal
         isum[r] += gcur[k];
         wsum[r] += weight[k];
         asum[r] += acc[k];
+        zsum[r] += offset[k] + longint'(pulse[k]);
         count[r]++;
       end
     end
     for (int r = 0; r < NUM_RAILS; r++) begin
-      mean[r] = floor_shift(asum[r] * longint'(PHASE_RECIP[count[r]]), 19);
+      mean[r]  = floor_shift(asum[r] * longint'(PHASE_RECIP[count[r]]), 19);
+      zmean[r] = floor_shift(zsum[r] * longint'(PHASE_RECIP[count[r]]), 19);
     end
     for (int k = 0; k < NUM_PHASES; k++) begin
       automatic int r = int'(cfg.phase[k].rail);
       automatic longint e;
       automatic longint u;
+      automatic longint c;
       if (hold[r]) continue;
       if (!active[k]) begin
         acc[k] = 0;
+        offset[k] = 0;
         model_trim[k] = 0;
         continue;
       end
       e = longint'(gcur[k]) * wsum[r] - longint'(weight[k]) * isum[r];
       u = floor_shift(e * ((longint'(1) <<< 26) / ((wsum[r] < 64) ? 64 : wsum[r])), 19);
       acc[k] = clamp(acc[k] - mean[r] + u, -bound, bound);
-      model_trim[k] = int'(clamp(-(floor_shift(acc[k], g + 8) + floor_shift(u, g)), -limit, limit));
+      c = offset[k] + longint'(pulse[k]) - zmean[r];
+      offset[k] = c - floor_shift(c, BAL_OFFSET_SHIFT);
+      model_trim[k] = int'(clamp(-(floor_shift(acc[k], g + 8) + floor_shift(u, g) +
+                                   floor_shift(offset[k], BAL_OFFSET_SHIFT)), -limit, limit));
     end
   endtask
 
   // STIMULUS
   int cur_now[NUM_PHASES];
   int target[NUM_PHASES];
+  int pulse_now[NUM_PHASES];
+  int pulse_offset[NUM_PHASES];
+  int pulse_swing = 30;
 
+  // Pulse deviations scatter by a fixed offset per phase and a random part.
   task automatic new_currents();
     for (int k = 0; k < NUM_PHASES; k++) begin
       cur_now[k] = target[k] + $urandom_range(0, 40) - 20;
       meas.phase_cur[k] = cur_t'(cur_now[k]);
+      pulse_now[k] = pulse_offset[k] + $urandom_range(0, 2 * pulse_swing) - pulse_swing;
+      trim.pulse[k] = (TIME_W + 1)'(pulse_now[k]);
     end
   endtask
 
@@ -134,6 +152,7 @@ module tb_bal
   task automatic run_rounds(int count, bit random_hold);
     repeat (count) begin
       int cur_snap[NUM_PHASES];
+      int pulse_snap[NUM_PHASES];
       logic [NUM_RAILS-1:0] hold;
       // inputs settle before the snapshot edge
       while (u_bal.round_q != '0) @(negedge clk);
@@ -142,7 +161,8 @@ module tb_bal
       if (!ATR_EN) hold = '0;
       atr.active = hold;
       cur_snap = cur_now;
-      model_round(cur_snap, int'(meas.temp), hold);
+      pulse_snap = pulse_now;
+      model_round(cur_snap, pulse_snap, int'(meas.temp), hold);
       @(negedge clk);
       atr.active = '0;
       // values change between snapshots, which the round must ignore
@@ -170,9 +190,12 @@ module tb_bal
     tbl.mask = '0;
     atr.active = '0;
     rail_if.ss_done = '1;
+    trim.pulse = '0;
     for (int k = 0; k < NUM_PHASES; k++) begin
       acc[k] = 0;
+      offset[k] = 0;
       model_trim[k] = 0;
+      pulse_offset[k] = $urandom_range(0, 80) - 40;
       cfg.phase[k].enable = 1'b1;
       cfg.phase[k].rail = RAIL1_EN && (k >= 10);
       cfg.phase[k].bal_weight = 8'd128;
@@ -221,6 +244,12 @@ module tb_bal
     cfg.bal.trim_limit = TRIM_W'(vgv_regs_pkg::TRIM_LIMIT_MAX);
     run_rounds(30, 1'b0);
     cfg.bal.gain_shift = 4'd15;
+    run_rounds(30, 1'b0);
+
+    // Pulse deviations near their range, for the width of the offset filter
+    pulse_swing = 4000;
+    pulse_offset[4] = 60000;
+    pulse_offset[11] = -60000;
     run_rounds(30, 1'b0);
 
     // Balance off clears every trim
