@@ -58,6 +58,7 @@ module vgv_dpwm
   deviation_t  [ NUM_RAILS-1:0]       deviation_q;  // last load less the mean
   logic        [NUM_PHASES-1:0]       fired_q;  // a pulse ended since joining the mask
   logic        [NUM_PHASES-1:0]       high_q;
+  time_t       [NUM_PHASES-1:0]       overrun;
 
   // ---------------------------------------------------------------------
   // PER RAIL
@@ -204,7 +205,7 @@ module vgv_dpwm
       end else begin
         fired_q[k] <= mask_q[rail][k] && (fired_q[k] || pwm_if.trail[k]);
         high_q[k]  <= (pwm_if.state[k] == PWM_HIGH);
-        if (high_q[k]) trim_if.pulse[k] <= deviation_q[rail];
+        if (high_q[k]) trim_if.pulse[k] <= deviation_q[rail] + DevW'(overrun[k]);
         else if (!fired_q[k]) trim_if.pulse[k] <= '0;
       end
     end
@@ -238,7 +239,8 @@ module vgv_dpwm
         .forced_q (pwm_if.forced[k]),
         .trail_q  (pwm_if.trail[k]),
         .mid_on   (pwm_if.mid_on[k]),
-        .skipped_q(pwm_if.skipped[k])
+        .skipped_q(pwm_if.skipped[k]),
+        .overrun_q(overrun[k])
     );
   end
 

@@ -34,7 +34,8 @@ module vgv_dpwm_phase
     output logic     forced_q,
     output logic     trail_q,
     output logic     mid_on,
-    output logic     skipped_q
+    output logic     skipped_q,
+    output time_t    overrun_q   // fine steps the last pulse ran past its edge
 );
 
   localparam int unsigned WaitW = 9;
@@ -82,6 +83,7 @@ module vgv_dpwm_phase
   pwm_cmd_e                   rest_state;
   pwm_cmd_e                   blank_state;
   logic        [    MidW-1:0] mid_sum;
+  time_t                      overrun_next;
   logic                       mid_reach;
   logic                       scheduled;
   logic                       flag_held;  // cut flag set and no scheduled leading edge
@@ -175,6 +177,10 @@ module vgv_dpwm_phase
   assign off_exact = off_need + 14'(edge_time[FINE_W-1:0]);
   assign de_min_exact = de_base + 9'(edge_time[FINE_W-1:0]);
 
+  // An edge register moved below the local count ends the pulse at once, so
+  // the pulse runs longer than the register says.
+  assign overrun_next = {local_inc[COARSE_W-1:0], {FINE_W{1'b0}}} - edge_time;
+
   // REGISTERS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -184,6 +190,7 @@ module vgv_dpwm_phase
       forced_q     <= 1'b0;
       trail_q      <= 1'b0;
       skipped_q    <= 1'b0;
+      overrun_q    <= '0;
       local_q      <= '0;
       pend_q       <= 1'b0;
       armed_q      <= 1'b0;
@@ -213,6 +220,9 @@ module vgv_dpwm_phase
       if (lead_next || rise_wait_q) mid_offset_q <= MidLead - $signed({1'b0, rise_next});
       cut_q <= cut || (cut_q && !scheduled && !skipped_q && (in_mask || high));
       on_q  <= (edge_time > TIME_W'(dead_rise)) ? edge_time - TIME_W'(dead_rise) : '0;
+
+      if (lead_next) overrun_q <= '0;
+      else if (edge_end && !exact) overrun_q <= overrun_next;
 
       // local count
       if (lead_next) local_q <= '0;
