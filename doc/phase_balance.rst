@@ -585,13 +585,13 @@ voltage loop gives it and not the other phases, which is described under
 "On-time offsets from the voltage loop". It acts on the on-times themselves,
 so it does not wait for the current to move.
 
-The modulator shows in ``trim_if.pulse[k]`` the deviation d_k of the
-on-time that set the last trailing edge of phase k from the running mean of
-the rail's on-times (modulator note, "Pulse deviations"). The mean lags a
+The modulator shows in ``trim_if.pulse[k]`` the deviation d_k of the last
+pulse of phase k, as it ran and less its trim, from the running mean of the
+rail's on-times (modulator note, "Pulse deviations"). The mean lags a
 steady ramp by the same amount for every phase, so such a ramp adds nothing
-that differs between phases. Each phase has an offset state f_k, 22 bits signed, reset 0.
-With d_k of the snapshot cycle, and N_a and R[N_a] as above, a round computes
-for every phase that takes part in a rail that is not held:
+that differs between phases. Each phase has an offset state f_k, 22 bits
+signed, reset 0. With d_k of the snapshot cycle, and N_a and R[N_a] as above,
+a round computes for every phase that takes part in a rail that is not held:
 
 - Z = sum of f_k + d_k over the phases of the rail that take part,
 - m_z = (Z * R[N_a]) >>> 19,
@@ -661,7 +661,7 @@ the second pole".
    * - Largest ``gain_shift`` by the rule
      - 5 (32 fine steps per ampere, at most 1.2 A)
    * - Worst period from 400 us to 1 ms at ``gain_shift`` 7, offset filter on
-     - 2.36% (both builds)
+     - 2.34% (both builds)
 
 At ``gain_shift`` 7 the proportional term gives 8 fine steps per ampere, and
 a whole q_v would hold a phase up to 4.9 A from its share.
@@ -810,8 +810,12 @@ snapshot and showed a phase that had not yet fired after an add with that
 on-time. During a ramp the other phases' last pulses are older than the
 snapshot by up to a period, so we read the failure below as the phases that
 ran before an add being seen as short and lengthened while they carried the
-ramp. We did not record the trims to confirm it. The modulator now measures every pulse against a running mean of the rail's
-on-times and shows 0 for a phase that has not fired.
+ramp. We did not record the trims to confirm it. The modulator now measures
+every pulse against a running mean of the rail's on-times and shows 0 for a
+phase that has not fired. It also adds the overrun of a pulse whose edge
+register moved below the local count, because such a pulse runs longer than
+its register says. Without the overrun ``top_phm_balance_weight`` gave 2.85%
+at 400 us, and with it 0.50%.
 
 .. list-table::
    :header-rows: 1
@@ -827,8 +831,11 @@ on-times and shows 0 for a phase that has not fired.
      - 1.35% and 2.44%, both builds
      - ``top_phm_two_rails`` failed in the default build, with ``alert_oe``
        raised and rail 1 shut down during its ramp from one phase
-   * - Offset filter, deviation from the running mean (as built)
+   * - Offset filter, edge register against the running mean
      - 1.04% and 2.36%, both builds
+     - every run under "Verification status" passed
+   * - Offset filter, pulse as it ran against the running mean (as built)
+     - 2.06% and 2.34%, both builds
      - every run under "Verification status" passed
 
 Error pattern and the second pole
@@ -997,13 +1004,13 @@ not their only cause. The bench default therefore stays the one-pole set.
 
 The loop and the modulator's edges are unchanged, and the balance's offset
 filter corrects the pattern after the fact. A trailing edge that took its duty
-from a sample in a consistent position would need samples that follow each phase, which the
-error port at one eighth of the clock does not give, or an edge that ignores
-later samples, which the in-cycle update forbids. A filter ahead of the fast
-path would repeat the second pole in fixed form and change the modelled
-compensator. A set whose second pole sits well below the pattern frequency
-of the application also shortens the patterns that the filter is too slow
-for, and the q_v of the offset rule is that of the set in use.
+from a sample in a consistent position would need samples that follow each
+phase, which the error port at one eighth of the clock does not give, or an
+edge that ignores later samples, which the in-cycle update forbids. A filter
+ahead of the fast path would repeat the second pole in fixed form and change
+the modelled compensator. A set whose second pole sits well below the pattern
+frequency of the application also lowers q_v for patterns that are too short
+for the filter, and the q_v of the offset rule is that of the set in use.
 
 Checks and figures
 ~~~~~~~~~~~~~~~~~~
@@ -1043,33 +1050,33 @@ meet the offset rule on the bench plant.
      - Result
    * - ``bal_unit``
      - default, min
-     - pass, 433 rounds without a trim mismatch, including the widest limit
-       and shift and ten rounds with rail 0 out of regulation
+     - pass, 463 rounds without a trim mismatch, including the widest limit
+       and shift, ten rounds with rail 0 out of regulation and pulse deviations
+       near the ends of their range
    * - ``dpwm_unit``
      - default, min
      - pass, with trims over the whole 12-bit range
    * - ``top_bal_target``, ``top_bal_derate``
      - default, min
-     - pass, worst phase 0.90% from its share at 400 us (bound 4%)
+     - pass, worst phase 1.00% from its share at 400 us (bound 4%)
    * - ``top_bal_weight``
      - default, min
-     - pass, 1.17%
+     - pass, 0.91%
    * - ``top_phm_balance``
      - default, min
-     - pass, 0.46%
+     - pass, 0.98%
    * - ``top_phm_balance_derate``
      - default
-     - pass, 0.46%
+     - pass, 0.98%
    * - ``top_phm_balance_weight``
      - default
-     - pass, 1.20%
+     - pass, 0.50%
    * - ``top_phm_balance_gain7``
      - default, min
-     - fail, 1.74% at 400 us but 4.26% in the period ending at 668 us, as the
-       offset rule predicts for ``gain_shift`` 7
+     - pass, 2.06% at 400 us and 2.34% in the worst period, at 744 us
    * - ``top_phm_balance_gain7_filtered``
      - default, min
-     - pass, 0.47% at 400 us and 0.80% in the worst period, at 592 us, with
+     - pass, 0.61% at 400 us and 0.70% in the worst period, at 988 us, with
        the second pole of the default set at 1 MHz
    * - ``top_bal_hold_drop``
      - default, min
@@ -1104,4 +1111,8 @@ meet the offset rule on the bench plant.
        the lowest phase here, because the on-time before the trim falls below
        the minimum after the 220 A step on four phases and a pulse is skipped.
 
-Not run here: synthesis of the wider trim path and integrators.
+The runs also cover ``top_phm_add_jump``, ``top_cover_drop_in_unload``,
+``top_prot_during`` and the top-level tests of the transient engine, which
+pass in both builds with the offset filter. Not run here: synthesis of the
+wider trim path and integrators, and of the offset filter and the modulator's
+pulse deviations.

@@ -340,8 +340,9 @@ Tests
    * - ``bal_unit``
      - both
      - Balance rounds against an integer model of the phase manager note: spread
-       currents on both rails, drop and add, transient holds, uniform derate,
-       unequal weights, the integrator bound and the trim limit, balance off.
+       currents and pulse deviations on both rails, drop and add, transient
+       holds, uniform derate, unequal weights, the integrator bound and the trim
+       limit, deviations near the ends of their range, balance off.
    * - ``top_phm_balance``
      - both
      - The current-balance target: 12 phases at 600 A with a DCR spread of plus
