@@ -127,9 +127,12 @@ unless the known issues say otherwise:
   fine steps, and no part for a rail that is not in regulation (`bal_unit`,
   `top_bal_target`, `top_bal_derate`, `top_bal_weight`, `top_phm_balance`,
   `top_phm_balance_derate`, `top_phm_balance_weight`, `top_bal_hold_drop`).
-  The proportional term must hold the on-time step that one error LSB gives,
-  so the phase balance note bounds the gain shift from above by the
-  compensator's kf, the period and the deviation allowed.
+  An offset filter over 16 rounds cancels the on-time offsets that the error
+  toggles of the voltage loop give single phases, measured per pulse by the
+  modulator, so the bench holds 4% at a gain shift of 7
+  (`top_phm_balance_gain7`). For patterns shorter than the filter the phase
+  balance note bounds the gain shift from above by the compensator's kf, the
+  period and the deviation allowed.
 - Protection: cycle-by-cycle and averaged OCP, total OCP, OVP, UVP, OTP, UVLO and
   sense fault, latch-off and hiccup, a 16-entry fault log, power good with an
   assertion delay and a filter of short excursions, and alert.
@@ -189,8 +192,8 @@ NumPy and SciPy, which the CI script installs from PyPI with pip.
 ## Release status
 
 This landing is not release 1.0. Every feature of the requirements is built and
-wired into `vgv_top`, and every sign-off run below passes, but two tests still
-fail (known issues), so the block is not released:
+wired into `vgv_top`, and every sign-off run below passes, but one test still
+fails (known issues), so the block is not released:
 
 | Item | State on this landing |
 | --- | --- |
@@ -354,21 +357,6 @@ which is outside CI, caught 35 of 35 deliberate faults on this RTL.
 Failing tests, listed in `dv/known_failures.txt` and reported by `make test`
 without failing it:
 
-- `top_phm_balance_gain7` (both builds): at GAIN_SHIFT 7 the worst period
-  from 400 us to 1 ms is 4.26% from the share against the 4% bound, while the
-  spread at 400 us is 1.74%. An error that toggles by one LSB in step with the
-  ripple moves the on-time of some phases by 39 fine steps, which the
-  proportional term alone must hold, so the phase balance note bounds the gain
-  shift at 5 on the bench plant. The bench's eight-phase coefficient set uses
-  one of the two extra poles only, so a one-LSB toggle reaches the edges at the
-  full high-frequency gain. With its second pole at 1 MHz the same run gives
-  0.80% (`top_phm_balance_gain7_filtered`, passing). Two-pole sets as the bench
-  default were screened by their gains (phase balance note). The best,
-  (20, 4880, -4871, 121107, -55746), passes this test in both builds (worst
-  period 0.95%) and lowers the closed-loop peak from 1.40 to 1.20, but it
-  breaks `top_restart_charged` (-5.72 A against the -5 A bound, not
-  explained) and `top_atr_both_rails` (rail 1 leaves its 8 mV band after the
-  first release) in the default build, so the bench default is unchanged.
 - `top_findings_hold_step` (both builds): every load-line and fast-VID move
   settles after 25 to 30 us against the 10 us that the test plan derives, inside
   the integrator hold and after it alike, and in the default build the fast-VID
