@@ -358,23 +358,34 @@ Failing tests, listed in `dv/known_failures.txt` and reported by `make test`
 without failing it:
 
 - `top_findings_hold_step` (both builds): every load-line and fast-VID move
-  settles after 25 to 30 us against the 10 us that the test plan derives, inside
-  the integrator hold and after it alike, and in the default build the fast-VID
-  +200 mV move at 50 mV/us fires the transient engine two or three times by
-  level. The hold is not the cause, and neither the load line nor the missing
-  feed-forward explains the load-line moves: with the load line off, the load
-  step alone took 17 and 25 us to come within 6 mV. The eight-phase coefficient
-  set that the test runs peaks at about 1.38 near 34 kHz in closed loop (about
-  10 us of decay). The damped two-pole set above still settles the later moves
-  in 27 to 30 us, so that ring is not the only cause. In trial runs outside
-  the suite the range set settled the load-line steps within 1 us, and a
-  feed-forward of the reference move into the integrator settled the first
-  fast-VID move in 2.3 us with the range set and a regulate taper, but it
-  fought the load line, which counts the charge current of a ramp as load.
-  The feed-forward is not built. The regulate taper (`VID_TAPER`) is, and
-  resets to 0, so the test runs without it. The test plan takes its 10 us as
-  1.5 time constants of the integral path, which brings an error down to 22%
-  only, so the bound holds only for moves that leave less than about 27 mV.
+  settles after 25.6 to 29.7 us (26.2 to 29.1 us in the reduced build) against
+  the 10 us that the test plan derives, inside the integrator hold and after it
+  alike, and in the default build the fast-VID +200 mV move at 50 mV/us fires
+  the transient engine two or three times by level. This is a missed target
+  after two attempts, and it keeps the block from release 1.0:
+  - A damped two-pole coefficient set as the bench default (closed-loop peak
+    1.20 instead of 1.38) settled the later moves in 27 to 30 us.
+  - A duty feed-forward of every DAC move into the integrator, also while it
+    is held, with a hold of the load-line filter through regulate ramps, was
+    built outside the suite and checked bit-exact against the reference model
+    in nine top-level tests. It brought the load-line step in the hold to
+    15.5 us (12.5 us in the reduced build), but the step after the hold stayed
+    at 26.4 us, the fast-VID moves at 30 us, and the engine fired three and
+    four times. It is not in this landing, because it does not meet the
+    target and adds engine events.
+
+  What is left is the ring of the eight-phase set that the test runs (about
+  10 us of decay), which takes longer than 10 us to bring a 27 mV offset after
+  a 100 A step inside 6 mV, and the plant itself on the fast ramp: 250 A of
+  charge current into 5 mF must be built at the start of the ramp, where the
+  proportional path lags by about 40 mV and the engine inserts, and removed at
+  its end, where even a zero duty leaves about 80 mV of overshoot and the
+  engine unloads. With the load line off, the load step alone took 17 and
+  25 us. In trial runs the range set settled the load-line steps within 1 us,
+  and `VID_TAPER` 7 brought the fast-VID moves to 20.5 to 21.2 us. The test
+  plan takes its 10 us as 1.5 time constants of the integral path, which
+  brings an error down to 22% only, so the bound holds only for moves that
+  leave less than about 27 mV.
 
 Missed targets:
 
@@ -392,10 +403,31 @@ Missed targets:
 
 Weaknesses:
 
-- `top_light_restart` passes on the benches that `make test` builds, but on a
-  bench built with `COVERAGE=0`, whose random initial state draws another
-  plant, it ends 0.8032 to 0.8080 V against its 6 mV band. The band is
-  marginal for that test.
+- Other draws of the bench plant (per-phase inductance and DCR, stage delays,
+  current-sense errors) fail four tests that pass on the draw of `make test`.
+  We ran every top-level test on seeds 1 to 4 of a `COVERAGE=0` bench, whose
+  seed 1 is another draw, 752 runs, and the failing ones again on seeds 2 to 4
+  of the suite's bench, which gives seven other draws per test:
+  - `top_light_step_after` (default, four of seven draws): the engine fires
+    twice against one, and the output leaves its 6 mV band by up to 1.5 mV.
+    The first event ends about 0.4 us after the 250 A step, before the
+    full-count table applies, so the handback resumes from the
+    diode-emulation duty and the exit preload of DR-33 arrives about 2 us
+    later. On the suite's draw the sag stops 6 mV short of a second
+    insertion. This is a gap in the design, not in the bench.
+  - `top_prot_short` (default, five of seven draws, and one reduced-build
+    draw): the retry after the short trips averaged OCP on the current that
+    is still decaying, and the slew monitor of the test keeps the soft-start
+    slew for the faster fault slew that follows. The test plan states neither
+    the hiccup time against that decay nor a second shutdown.
+  - `top_restart_charged` (default, five of seven draws): the lowest phase
+    current reaches -5.8 to -7.2 A against the -5 A of the test. It is set by
+    the forced-CCM trough of the phase that fires last at the entry into
+    stop, which the diode-emulation limit does not bound (modulator note,
+    Off states), so the -5 A is a margin of the bench plant.
+  - `top_light_restart` (default, four of seven draws): the final window ends
+    5 to 8 mV above the DAC code against its 6 mV band, on one phase at 6 A.
+    The test plan gives no settle time for that window.
 - The exit preload of DR-33 follows an exit from light load after a
   transient event only. An exit on current keeps the present duty, and a load
   that rises to the exit level without an event still starts from the duty of
