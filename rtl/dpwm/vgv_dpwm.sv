@@ -186,7 +186,6 @@ module vgv_dpwm
         .blank    (atr_if.blank[rail]),
         .blank_low(atr_if.blank_low[rail]),
         .de_mode  (de_mode[rail]),
-        .light    (light_q[rail]),
         .edge_time(edge_q[k]),
         .dead_rise(cfg_if.pwm[rail].dead_rise),
         .de_ratio (cfg_if.phm[rail].de_ratio),

@@ -14,8 +14,7 @@ module vgv_dpwm_phase
     input logic         force_on,
     input logic         blank,
     input logic         blank_low,
-    input logic         de_mode,    // soft start or light load
-    input logic         light,      // light load of the applied table
+    input logic         de_mode,    // soft start, stop or light load
     input time_t        edge_time,
     input dead_t        dead_rise,
     input logic  [ 7:0] de_ratio,
@@ -161,9 +160,9 @@ module vgv_dpwm_phase
       end
     end else if (lead_next) begin
       state_next = PWM_HIGH;
-    end else if (!active || de_end || (blank_fall && de_mode) || (skip_event && light)) begin
+    end else if (!active || de_end || (blank_fall && de_mode) || (skip_event && de_mode)) begin
       // A phase that last fired in forced CCM would keep its low side on through the
-      // skipped periods after a light-load entry and sink current, so a skip ends it.
+      // skipped periods of a light-load entry or a stop and sink current, so a skip ends it.
       state_next = PWM_TRI;
     end
   end

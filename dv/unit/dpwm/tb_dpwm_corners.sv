@@ -87,7 +87,6 @@ module tb_dpwm_corners
       .blank    (1'b0),
       .blank_low(1'b0),
       .de_mode  (1'b0),
-      .light    (1'b0),
       .edge_time(phase_edge),
       .dead_rise(dead_t'(40)),
       .de_ratio (8'd0),
