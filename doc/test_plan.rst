@@ -2303,6 +2303,11 @@ of ``vgv_afe`` in front of it is not part of the job.
      - pdr
      - ``a_mid_once``, ``a_lead_from_off``
    * - ``dpwm_phase``
+     - ``p_skip_rest``
+     - A skipped leading edge in DE mode leaves the phase TRI in the next cycle.
+     - pdr
+     - ``a_skip_ends_rest``
+   * - ``dpwm_phase``
      - ``p_cut_quiet``, ``p_cut_sample``, ``p_sample_by_trail``
      - A pulse held off by a safe request without its stage flag in an earlier
        cycle, or by the gate's cut flag, gives no mid-on trigger. A pulse cut by
@@ -2549,6 +2554,10 @@ this landing. To see that the checker assertions fire as well, we ran F12 with
      - ``vgv_afe_iadc``
      - A trigger under a safe request without the flag is counted as a drop.
      - ``p_safe_not_counted``
+   * - F36
+     - ``vgv_dpwm_phase``
+     - A skipped leading edge in DE mode leaves a LOW rest as it is.
+     - ``p_skip_rest``
 
 Mutants
 -------

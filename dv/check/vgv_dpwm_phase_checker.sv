@@ -1,14 +1,20 @@
 // Leading edges of one phase scheduler against the crossings of its offset.
-module vgv_dpwm_phase_checker (
-    input logic clk,
-    input logic rst_n,
-    input logic crossing,
-    input logic lead_q,
-    input logic forced_q
+module vgv_dpwm_phase_checker
+  import vgv_pkg::*;
+(
+    input logic     clk,
+    input logic     rst_n,
+    input logic     crossing,
+    input logic     lead_q,
+    input logic     forced_q,
+    input logic     skipped_q,
+    input logic     de_mode,
+    input pwm_cmd_e state_q
 );
 
   logic crossing_q;
   logic token_q;  // a crossing not yet taken by an unforced leading edge
+  logic de_mode_q;  // DE mode of the cycle that decided the outputs
   logic unforced_lead;
 
   assign unforced_lead = lead_q && !forced_q;
@@ -17,9 +23,11 @@ module vgv_dpwm_phase_checker (
     if (!rst_n) begin
       crossing_q <= 1'b0;
       token_q    <= 1'b0;
+      de_mode_q  <= 1'b0;
     end else begin
       crossing_q <= crossing;
       token_q    <= !unforced_lead && (token_q || crossing_q);
+      de_mode_q  <= de_mode;
     end
   end
 
@@ -27,12 +35,21 @@ module vgv_dpwm_phase_checker (
   assert property (@(posedge clk) disable iff (!rst_n) unforced_lead |-> token_q || crossing_q)
   else $error("second leading edge without a crossing of the offset");
 
+  // REST AFTER A SKIP IN DE MODE
+  a_skip_ends_rest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skipped_q && de_mode_q |-> state_q == PWM_TRI)
+  else $error("skipped leading edge in DE mode left the phase %s", state_q.name());
+
 endmodule
 
 bind vgv_dpwm_phase vgv_dpwm_phase_checker u_checker (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .crossing(crossing),
-    .lead_q  (lead_q),
-    .forced_q(forced_q)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .crossing (crossing),
+    .lead_q   (lead_q),
+    .forced_q (forced_q),
+    .skipped_q(skipped_q),
+    .de_mode  (de_mode),
+    .state_q  (state_q)
 );

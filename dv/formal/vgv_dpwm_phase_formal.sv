@@ -44,6 +44,7 @@ module vgv_dpwm_phase_formal
   logic     pulse_cut;
   logic     killed_before;  // held off in an earlier cycle of the pulse
   logic     open_q;  // a leading edge whose trigger is still due
+  logic     de_mode_q;  // DE mode of the cycle that decided the outputs
 
   vgv_dpwm_phase u_dut (
       .clk      (clk),
@@ -99,6 +100,7 @@ module vgv_dpwm_phase_formal
       gate_cut_q   <= 1'b0;
       pulse_cut_q  <= 1'b0;
       open_q       <= 1'b0;
+      de_mode_q    <= 1'b0;
     end else begin
       crossing_q <= crossing;
       token_q <= !unforced_lead && (token_q || crossing_q);
@@ -107,6 +109,7 @@ module vgv_dpwm_phase_formal
           && (in_mask || (state_q == PWM_HIGH)));
       pulse_cut_q <= pulse_cut;
       open_q <= (lead_q || open_q) && !mid_on && !cut_now && !trail_q;
+      de_mode_q <= de_mode;
     end
   end
 
@@ -119,6 +122,7 @@ module vgv_dpwm_phase_formal
       p_cut_sample : assert (!((lead_q || open_q) && cut && !killed_before) || mid_on);
       p_sample_by_trail : assert (!trail_q || sampled_q || mid_on || pulse_cut);
       p_lead_state : assert (!lead_q || (state_q == PWM_HIGH));
+      p_skip_rest : assert (!(skipped_q && de_mode_q) || (state_q == PWM_TRI));
     end
   end
 
