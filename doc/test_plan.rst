@@ -146,7 +146,8 @@ Tests
      - Modulator and gate against the edge model: edge values and timing, in-cycle
        update, min on and off with dead time at their extremes, max duty, skip,
        mid-on trigger under duty dither, offsets, table apply with edge reload, off
-       states, dead time, safe override and release, and stage flags before and
+       states, a stop entered with the phases LOW from forced CCM and the on-time
+       below min_edge, where every skip must end the LOW rest, dead time, safe override and release, and stage flags before and
        inside forced turn-ons on phases in the mask and on shed phases.
    * - ``dpwm_dead``
      - both

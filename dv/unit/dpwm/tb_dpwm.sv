@@ -156,6 +156,7 @@ module tb_dpwm #(
   int unsigned pulses = 0;
   int unsigned skips = 0;
   int unsigned light_skips = 0;  // skips in light load that ended a LOW rest
+  int unsigned stop_skips = 0;  // skips in a stop that ended a LOW rest
   int unsigned moved_edges = 0;
   int unsigned passed_edges = 0;
   int unsigned mid_by_half = 0;
@@ -586,11 +587,14 @@ module tb_dpwm #(
     if (prev.force_on[r] || prev.blank[r]) pending[k] = 1'b0;
     if (pwm_if.skipped[k]) skips++;
 
-    // A skip in light load ends a LOW rest
-    if (exact && pwm_if.skipped[k] && prev.light[r]) begin
+    // A skip in DE mode ends a LOW rest
+    if (exact && pwm_if.skipped[k] && prev.de[r]) begin
       if (pwm_if.state[k] !== PWM_TRI)
-        fail($sformatf("phase %0d state %0d after a skip in light load", k, pwm_if.state[k]));
-      if (de_pending[k] || prev.state[k] == PWM_LOW) light_skips++;
+        fail($sformatf("phase %0d state %0d after a skip in DE mode", k, pwm_if.state[k]));
+      if (de_pending[k] || prev.state[k] == PWM_LOW) begin
+        if (prev.light[r]) light_skips++;
+        else if (rail_if.state[r] == RAIL_STOP) stop_skips++;
+      end
       de_pending[k] = 1'b0;
     end
 
@@ -1266,6 +1270,21 @@ module tb_dpwm #(
     table_for(1, 11'd400, rail_phases(1));
     run(OP_PERIODS, 2);
 
+    // Skips early in a stop, with the phases still LOW from forced CCM
+    begin_phase("stop");
+    run(OP_PERIODS, 2);
+    rail_if.ss_done[0] = 1'b0;
+    rail_if.state[0] = RAIL_STOP;
+    base_ontime[0] = 100;
+    run(OP_PERIODS, 3);
+    if (stop_skips == 0) fail("no skip in a stop ended a LOW rest");
+    set_run(0, 1'b0);
+    run(OP_STEPS, 40);
+    rail_if.ss_done[0] = 1'b1;
+    base_ontime[0] = 2000;
+    set_run(0, 1'b1);
+    run(OP_PERIODS, 2);
+
     begin_phase("reset in traffic");
     run(OP_RESET, 3);
     table_for(0, 11'd640, rail_phases(0));
@@ -1277,7 +1296,8 @@ module tb_dpwm #(
 
     $display("pulses %0d, skipped %0d, edges passed %0d, mid-on by half %0d, by trail %0d", pulses,
              skips, passed_edges, mid_by_half, mid_by_trail);
-    $display("skips in light load that ended a LOW rest %0d", light_skips);
+    $display("skips that ended a LOW rest in light load %0d, in a stop %0d", light_skips,
+             stop_skips);
     $display("applies %0d, reloads checked %0d, DE returns %0d, safe %0d, forced %0d, blanked %0d",
              applies, reloads_checked, de_returns, safe_events, forced, blanked);
     $display("edges at max on %0d, at min %0d, turn-ons %0d", max_on_hits, min_edge_hits, turn_ons);
