@@ -452,6 +452,28 @@ Tests
        first sample, with the start preload taken by the first frame 18 cycles
        after the entry, the pin and protection monitors stay on, and power good,
        PROT_STAT and the log are checked before a fault clear.
+   * - ``top_stop_fast``
+     - both
+     - Rail 0 with ``ss_slew`` 50 runs at no load in forced CCM, and the lowest
+       current of each of its phases over the 10 us before the stop is taken as
+       that phase's trough. The rail is then disabled. From the entry into stop
+       until 1 us after off, every phase must leave LOW in the cycle after a
+       skipped leading edge, no LOW interval at the pins may last more than
+       P + 8 cycles, and at least one skipped leading edge must meet a LOW
+       phase. By the modulator note (Off states) a phase reaches its lowest
+       current in the stop near its own trough, so it must stay above that
+       trough less 1 A. The output must stay above its value at the entry less
+       a bound F formed from the troughs. A phase whose trough, taken 1 A
+       deeper, is -I can still draw I^2 L / 2 (1 / Vout + 1 / (Vin + Vout))
+       from the output on its way down to the trough and back to zero through
+       the body diode, and I (2 t_on + 3 t_clk) in one DE pulse and its low
+       interval at the reset ``de_ratio``, with t_on = 1.25 Vout P t_clk / Vin.
+       F is the sum of these charges over C, plus the ESR times the sum of the
+       I and 1 mV for the ripple at the entry. The edge checker and the pin,
+       loop, transient and protection monitors stay on, with the firing order
+       and the strict edge-change check of rail 0 off in the stop as in
+       ``top_restart_charged``. Rail 1 must then regulate within 4 mV (design
+       review DR-38).
    * - ``top_findings_hold_step``
      - both
      - Rail 0 alone with a load line of 0.6 mOhm (``r_ll`` 154) at 10 A. Half a

@@ -18,7 +18,7 @@ $(foreach t,$(TOP_TESTS),$(eval top_$(t).f := dv/tb/tb_top.f))
 $(foreach t,$(TOP_TESTS),$(eval top_$(t).args := +test=$(t)))
 
 # DESIGN-REVIEW CASES, RANDOM SEEDS
-REVIEW_TESTS := restart_charged vid_down_light
+REVIEW_TESTS := restart_charged stop_fast vid_down_light
 TESTS += $(addprefix top_,$(REVIEW_TESTS))
 $(foreach t,$(REVIEW_TESTS),$(eval top_$(t).top := tb_top))
 $(foreach t,$(REVIEW_TESTS),$(eval top_$(t).f := dv/tb/tb_top.f))

@@ -205,6 +205,152 @@ task automatic test_restart_charged();
   check_regulation(rail_used, 10.0, 4.0, "after the restart");
 endtask
 
+// STOP AT THE FASTEST SOFT-START SLEW
+// The bounds follow the modulator note (Off states) and are derived in the
+// test plan (Tests) from each phase's own forced-CCM trough before the stop.
+localparam int STOP_FAST_SLEW = 50;
+localparam real STOP_FAST_TROUGH_MARGIN = 1.0;  // A
+localparam real STOP_FAST_DUTY_MARGIN = 1.25;
+localparam int STOP_FAST_LOW_SLACK = 8;  // min off, dead time and the pin register
+localparam real STOP_FAST_ENTRY_MV = 1.0;  // ESR share of the summed ripple at the entry
+
+bit stop_watch = 1'b0;
+bit stop_trough_watch = 1'b0;
+longint stop_low_from[NUM_PHASES];
+phase_mask_t stop_skip_seen = '0;
+int stop_skips = 0;
+int stop_skips_low = 0;  // skipped leading edges that met a phase LOW at the pins
+longint stop_longest_low = 0;
+real stop_trough[NUM_PHASES];  // lowest current in regulate before the stop
+real stop_lowest[NUM_PHASES];
+real stop_lowest_vout = 0.0;
+
+always @(posedge clk) begin
+  automatic longint now = ended_cycle();
+  for (int p = 0; p < NUM_PHASES; p++) begin
+    if (!setup[0].phases[p]) continue;
+    if (pwm_cmd[p] != PWM_LOW) stop_low_from[p] = -1;
+    else if (stop_low_from[p] < 0) stop_low_from[p] = now;
+    if (stop_trough_watch && phase_current[p] < stop_trough[p]) stop_trough[p] = phase_current[p];
+    if (!stop_watch) begin
+      stop_skip_seen[p] = 1'b0;
+      continue;
+    end
+
+    // a skipped leading edge in the stop ends a LOW rest
+    if (stop_skip_seen[p] && pwm_cmd[p] == PWM_LOW)
+      tb_error($sformatf("phase %0d still LOW after a skipped leading edge in the stop", p));
+    stop_skip_seen[p] = dut.pwm_if.skipped[p];
+    if (dut.pwm_if.skipped[p]) begin
+      stop_skips++;
+      if (pwm_cmd[p] == PWM_LOW) stop_skips_low++;
+    end
+
+    // no LOW interval outlasts one period
+    if (stop_low_from[p] >= 0) begin
+      automatic longint length = now - stop_low_from[p];
+      if (length > stop_longest_low) stop_longest_low = length;
+      if (length == longint'(setup[0].period + STOP_FAST_LOW_SLACK) + 1)
+        tb_error($sformatf("phase %0d LOW for more than one period in the stop", p));
+    end
+    if (phase_current[p] < stop_lowest[p]) stop_lowest[p] = phase_current[p];
+  end
+  if (stop_watch && vout[0] < stop_lowest_vout) stop_lowest_vout = vout[0];
+end
+
+// Largest fall of the output that the phases can still cause in the stop
+function automatic real stop_fall_bound(real entry_vout);
+  real on_time = STOP_FAST_DUTY_MARGIN * entry_vout / plant.vin * real'(setup[0].period) *
+      CLK_PERIOD_S;
+  real charge = 0.0;
+  real sum = 0.0;
+  for (int p = 0; p < NUM_PHASES; p++) begin
+    automatic real amps;
+    if (!setup[0].phases[p]) continue;
+    amps = STOP_FAST_TROUGH_MARGIN - stop_trough[p];
+    if (amps < 0.0) amps = 0.0;
+    charge += amps * amps * plant.inductance[p] / 2.0 *
+        (1.0 / entry_vout + 1.0 / (plant.vin + entry_vout));
+    charge += amps * (2.0 * on_time + 3.0 * CLK_PERIOD_S);
+    sum += amps;
+  end
+  return charge / plant.capacitance[0] + plant.esr[0] * sum + STOP_FAST_ENTRY_MV * 1.0e-3;
+endfunction
+
+task automatic test_stop_fast();
+  bit reached;
+  real entry_vout;
+  real fall_bound;
+  real lowest_current = 0.0;
+  longint limit;
+  setup[0].ss_slew = STOP_FAST_SLEW;
+  bring_up();
+  order_enable   = rail_used;
+  strict_changes = 1'b1;
+  run_us(30.0);
+  for (int p = 0; p < NUM_PHASES; p++) stop_trough[p] = 0.0;
+  stop_trough_watch = 1'b1;
+  check_regulation(rail_used, 10.0, 4.0, "before the stop");
+  stop_trough_watch = 1'b0;
+
+  // stop rail 0 at no load from forced CCM
+  order_enable[0] = 1'b0;
+  strict_changes = 1'b0;
+  slew_code[0] = SLEW_MAX;
+  disable_rail(0);
+  limit = ended_cycle() + 64;
+  while (dut.u_ref.state_q[0] != RAIL_STOP && ended_cycle() < limit) @(posedge clk);
+  if (dut.u_ref.state_q[0] != RAIL_STOP) begin
+    tb_error("rail 0 did not enter stop after the disable");
+    return;
+  end
+  entry_vout = vout[0];
+  fall_bound = stop_fall_bound(entry_vout);
+  stop_lowest_vout = vout[0];
+  for (int p = 0; p < NUM_PHASES; p++) stop_lowest[p] = 0.0;
+  stop_watch = 1'b1;
+  wait_state(0, RAIL_OFF, 60.0, reached);
+  if (!reached) tb_error("rail 0 did not reach off 60 us after the disable");
+  run_us(1.0);
+  stop_watch = 1'b0;
+  for (int p = 0; p < NUM_PHASES; p++)
+    if (setup[0].phases[p] && pwm_cmd[p] != PWM_TRI)
+      tb_error($sformatf("phase %0d drives %s while the rail is off", p, pwm_cmd[p].name()));
+
+  // each phase stays above its own trough, and the output above the bound
+  for (int p = 0; p < NUM_PHASES; p++) begin
+    if (!setup[0].phases[p]) continue;
+    $display("phase %0d: trough before the stop %.2f A, lowest in the stop %.2f A", p,
+             stop_trough[p], stop_lowest[p]);
+    if (stop_lowest[p] < lowest_current) lowest_current = stop_lowest[p];
+    if (stop_lowest[p] < stop_trough[p] - STOP_FAST_TROUGH_MARGIN)
+      tb_error($sformatf(
+               "phase %0d reached %.2f A in the stop, trough %.2f A, margin %.1f A",
+               p,
+               stop_lowest[p],
+               stop_trough[p],
+               STOP_FAST_TROUGH_MARGIN
+               ));
+  end
+  $display(
+      "stop at ss_slew %0d from %.4f V: lowest output %.4f V, bound %.4f V, lowest phase %.2f A",
+      STOP_FAST_SLEW, entry_vout, stop_lowest_vout, entry_vout - fall_bound, lowest_current);
+  $display("skipped leading edges %0d, on a LOW phase %0d, longest LOW %0d cycles", stop_skips,
+           stop_skips_low, stop_longest_low);
+  if (stop_skips_low == 0) tb_error("no skipped leading edge met a LOW phase in the stop");
+  if (stop_lowest_vout < entry_vout - fall_bound)
+    tb_error($sformatf(
+             "output fell to %.4f V in the stop, %.1f mV below %.4f V (bound %.1f mV)",
+             stop_lowest_vout,
+             (entry_vout - stop_lowest_vout) * 1.0e3,
+             entry_vout,
+             fall_bound * 1.0e3
+             ));
+
+  // the other rail keeps regulating
+  if (rail_used[1]) check_regulation(2'b10, 10.0, 4.0, "after the stop of rail 0");
+endtask
+
 // VID STEP DOWN AT LIGHT LOAD
 task automatic test_vid_down_light();
   ref_t step = ref_t'(50 * SLEW_UNIT);

@@ -737,5 +737,6 @@ endtask
 `VGV_TEST(reset)
 `VGV_TEST(regs)
 `VGV_TEST(restart_charged)
+`VGV_TEST(stop_fast)
 `VGV_TEST(vid_down_light)
 `VGV_TEST(random)
