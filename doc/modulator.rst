@@ -216,7 +216,7 @@ in the first cycle, the crossing cycle or later, in which all of these hold:
 When it fires and the rail's skip flag is clear, the state is HIGH with fine
 code 0, ``lead[k]`` is high and the local count starts at 0. When it fires
 and the skip flag is set, ``skipped[k]`` is high and no pulse is made. The
-state is unchanged, except that in light load a LOW state becomes TRI (Off
+state is unchanged, except that in DE mode a LOW state becomes TRI (Off
 states). Either way the pending edge is cleared, so one crossing
 gives at most one pulse. A pulse that is still high at the next crossing
 therefore delays that period's leading edge until the pulse has ended and min
@@ -362,22 +362,21 @@ Off states
 
 A phase rests in one of two off states, LOW (low side on) or TRI. The state is
 TRI after reset and while the rail's ``run`` is low or the phase is disabled,
-and stays TRI until the first real pulse. A skipped period leaves the off
-state as it is, so soft start from 0 V and a rail held near zero duty do not
-pull the output down.
+and stays TRI until the first real pulse. The rail is in diode-emulation (DE)
+mode while ``rail_if.ss_done[r]`` is low (soft start and stop) or the light
+flag of its applied table is set.
 
-In light load (the light flag of the applied table set in the cycle of the
-skipped leading edge) a skipped period ends a LOW rest, and the state is TRI
-from the next cycle, with fine code 0. A phase whose last pulse ended in forced
-CCM would otherwise keep its low side on through every skipped period after a
-light-load entry, and its current would reverse and discharge the output.
-Soft start and stop keep the rule above.
+Outside DE mode a skipped period leaves the off state as it is. In DE mode
+(taken in the cycle of the skipped leading edge) a skipped period ends a LOW
+rest, and the state is TRI from the next cycle, with fine code 0. A phase
+whose last pulse ended in forced CCM would otherwise keep its low side on
+through every skipped period after a light-load entry or in a stop, and its
+current would reverse and discharge the output. A TRI phase stays TRI, so soft
+start from 0 V does not pull the output down.
 
-The rail is in diode-emulation (DE) mode while ``rail_if.ss_done[r]`` is low
-(soft start) or the light flag of its applied table is set. In DE mode the low
-interval after a trailing edge of a pulse that ended by its edge register at
-time T * 32 + ef is limited. The state returns to TRI, with fine code 0, in
-cycle T + D, where
+In DE mode the low interval after a trailing edge of a pulse that ended by its
+edge register at time T * 32 + ef is limited. The state returns to TRI, with
+fine code 0, in cycle T + D, where
 
 - D = max(D_ratio, D_min),
 - D_ratio = ((E - dead_rise) * de_ratio) >> 8, with E the edge register of
@@ -386,14 +385,13 @@ cycle T + D, where
 - D_min = (ef + dead_fall + 63) >> 5, which leaves at least one cycle of low
   side at the pins after the dead time.
 
-A leading edge before cycle T + D ends the low interval as usual. The DE mode
-is sampled in cycle T - 1.
+A leading edge or a skipped leading edge before cycle T + D ends the low
+interval as usual. The DE mode is sampled in cycle T - 1.
 
-Only a low interval that begins in DE mode is limited. A phase that is LOW
-from a trailing edge in forced CCM when the rail enters DE mode stays LOW
-until its next leading edge. In light load a skipped period ends that rest as
-well. In stop a skipped period leaves it LOW, so the rest lasts until the
-next pulse of the phase or until ``run`` falls.
+Only a low interval that begins in DE mode is limited in time. A phase that
+is LOW from a trailing edge in forced CCM when the rail enters DE mode stays
+LOW until its next leading edge fires or is skipped, which is within about one
+period of the pulse that began the rest.
 
 The limit bounds the time of a low interval, not the current. A pulse in DE
 mode that starts at inductor current I0, with an on-time t of E -
@@ -405,11 +403,12 @@ With D = D_ratio this is I0 at the matched ``de_ratio`` of 8 (Vin - Vout) /
 Vout and (Vin - 2 Vout) t / L above I0 at the reset value 8. A phase that
 rests TRI before its next pulse starts that pulse at zero current, once the
 body diode has carried the current there. The lowest current of a rail in
-stop is therefore set by the first pulse of each phase after the entry, which
-starts at the forced-CCM trough of its phase, half the ripple below the
-phase's own average current, and lower by Vout P t_clk / L for every skipped
-period before it. A short first pulse ends its low interval close to that
-trough. Where D_min sets D, the interval ends up to Vout D_min t_clk / L lower.
+stop is therefore reached at the first crossing of each phase after the
+entry, near the forced-CCM trough of its phase, half the ripple below the
+phase's own average current. A phase that skips there goes TRI at that
+trough. A phase that fires starts its first pulse there, and a short first
+pulse ends its low interval close to that trough. Where D_min sets D, the
+interval ends up to Vout D_min t_clk / L lower.
 
 Pulse example
 ~~~~~~~~~~~~~
@@ -659,7 +658,8 @@ last turn-off counts as longer than any dead time.
 Assertions
 ----------
 
-The bound checkers vgv_dpwm_checker and vgv_gate_checker assert:
+The bound checkers vgv_dpwm_checker, vgv_dpwm_phase_checker and vgv_gate_checker
+assert:
 
 - no direct change between HIGH and LOW, and no command value 11,
 - every turn-on follows the last turn-off by at least ``dead_rise`` (HIGH)
@@ -677,6 +677,7 @@ The bound checkers vgv_dpwm_checker and vgv_gate_checker assert:
   in the cycle of the stage flag for a cut pulse,
 - every edge register written lies between min_edge and max_on of the write
   cycle,
+- a phase is TRI in the cycle after a skipped leading edge in DE mode,
 - ``ack`` and ``apply`` only in a wrap cycle with ``req`` and ``ready``.
 
 Verification status
