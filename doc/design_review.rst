@@ -661,3 +661,43 @@ receiver used deep in its own logic (DR-37).
      - ``make pnr-comp`` and ``make pnr-ref``, and every test that checks the
        edge registers bit-exactly against the model (the run flag gates the
        lane in each of them).
+
+Findings of later simulation runs
+---------------------------------
+
+A run made to explain the lowest phase current of a stop showed a fault that
+the reviews above had missed, because it needs a fast stop ramp and the
+forced-CCM rest of the phases that fire last in a period (DR-38).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 32 30 24
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-38
+     - medium
+     - Default build, bench plant, one-pole default set. Rail 0 at no load in
+       forced CCM is stopped at ``ss_slew`` 50. The skip flag rises 281 to 297
+       cycles into the stop, while phases 4 to 7 are still in the forced-CCM
+       low interval that they began in regulate. A skipped period ended a LOW
+       rest only in light load, so these phases kept their low sides on for
+       the whole stop and sank -23 to -28 A, and the output fell from 0.800 V
+       to 0.747 V. ``top_restart_charged`` did not see it, because it counts a
+       phase current only after the first trailing edge of the phase in the
+       stop and checks the output only after the restart.
+     - Fixed. A skipped leading edge in DE mode (soft start, stop and light
+       load) ends a LOW rest, and the phase is TRI from the next cycle
+       (Modulator and output stage, Off states). In the same run phases 4 to 7
+       go TRI at -6.6 to -9.3 A, and the output stays at 0.798 V. The
+       ``light`` input of the phase scheduler is no longer used and was
+       removed.
+     - ``top_stop_fast`` (without the fix phases 4 to 6 stay LOW through
+       their skipped periods and reach -25.1 A, with it the lowest phase
+       current is -11.2 A and the output falls by 4.3 mV), ``dpwm_unit``
+       (a stop entered with the phases LOW from forced CCM), the assertion
+       ``a_skip_ends_rest`` of the phase checker, and the proof
+       ``p_skip_rest`` with its deliberate fault F36.
