@@ -146,7 +146,8 @@ Tests
      - Modulator and gate against the edge model: edge values and timing, in-cycle
        update, min on and off with dead time at their extremes, max duty, skip,
        mid-on trigger under duty dither, offsets, table apply with edge reload, off
-       states, dead time, safe override and release, and stage flags before and
+       states, a stop entered with the phases LOW from forced CCM and the on-time
+       below min_edge, where every skip must end the LOW rest, dead time, safe override and release, and stage flags before and
        inside forced turn-ons on phases in the mask and on shed phases.
    * - ``dpwm_dead``
      - both
@@ -452,6 +453,28 @@ Tests
        first sample, with the start preload taken by the first frame 18 cycles
        after the entry, the pin and protection monitors stay on, and power good,
        PROT_STAT and the log are checked before a fault clear.
+   * - ``top_stop_fast``
+     - both
+     - Rail 0 with ``ss_slew`` 50 runs at no load in forced CCM, and the lowest
+       current of each of its phases over the 10 us before the stop is taken as
+       that phase's trough. The rail is then disabled. From the entry into stop
+       until 1 us after off, every phase must leave LOW in the cycle after a
+       skipped leading edge, no LOW interval at the pins may last more than
+       P + 8 cycles, and at least one skipped leading edge must meet a LOW
+       phase. By the modulator note (Off states) a phase reaches its lowest
+       current in the stop near its own trough, so it must stay above that
+       trough less 1 A. The output must stay above its value at the entry less
+       a bound F formed from the troughs. A phase whose trough, taken 1 A
+       deeper, is -I can still draw I^2 L / 2 (1 / Vout + 1 / (Vin + Vout))
+       from the output on its way down to the trough and back to zero through
+       the body diode, and I (2 t_on + 3 t_clk) in one DE pulse and its low
+       interval at the reset ``de_ratio``, with t_on = 1.25 Vout P t_clk / Vin.
+       F is the sum of these charges over C, plus the ESR times the sum of the
+       I and 1 mV for the ripple at the entry. The edge checker and the pin,
+       loop, transient and protection monitors stay on, with the firing order
+       and the strict edge-change check of rail 0 off in the stop as in
+       ``top_restart_charged``. Rail 1 must then regulate within 4 mV (design
+       review DR-38).
    * - ``top_findings_hold_step``
      - both
      - Rail 0 alone with a load line of 0.6 mOhm (``r_ll`` 154) at 10 A. Half a
@@ -2304,6 +2327,11 @@ of ``vgv_afe`` in front of it is not part of the job.
      - pdr
      - ``a_mid_once``, ``a_lead_from_off``
    * - ``dpwm_phase``
+     - ``p_skip_rest``
+     - A skipped leading edge in DE mode leaves the phase TRI in the next cycle.
+     - pdr
+     - ``a_skip_ends_rest``
+   * - ``dpwm_phase``
      - ``p_cut_quiet``, ``p_cut_sample``, ``p_sample_by_trail``
      - A pulse held off by a safe request without its stage flag in an earlier
        cycle, or by the gate's cut flag, gives no mid-on trigger. A pulse cut by
@@ -2550,6 +2578,10 @@ this landing. To see that the checker assertions fire as well, we ran F12 with
      - ``vgv_afe_iadc``
      - A trigger under a safe request without the flag is counted as a drop.
      - ``p_safe_not_counted``
+   * - F36
+     - ``vgv_dpwm_phase``
+     - A skipped leading edge in DE mode leaves a LOW rest as it is.
+     - ``p_skip_rest``
 
 Mutants
 -------
