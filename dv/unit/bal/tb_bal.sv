@@ -9,6 +9,7 @@ module tb_bal
 );
 
   localparam int ROUNDS = 400;
+  localparam int OFFSET_SHIFT = 4;  // offset filter over 16 rounds
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -49,6 +50,11 @@ module tb_bal
 
   function automatic longint clamp(longint value, longint low, longint high);
     return (value < low) ? low : (value > high) ? high : value;
+  endfunction
+
+  // R[N] of the phase table
+  function automatic longint phase_recip(int count);
+    return (count == 0) ? 0 : ((longint'(1) <<< 19) + count - 1) / count;
   endfunction
 
   // One round from the values of the snapshot cycle
@@ -95,8 +101,8 @@ module tb_bal
       end
     end
     for (int r = 0; r < NUM_RAILS; r++) begin
-      mean[r]  = floor_shift(asum[r] * longint'(PHASE_RECIP[count[r]]), 19);
-      zmean[r] = floor_shift(zsum[r] * longint'(PHASE_RECIP[count[r]]), 19);
+      mean[r]  = floor_shift(asum[r] * phase_recip(count[r]), 19);
+      zmean[r] = floor_shift(zsum[r] * phase_recip(count[r]), 19);
     end
     for (int k = 0; k < NUM_PHASES; k++) begin
       automatic int r = int'(cfg.phase[k].rail);
@@ -114,9 +120,9 @@ module tb_bal
       u = floor_shift(e * ((longint'(1) <<< 26) / ((wsum[r] < 64) ? 64 : wsum[r])), 19);
       acc[k] = clamp(acc[k] - mean[r] + u, -bound, bound);
       c = offset[k] + longint'(pulse[k]) - zmean[r];
-      offset[k] = c - floor_shift(c, BAL_OFFSET_SHIFT);
+      offset[k] = c - floor_shift(c, OFFSET_SHIFT);
       model_trim[k] = int'(clamp(-(floor_shift(acc[k], g + 8) + floor_shift(u, g) +
-                                   floor_shift(offset[k], BAL_OFFSET_SHIFT)), -limit, limit));
+                                   floor_shift(offset[k], OFFSET_SHIFT)), -limit, limit));
     end
   endtask
 
