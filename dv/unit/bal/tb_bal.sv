@@ -42,6 +42,7 @@ module tb_bal
   longint acc[NUM_PHASES];
   longint offset[NUM_PHASES];
   int model_trim[NUM_PHASES];
+  longint offset_peak = 0;  // largest offset state in magnitude
   phase_mask_t applied[NUM_RAILS];
 
   function automatic longint floor_shift(longint value, int bits);
@@ -121,6 +122,15 @@ module tb_bal
       acc[k] = clamp(acc[k] - mean[r] + u, -bound, bound);
       c = offset[k] + longint'(pulse[k]) - zmean[r];
       offset[k] = c - floor_shift(c, OFFSET_SHIFT);
+      if (offset[k] > offset_peak) offset_peak = offset[k];
+      if (-offset[k] > offset_peak) offset_peak = -offset[k];
+
+      // A state past its 22 bits has no defined result, so it is flagged
+      if (offset[k] < -(longint'(1) <<< 21) || offset[k] >= (longint'(1) <<< 21)) begin
+        errors++;
+        $display("ERROR round %0d phase %0d: offset state %0d beyond 22 bits", rounds_checked, k,
+                 offset[k]);
+      end
       model_trim[k] = int'(clamp(-(floor_shift(acc[k], g + 8) + floor_shift(u, g) +
                                    floor_shift(offset[k], OFFSET_SHIFT)), -limit, limit));
     end
@@ -258,6 +268,12 @@ module tb_bal
     pulse_offset[11] = -60000;
     run_rounds(30, 1'b0);
 
+    // Widest spread on one rail, which drives an offset state toward its 22 bits
+    pulse_swing = 100;
+    for (int k = 0; k < 10; k++) pulse_offset[k] = -65436;
+    pulse_offset[4] = 65435;
+    run_rounds(60, 1'b0);
+
     // Balance off clears every trim
     cfg.bal.enable = 1'b0;
     run_rounds(3, 1'b0);
@@ -267,6 +283,7 @@ module tb_bal
       $display("ERROR phase %0d trim %0d with balance off", k, int'(trim.trim[k]));
     end
 
+    $display("largest offset state %0d", offset_peak);
     $display("MEASURE bal rounds %0d, trim mismatches %0d", rounds_checked, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
