@@ -10,6 +10,7 @@ module tb_bal
 
   localparam int ROUNDS = 400;
   localparam int OFFSET_SHIFT = 4;  // offset filter over 16 rounds
+  localparam int TRIM_DELAY = 72;  // snapshot to the first cycle of the new trims
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -164,11 +165,23 @@ module tb_bal
     applied[rail] = mask;
   endtask
 
+  task automatic compare_trims(int want[NUM_PHASES], string when);
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      if (int'(trim.trim[k]) != want[k]) begin
+        errors++;
+        if (errors < 20)
+          $display("ERROR round %0d phase %0d %s: trim %0d, model %0d", rounds_checked, k, when,
+                   int'(trim.trim[k]), want[k]);
+      end
+    end
+  endtask
+
   // Runs rounds from the snapshot cycle and compares the trims at the write
   task automatic run_rounds(int count, bit random_hold);
     repeat (count) begin
       int cur_snap[NUM_PHASES];
       int pulse_snap[NUM_PHASES];
+      int trim_before[NUM_PHASES];
       logic [NUM_RAILS-1:0] hold;
       // inputs settle before the snapshot edge
       while (u_bal.round_q != '0) @(negedge clk);
@@ -178,20 +191,18 @@ module tb_bal
       atr.active = hold;
       cur_snap = cur_now;
       pulse_snap = pulse_now;
+      trim_before = model_trim;
       model_round(cur_snap, pulse_snap, int'(meas.temp), hold);
       @(negedge clk);
       atr.active = '0;
+
       // values change between snapshots, which the round must ignore
-      repeat (BAL_LATENCY) @(negedge clk);
       new_currents();
-      for (int k = 0; k < NUM_PHASES; k++) begin
-        if (int'(trim.trim[k]) != model_trim[k]) begin
-          errors++;
-          if (errors < 20)
-            $display("ERROR round %0d phase %0d: trim %0d, model %0d", rounds_checked, k,
-                     int'(trim.trim[k]), model_trim[k]);
-        end
-      end
+      repeat (TRIM_DELAY - 2) @(negedge clk);
+      compare_trims(trim_before, "before the write");
+      @(negedge clk);
+      new_currents();
+      compare_trims(model_trim, "at the write");
       rounds_checked++;
     end
   endtask
