@@ -136,6 +136,25 @@ module tb_dpwm #(
   longint de_tri_at[NUM_PHASES];
   logic forced_pulse[NUM_PHASES];
 
+  // Pulse deviation model
+  // A pulse may show D of its last high cycle or of the cycle before, which differ when an
+  // on-time is written in the last high cycle, and a forced pulse that ran past its edge
+  // register may add its overrun or not. Both readings are accepted and counted, and
+  // in-pulse values are not checked.
+  int unsigned last_ontime[NUM_RAILS];  // T_l
+  int unsigned ontime_mean[NUM_RAILS];  // A, 21 bits
+  int deviation_now[NUM_RAILS];  // T_l - (A >> 5) of this cycle
+  int deviation_last[NUM_RAILS];
+  int deviation_older[NUM_RAILS];
+  logic pulse_known[NUM_PHASES];
+  int pulse_last_cycle[NUM_PHASES];  // D of the last high cycle, plus the overrun
+  int pulse_cycle_before[NUM_PHASES];  // D of the cycle before it, plus the overrun
+  longint pulse_from[NUM_PHASES];
+  int pulse_overrun[NUM_PHASES];
+  logic pulse_forced[NUM_PHASES];
+  logic pulse_zero[NUM_PHASES];
+  longint zero_from[NUM_PHASES];
+
   // Gate model
   pwm_cmd_e gate_cmd[NUM_PHASES];
   fine_t gate_fine[NUM_PHASES];
@@ -176,6 +195,13 @@ module tb_dpwm #(
   int unsigned dead_moves = 0;  // triggers whose delay differs from the dead time of the cycle
   int unsigned dead_commits = 0;
   int unsigned cut_shed_ends = 0;  // cuts of shed phases ended by the pulse
+  int unsigned deviations_checked = 0;
+  int unsigned overruns_checked = 0;
+  int unsigned zeros_checked = 0;
+  int unsigned by_last_cycle = 0;  // pulses whose value only D of the last high cycle gives
+  int unsigned by_cycle_before = 0;  // pulses whose value only D of the cycle before gives
+  int unsigned forced_with_overrun = 0;
+  int unsigned forced_without_overrun = 0;
 
   function automatic int rand_range(int low, int high);
     return low + int'($urandom() % (high - low + 1));
@@ -278,9 +304,17 @@ module tb_dpwm #(
       light_now[r] = 1'b0;
       quiet_until[r] = cycle + 4;
       run_fell_at[r] = cycle;
+      last_ontime[r] = 0;
+      ontime_mean[r] = 0;
+      deviation_now[r] = 0;
+      deviation_last[r] = 0;
+      deviation_older[r] = 0;
     end
     for (int k = 0; k < NUM_PHASES; k++) begin
       offset_now[k] = '0;
+      pulse_known[k] = 1'b0;
+      pulse_zero[k] = 1'b1;
+      zero_from[k] = cycle;
       pending[k] = 1'b0;
       lead_at[k] = NEVER;
       trail_at[k] = NEVER;
@@ -407,6 +441,7 @@ module tb_dpwm #(
     check_edges();
     for (int k = 0; k < NUM_PHASES; k++) begin
       check_scheduler(k);
+      check_deviation(k);
       check_gate(k);
       check_pins(k);
     end
@@ -475,6 +510,14 @@ module tb_dpwm #(
   task automatic advance_counters();
     for (int r = 0; r < NUM_RAILS; r++) begin
       if (prev.apply[r] === 1'b1) begin
+        // A dropped phase that is not high shows no deviation
+        for (int k = 0; k < NUM_PHASES; k++)
+        if (mask_now[r][k] && !table_mask[r][k] && prev.state[k] != PWM_HIGH &&
+            pwm_if.state[k] != PWM_HIGH) begin
+          pulse_known[k] = 1'b0;
+          pulse_zero[k] = 1'b1;
+          zero_from[k] = cycle + 2;
+        end
         period_now[r] = table_period[r];
         mask_now[r]   = table_mask[r];
         light_now[r]  = table_light[r];
@@ -503,6 +546,13 @@ module tb_dpwm #(
       source = prev.apply[r] ? prev.ontime_next[r] : prev.ontime[r];
       // A reload uses the new period's limit, which is in force from the next cycle anyway
       max_on = max_on_time(period_now[r], limit_pwm[r].max_duty);
+      deviation_older[r] = deviation_last[r];
+      deviation_last[r] = deviation_now[r];
+      if (write) begin
+        last_ontime[r] = source;
+        ontime_mean[r] = (ontime_mean[r] - (ontime_mean[r] >> 5) + source) & 21'h1fffff;
+      end
+      deviation_now[r] = int'(last_ontime[r]) - int'(ontime_mean[r] >> 5);
       for (int k = 0; k < NUM_PHASES; k++) begin
         time_t want;
         if (!phase_of(k, r)) continue;
@@ -635,6 +685,23 @@ module tb_dpwm #(
     if (pwm_if.trail[k]) begin
       trail_at[k]   = cycle;
       trail_fine[k] = pwm_if.fine[k];
+      pulse_known[k] = 1'b0;
+
+      // A pulse that ends after its phase has left the mask is not checked
+      if ((exact || (forced_pulse[k] && !prev.blank[r] && prev.run[r] && rail_if.run[r] &&
+                     cfg_if.phase[k].enable)) && prev.in_mask[k] && mask_now[r][k]) begin
+        local_count = cycle - 1 - lead_at[k];
+        edge_before = prev.edge_q[k];
+        pulse_overrun[k] = longint'(edge_before[TIME_W-1:FINE_W]) < local_count + 1 ?
+            int'((local_count + 1) * 32 - longint'(edge_before)) : 0;
+        pulse_forced[k] = forced_pulse[k];
+        pulse_last_cycle[k] = deviation_last[r];
+        pulse_cycle_before[k] = deviation_older[r];
+        pulse_known[k] = 1'b1;
+        pulse_zero[k] = 1'b0;
+        pulse_from[k] = cycle + 1;
+        if (pulse_overrun[k] != 0 && !forced_pulse[k]) overruns_checked++;
+      end
       if (exact && !forced_pulse[k]) begin
         pwm_cmd_e rest;
         rest = prev.active[k] ? PWM_LOW : PWM_TRI;
@@ -710,6 +777,41 @@ module tb_dpwm #(
     if (mid_due[k] && !by_half) mid_by_trail++;
     else if (mid_due[k]) mid_by_half++;
     if (by_half && rise != dead) dead_moves++;
+  endtask
+
+  // Pulse deviation held after a trailing edge, and 0 before a first pulse or after a drop
+  task automatic check_deviation(int k);
+    int   shown;
+    int   deviation;
+    logic with_overrun;
+    shown = int'($signed(trim_if.pulse[k]));
+    if (pwm_if.state[k] == PWM_HIGH) begin
+      pulse_known[k] = 1'b0;
+      pulse_zero[k]  = 1'b0;
+      return;
+    end
+    if (pulse_zero[k] && cycle >= zero_from[k]) begin
+      if (shown != 0) fail($sformatf("phase %0d deviation %0d where none is due", k, shown));
+      zeros_checked++;
+    end
+    if (!pulse_known[k] || cycle < pulse_from[k]) return;
+    deviation = shown - pulse_overrun[k];
+    with_overrun = deviation == pulse_last_cycle[k] || deviation == pulse_cycle_before[k];
+    if (pulse_forced[k] && !with_overrun) deviation = shown;
+    if (deviation != pulse_last_cycle[k] && deviation != pulse_cycle_before[k])
+      fail($sformatf(
+           "phase %0d deviation %0d, model %0d or %0d with overrun %0d%s", k, shown,
+           pulse_last_cycle[k], pulse_cycle_before[k], pulse_overrun[k],
+           pulse_forced[k] ? " or 0" : ""));
+    if (cycle == pulse_from[k]) begin
+      deviations_checked++;
+      if (deviation == pulse_last_cycle[k] && deviation != pulse_cycle_before[k]) by_last_cycle++;
+      if (deviation != pulse_last_cycle[k] && deviation == pulse_cycle_before[k]) by_cycle_before++;
+      if (pulse_forced[k] && pulse_overrun[k] != 0) begin
+        if (with_overrun) forced_with_overrun++;
+        else forced_without_overrun++;
+      end
+    end
   endtask
 
   // Gate model: the command of cycle X from the request and inputs of X - 1
@@ -1286,13 +1388,22 @@ module tb_dpwm #(
     $display("triggers at a stage flag %0d, dead-time commits %0d, triggers on a kept turn-on delay %0d",
              flag_triggers, dead_commits, dead_moves);
     $display("safe raised on a due trigger %0d", safe_triggers);
+    $display("pulse deviations checked %0d, with an overrun %0d, zeros checked %0d", deviations_checked,
+             overruns_checked, zeros_checked);
+    $display("deviations only D of the last high cycle gives %0d, only D of the cycle before %0d",
+             by_last_cycle, by_cycle_before);
+    $display("forced pulses past their edge that add the overrun %0d, that leave it out %0d",
+             forced_with_overrun, forced_without_overrun);
+    if (by_last_cycle != 0 && by_cycle_before != 0)
+      fail("pulse deviations follow both readings of the last high cycle");
     if (ATR_EN && (cut_refused == 0 || cut_shed_ends == 0))
       fail("no forced edge met a cut phase, or no shed cut ended");
     if (pulses == 0 || skips == 0 || passed_edges == 0 || mid_by_half == 0 ||
         mid_by_trail == 0 || cut_triggers == 0 || flag_triggers == 0 || dead_moves == 0 ||
         reloads_checked == 0 || de_returns == 0 ||
         safe_events == 0 || safe_triggers == 0 ||
-        max_on_hits == 0 || min_edge_hits == 0)
+        max_on_hits == 0 || min_edge_hits == 0 ||
+        deviations_checked == 0 || overruns_checked == 0 || zeros_checked == 0)
       fail("a required case was not reached");
 
     if (errors != 0) begin
