@@ -89,7 +89,7 @@ module tb_bal
     end
     for (int k = 0; k < NUM_PHASES; k++) begin
       automatic int r = int'(cfg.phase[k].rail);
-      active[k] = cfg.bal.enable && cfg.phase[k].enable && applied[r][k] && rail_if.ss_done[r];
+      active[k] = cfg.bal.enable && applied[r][k] && rail_if.ss_done[r];
       weight[k] = int'(cfg.phase[k].bal_weight) - derate;
       if (weight[k] < 0) weight[k] = 0;
       gcur[k] = int'(clamp(floor_shift(longint'(cur[k]) * longint'(cfg.phase[k].bal_gain), 9),
@@ -284,6 +284,12 @@ module tb_bal
     for (int k = 0; k < 10; k++) pulse_offset[k] = -65436;
     pulse_offset[4] = 65435;
     run_rounds(60, 1'b0);
+
+    // A phase disabled after its table still takes part while it is in the applied mask
+    cfg.phase[5].enable = 1'b0;
+    run_rounds(20, 1'b0);
+    cfg.phase[5].enable = 1'b1;
+    run_rounds(10, 1'b0);
 
     // Balance off clears every trim
     cfg.bal.enable = 1'b0;
