@@ -9,6 +9,8 @@ module tb_bal
 );
 
   localparam int ROUNDS = 400;
+  localparam int OFFSET_SHIFT = 4;  // offset filter over 16 rounds
+  localparam int TRIM_DELAY = 72;  // snapshot to the first cycle of the new trims
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -41,6 +43,7 @@ module tb_bal
   longint acc[NUM_PHASES];
   longint offset[NUM_PHASES];
   int model_trim[NUM_PHASES];
+  longint offset_peak = 0;  // largest offset state in magnitude
   phase_mask_t applied[NUM_RAILS];
 
   function automatic longint floor_shift(longint value, int bits);
@@ -49,6 +52,11 @@ module tb_bal
 
   function automatic longint clamp(longint value, longint low, longint high);
     return (value < low) ? low : (value > high) ? high : value;
+  endfunction
+
+  // R[N] of the phase table
+  function automatic longint phase_recip(int count);
+    return (count == 0) ? 0 : ((longint'(1) <<< 19) + count - 1) / count;
   endfunction
 
   // One round from the values of the snapshot cycle
@@ -81,7 +89,7 @@ module tb_bal
     end
     for (int k = 0; k < NUM_PHASES; k++) begin
       automatic int r = int'(cfg.phase[k].rail);
-      active[k] = cfg.bal.enable && cfg.phase[k].enable && applied[r][k] && rail_if.ss_done[r];
+      active[k] = cfg.bal.enable && applied[r][k] && rail_if.ss_done[r];
       weight[k] = int'(cfg.phase[k].bal_weight) - derate;
       if (weight[k] < 0) weight[k] = 0;
       gcur[k] = int'(clamp(floor_shift(longint'(cur[k]) * longint'(cfg.phase[k].bal_gain), 9),
@@ -95,8 +103,8 @@ module tb_bal
       end
     end
     for (int r = 0; r < NUM_RAILS; r++) begin
-      mean[r]  = floor_shift(asum[r] * longint'(PHASE_RECIP[count[r]]), 19);
-      zmean[r] = floor_shift(zsum[r] * longint'(PHASE_RECIP[count[r]]), 19);
+      mean[r]  = floor_shift(asum[r] * phase_recip(count[r]), 19);
+      zmean[r] = floor_shift(zsum[r] * phase_recip(count[r]), 19);
     end
     for (int k = 0; k < NUM_PHASES; k++) begin
       automatic int r = int'(cfg.phase[k].rail);
@@ -114,9 +122,18 @@ module tb_bal
       u = floor_shift(e * ((longint'(1) <<< 26) / ((wsum[r] < 64) ? 64 : wsum[r])), 19);
       acc[k] = clamp(acc[k] - mean[r] + u, -bound, bound);
       c = offset[k] + longint'(pulse[k]) - zmean[r];
-      offset[k] = c - floor_shift(c, BAL_OFFSET_SHIFT);
+      offset[k] = c - floor_shift(c, OFFSET_SHIFT);
+      if (offset[k] > offset_peak) offset_peak = offset[k];
+      if (-offset[k] > offset_peak) offset_peak = -offset[k];
+
+      // A state past its 22 bits has no defined result, so it is flagged
+      if (offset[k] < -(longint'(1) <<< 21) || offset[k] >= (longint'(1) <<< 21)) begin
+        errors++;
+        $display("ERROR round %0d phase %0d: offset state %0d beyond 22 bits", rounds_checked, k,
+                 offset[k]);
+      end
       model_trim[k] = int'(clamp(-(floor_shift(acc[k], g + 8) + floor_shift(u, g) +
-                                   floor_shift(offset[k], BAL_OFFSET_SHIFT)), -limit, limit));
+                                   floor_shift(offset[k], OFFSET_SHIFT)), -limit, limit));
     end
   endtask
 
@@ -148,11 +165,23 @@ module tb_bal
     applied[rail] = mask;
   endtask
 
+  task automatic compare_trims(int want[NUM_PHASES], string when);
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      if (int'(trim.trim[k]) != want[k]) begin
+        errors++;
+        if (errors < 20)
+          $display("ERROR round %0d phase %0d %s: trim %0d, model %0d", rounds_checked, k, when,
+                   int'(trim.trim[k]), want[k]);
+      end
+    end
+  endtask
+
   // Runs rounds from the snapshot cycle and compares the trims at the write
   task automatic run_rounds(int count, bit random_hold);
     repeat (count) begin
       int cur_snap[NUM_PHASES];
       int pulse_snap[NUM_PHASES];
+      int trim_before[NUM_PHASES];
       logic [NUM_RAILS-1:0] hold;
       // inputs settle before the snapshot edge
       while (u_bal.round_q != '0) @(negedge clk);
@@ -162,20 +191,18 @@ module tb_bal
       atr.active = hold;
       cur_snap = cur_now;
       pulse_snap = pulse_now;
+      trim_before = model_trim;
       model_round(cur_snap, pulse_snap, int'(meas.temp), hold);
       @(negedge clk);
       atr.active = '0;
+
       // values change between snapshots, which the round must ignore
-      repeat (BAL_LATENCY) @(negedge clk);
       new_currents();
-      for (int k = 0; k < NUM_PHASES; k++) begin
-        if (int'(trim.trim[k]) != model_trim[k]) begin
-          errors++;
-          if (errors < 20)
-            $display("ERROR round %0d phase %0d: trim %0d, model %0d", rounds_checked, k,
-                     int'(trim.trim[k]), model_trim[k]);
-        end
-      end
+      repeat (TRIM_DELAY - 2) @(negedge clk);
+      compare_trims(trim_before, "before the write");
+      @(negedge clk);
+      new_currents();
+      compare_trims(model_trim, "at the write");
       rounds_checked++;
     end
   endtask
@@ -252,6 +279,18 @@ module tb_bal
     pulse_offset[11] = -60000;
     run_rounds(30, 1'b0);
 
+    // Widest spread on one rail, which drives an offset state toward its 22 bits
+    pulse_swing = 100;
+    for (int k = 0; k < 10; k++) pulse_offset[k] = -65436;
+    pulse_offset[4] = 65435;
+    run_rounds(60, 1'b0);
+
+    // A phase disabled after its table still takes part while it is in the applied mask
+    cfg.phase[5].enable = 1'b0;
+    run_rounds(20, 1'b0);
+    cfg.phase[5].enable = 1'b1;
+    run_rounds(10, 1'b0);
+
     // Balance off clears every trim
     cfg.bal.enable = 1'b0;
     run_rounds(3, 1'b0);
@@ -261,6 +300,7 @@ module tb_bal
       $display("ERROR phase %0d trim %0d with balance off", k, int'(trim.trim[k]));
     end
 
+    $display("largest offset state %0d", offset_peak);
     $display("MEASURE bal rounds %0d, trim mismatches %0d", rounds_checked, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
