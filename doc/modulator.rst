@@ -203,7 +203,7 @@ so A >> 5 follows the on-time over 32 writes (256 cycles). Every cycle the
 rail forms D = T_l - (A >> 5), registered, 17 bits signed. In the cycle after
 a cycle in which phase k was HIGH, ``trim_if.pulse[k]`` takes D + O_k, so
 after its trailing edge it holds D of the last high cycle, which is the
-deviation of the T that set the edge. The trim and the limits are not part of
+deviation of the T that set the edge, including a T written in that cycle. The trim and the limits are not part of
 it.
 
 O_k is the overrun of the pulse. An edge register that an update moves below
@@ -212,7 +212,8 @@ and in-cycle update"), so the pulse runs longer than the register says. At
 such an edge, with local count c and edge register E, the phase keeps
 O_k = (c + 1) * 32 - E, and every leading edge clears it. A pulse that ends
 exactly at its edge register has O_k = 0, so D + O_k is the deviation of the
-pulse as it ran.
+pulse as it ran. A forced pulse that ends past its edge register keeps its
+overrun in the same way.
 
 A phase that leaves the applied mask of its rail in cycle X and is not HIGH
 shows 0 from X + 2, and it keeps 0 until it ends a pulse inside the mask, so a

@@ -504,8 +504,10 @@ the end of reset. In the first cycle of a round (the snapshot cycle) it takes
 ``phase_cur``, ``temp``, ``trim_if.pulse``, the applied masks,
 ``atr_if.active``, ``rail_if.ss_done`` and the configuration. Phase k takes
 part when
-``bal.enable`` is 1, k is in the applied mask of its rail and the rail is in
-regulate (``ss_done``). A rail is held in a round when ``active`` of the rail
+``bal.enable`` is 1, the phase is enabled (``phase[k].enable``), k is in
+the applied mask of its rail and the rail is in regulate (``ss_done``). A
+disabled phase that is still in the mask carries no current and takes no
+trim. A rail is held in a round when ``active`` of the rail
 is high at the snapshot.
 
 The new trims of a round show at the trim outputs together, from the cycle
@@ -608,9 +610,12 @@ the phases whose pulses end in the next few hundred cycles see a part of the
 step that the others do not. The filter passes 1/16 of such a deviation in
 one round, so a load step moves the trims by little. The offset pattern
 lasts about 170 us, which a time constant of 13 us follows. A trailing edge
-that the modulator ends early or late for another reason (min on, max on, a
-forced or cut pulse) shows the on-time that it was set from, so such an edge
-adds no deviation of its own.
+that the modulator ends early for another reason (min on, max on, a cut
+pulse) shows the on-time that it was set from, so such an edge adds no
+deviation of its own. A pulse that runs past its edge register, a forced
+pulse included, adds its overrun (modulator note, "Pulse deviations"). A
+phase keeps the value of a forced pulse until it fires again, and the filter
+passes 1/16 of it in the round that takes it.
 
 On-time offsets from the voltage loop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

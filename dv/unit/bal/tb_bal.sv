@@ -89,7 +89,7 @@ module tb_bal
     end
     for (int k = 0; k < NUM_PHASES; k++) begin
       automatic int r = int'(cfg.phase[k].rail);
-      active[k] = cfg.bal.enable && applied[r][k] && rail_if.ss_done[r];
+      active[k] = cfg.bal.enable && cfg.phase[k].enable && applied[r][k] && rail_if.ss_done[r];
       weight[k] = int'(cfg.phase[k].bal_weight) - derate;
       if (weight[k] < 0) weight[k] = 0;
       gcur[k] = int'(clamp(floor_shift(longint'(cur[k]) * longint'(cfg.phase[k].bal_gain), 9),
