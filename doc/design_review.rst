@@ -667,7 +667,11 @@ Findings of later simulation runs
 
 A run made to explain the lowest phase current of a stop showed a fault that
 the reviews above had missed, because it needs a fast stop ramp and the
-forced-CCM rest of the phases that fire last in a period (DR-38).
+forced-CCM rest of the phases that fire last in a period (DR-38). The balance
+test at ``gain_shift`` 7 had failed since it was written (DR-39). A sweep of
+every top-level test over seven other draws of the bench plant found one gap
+in the design (DR-40). Its other failures are bounds of the bench, listed in
+the known issues of the README.
 
 .. list-table::
    :header-rows: 1
@@ -701,3 +705,34 @@ forced-CCM rest of the phases that fire last in a period (DR-38).
        (a stop entered with the phases LOW from forced CCM), the assertion
        ``a_skip_ends_rest`` of the phase checker, and the proof
        ``p_skip_rest`` with its deliberate fault F36.
+   * - DR-39
+     - medium
+     - ``top_phm_balance_gain7``, both builds. At ``gain_shift`` 7 the worst
+       phase was 4.26% from its share in one period between 400 us and 1 ms
+       (bound 4%). A one-LSB toggle of the error sample moves every pending
+       trailing edge by q_v, about 39 fine steps, and the toggles stay on the
+       same phases for about 170 us, longer than the balance integral needs to
+       answer, so only the proportional term held them.
+     - Fixed. The modulator reports the deviation of each pulse from the
+       rail's mean on-time, and the balance filters it over 16 rounds into a
+       third term of the trim (Phase balance, "On-time offset filter").
+       The trims of a rail then sum to at most 3 N_a + 4 in magnitude.
+     - ``top_phm_balance_gain7`` (2.06% at 400 us, worst period 2.34%, both
+       builds), ``bal_unit`` against an integer model checked from the note
+       alone, ``dpwm_unit`` (every pulse deviation against a model), and the
+       bound on the trim sum in the balance checker.
+   * - DR-40
+     - medium
+     - ``top_light_step_after``, default build, two of the other plant draws.
+       A 250 A step five cycles after a light-load table applies starts an
+       event that ends about 0.4 us later, before the full-count table
+       applies, so the handback resumes from the diode-emulation duty and the
+       exit preload of DR-33 arrives only about 2 us after the step. The
+       output sags again, a second insertion fires (bound one), and the output
+       leaves its 6 mV band by up to 1.5 mV. On the suite's draw the sag stops
+       6 mV short of the insertion level.
+     - Open. A preload of the forced-CCM duty taken by the frozen frames of an
+       event that starts in light load would remove the window, and it is not
+       built.
+     - ``top_light_step_after`` fails on those draws (known issues of the
+       README) and passes on the suite's draw.
