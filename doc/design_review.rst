@@ -723,7 +723,7 @@ the known issues of the README.
        bound on the trim sum in the balance checker.
    * - DR-40
      - medium
-     - ``top_light_step_after``, default build, two of the other plant draws.
+     - ``top_light_step_after``, default build, four of seven other plant draws.
        A 250 A step five cycles after a light-load table applies starts an
        event that ends about 0.4 us later, before the full-count table
        applies, so the handback resumes from the diode-emulation duty and the
