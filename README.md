@@ -112,10 +112,11 @@ unless the known issues say otherwise:
   `top_phm_freq_add`, `top_phm_range16`, `top_phm_range8x2`,
   `top_phm_two_rails`, `top_phm_drop_unload`, `top_phm_step_share`). A
   light-load entry preloads the duty of the minimum pulse while its light
-  request stands, and a skipped period in light load ends a rest on the low
-  side, so diode emulation starts without the forced-CCM duty
-  (`top_light_entry_0a`, `top_light_entry_2a`, `top_light_entry_10a`,
-  `top_vid_down_light`). A 250 A or 60 A step at any time around the entry,
+  request stands, and a skipped period in diode-emulation mode (light load,
+  soft start and stop) ends a rest on the low side, so diode emulation starts
+  without the forced-CCM duty and a fast stop does not sink current through
+  its skipped periods (`top_light_entry_0a`, `top_light_entry_2a`,
+  `top_light_entry_10a`, `top_vid_down_light`, `top_stop_fast`). A 250 A or 60 A step at any time around the entry,
   from the offer of the light table to 100 us after it applies, gives one
   insertion with power good held (`top_light_step_offer`,
   `top_light_step_ack`, `top_light_step_after`). The phase
