@@ -200,7 +200,7 @@ fails (known issues), so the block is not released:
 | --- | --- |
 | Lint, test, coverage, elaboration, formal and mutants, both builds | run by `.ci/run` on this landing (figures below), with the failing tests of the known issues |
 | Layout unit by unit (`make pnr`) | every unit passes at both corners (layout table under Measured results). `vgv_bal`, `vgv_gate`, `vgv_tlm` and `vgv_atr` ran on earlier landings, and their RTL has not changed since |
-| Full-size synthesis (`make synth`) | run on the RTL of this landing: 199,660 cells and +584.2 ps worst setup slack at the WC corner |
+| Full-size synthesis (`make synth`) | run on the RTL of this landing: 214,282 cells and +405.9 ps worst setup slack at the WC corner |
 | Gate-level run from X (`make gls`) | passed on the netlist of that synthesis: every control output known in each of 30,958 cycles after reset, and the same pin signature as the RTL run |
 | Design review of the later changes | DR-18 to DR-39 of the design review are fixed. DR-19 is fixed as written, but the settle target of its test is missed (known issues). DR-40, a handback window after an event at a light-load entry that other plant draws show, is open |
 
@@ -287,9 +287,9 @@ with an ideal clock and no wire load. `make synth JOBS=2` took 17 minutes on a
 machine shared with two layouts and the CI run. The reduced build was not synthesized.
 
 The gate-level run simulates 30,958 cycles after reset on that netlist, and
-`make gls JOBS=3` took 29 minutes on the same machine, which was also running
-a layout and the CI run, most of it in Icarus. The RTL reference and
-the netlist passed with the same pin signature (6a0df40e).
+`make gls JOBS=2` took 31 minutes on the same machine, most of it in
+Icarus. The RTL reference and the netlist passed with the same pin signature
+(6a0df40e).
 
 Layout figures per unit, from `syn/pnr_report.py` after `make pnr-UNIT`
 (slack in ps, area in um2):
