@@ -199,7 +199,7 @@ fails (known issues), so the block is not released:
 | Item | State on this landing |
 | --- | --- |
 | Lint, test, coverage, elaboration, formal and mutants, both builds | run by `.ci/run` on this landing (figures below), with the failing tests of the known issues |
-| Layout unit by unit (`make pnr`) | every unit passes at both corners (layout table under Measured results). `vgv_bal`, `vgv_gate`, `vgv_tlm` and `vgv_atr` ran on earlier landings, and their RTL has not changed since |
+| Layout unit by unit (`make pnr`) | every unit passes at both corners (layout table under Measured results). `vgv_bal`, `vgv_dpwm`, `vgv_tlm`, `vgv_gate` and `vgv_atr` ran on this landing, and the other six on the landing before, on RTL that has not changed since |
 | Full-size synthesis (`make synth`) | run on the RTL of this landing: 214,282 cells and +405.9 ps worst setup slack at the WC corner |
 | Gate-level run from X (`make gls`) | passed on the netlist of that synthesis: every control output known in each of 30,958 cycles after reset, and the same pin signature as the RTL run |
 | Design review of the later changes | DR-18 to DR-39 of the design review are fixed. DR-19 is fixed as written, but the settle target of its test is missed (known issues). DR-40, a handback window after an event at a light-load entry that other plant draws show, is open |
@@ -296,29 +296,30 @@ Layout figures per unit, from `syn/pnr_report.py` after `make pnr-UNIT`
 
 | Unit | WC setup | WC hold | BC setup | BC hold | Unrouted | DRC | Cells | Area | Result | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| vgv_dpwm | +187.4 | +59.8 | +418.0 | +17.4 | 0 | 0 | 38,681 | 4647.7 | pass | `make pnr-dpwm` |
+| vgv_dpwm | +268.1 | +66.1 | +463.0 | +19.1 | 0 | 0 | 44,610 | 5442.8 | pass | `make pnr-dpwm` |
 | vgv_comp, first run | -30.4 | +46.4 | +553.4 | +9.3 | 0 | 0 | 38,247 | 4686.8 | fails WC setup | `make pnr-comp` |
 | vgv_comp, second run, after DR-37 | +109.6 | +40.6 | +571.4 | +9.5 | 0 | 0 | 36,396 | 4540.7 | pass | `make pnr-comp` |
 | vgv_host | +157.4 | +63.1 | +589.4 | +18.7 | 0 | 0 | 25,352 | 3312.5 | pass | `make pnr-host` |
-| vgv_bal | +514.6 | +30.4 | +603.3 | +1.2 | 0 | 0 | 22,581 | 2979.1 | pass | `make pnr-bal` |
+| vgv_bal | +525.1 | +63.4 | +609.2 | +18.1 | 0 | 0 | 30,081 | 3913.5 | pass | `make pnr-bal` |
 | vgv_afe, core utilization 35% | +482.1 | +47.6 | +590.1 | +14.2 | 0 | 0 | 19,089 | 2333.5 | pass | `make pnr-afe` |
 | vgv_phm | +444.4 | +50.1 | +573.9 | +14.8 | 0 | 0 | 18,698 | 2519.1 | pass | `make pnr-phm` |
 | vgv_ref, core utilization 30% | +376.6 | +45.4 | +564.3 | +11.5 | 0 | 0 | 13,625 | 1557.8 | pass | `make pnr-ref` |
 | vgv_prot, core utilization 33% | +49.0 | +58.1 | +393.3 | +17.1 | 0 | 0 | 13,172 | 1683.2 | pass | `make pnr-prot` |
-| vgv_tlm, core utilization 30% | +506.6 | +74.1 | +599.1 | +20.3 | 0 | 0 | 12,624 | 1606.2 | pass | `make pnr-tlm` |
-| vgv_gate, core utilization 20% | +684.4 | +48.6 | +1102.5 | +11.6 | 0 | 0 | 7,673 | 827.3 | pass | `make pnr-gate` |
-| vgv_atr, core utilization 6% | +480.4 | +59.6 | +592.2 | +17.2 | 0 | 0 | 2,246 | 223.1 | pass | `make pnr-atr` |
+| vgv_tlm, core utilization 30% | +506.0 | +69.9 | +599.7 | +23.3 | 0 | 0 | 12,599 | 1605.8 | pass | `make pnr-tlm` |
+| vgv_gate, core utilization 20% | +684.4 | +49.6 | +1102.5 | +12.0 | 0 | 0 | 7,673 | 827.3 | pass | `make pnr-gate` |
+| vgv_atr, core utilization 6% | +473.0 | +56.2 | +589.3 | +14.4 | 0 | 0 | 2,242 | 223.1 | pass | `make pnr-atr` |
 
-The rows of bal, gate, tlm and atr come from earlier landings. The RTL of
-those units has not changed since, apart from a field that the shared
-package added to the reference unit's configuration, which they do not use.
-The `vgv_bal` row predates the hold margin of 20 ps (`HOLD_SLACK_MARGIN` in
-`syn/config.mk`), which the flow now uses because the first `vgv_phm` run
-left one hold path 1.1 ps short at BC. The other rows are of the RTL of this
-landing. Every unit but `vgv_ref` and the second `vgv_comp` run took the SDC
-from before the change of DR-37, which gave the rail signals that they receive
-half of the cycle instead of the quarter of a flop-driven port, so their
-figures are on the safe side for the SDC of this landing.
+The `vgv_bal` and `vgv_dpwm` rows are of the RTL of this landing, which
+changed both units (DR-38, DR-39). The `vgv_tlm`, `vgv_gate` and `vgv_atr`
+rows were run again on this landing with the SDC of DR-37 and the hold
+margin of 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`), on RTL unchanged
+since their earlier runs. The other rows come from the landing before, and the
+RTL of those units has not changed since, apart from a constant that the
+shared package added for the balance, which they do not use. Of those,
+`vgv_afe`, `vgv_host`, `vgv_phm`, `vgv_prot` and the first `vgv_comp` run took the
+SDC from before the change of DR-37, which gave the rail signals that they
+receive half of the cycle instead of the quarter of a flop-driven port, so
+their figures are on the safe side for the SDC of this landing.
 
 The front end, reference, gate, telemetry, transient and protection units have
 far more pins than their cells need die edge for at 45% utilization (2,222 to
@@ -332,7 +333,7 @@ end (design review DR-36). A 40/20/40 split of the cycle in the SDC left
 protection 5 ps short. The modulator now forms `pwm.mid_on` without `safe`,
 and the front end ignores a trigger under `safe` without `cut` as it already
 refused it. The SDC gives every signal formed in logic half of the cycle on
-each side again, and dpwm, prot and afe pass on this RTL.
+each side again, and dpwm, prot and afe pass with it.
 
 The first `vgv_comp` run failed WC setup by 30.4 ps from `rail_if.run[1]`,
 which the reference unit decoded from its state register, through the
