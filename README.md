@@ -194,7 +194,8 @@ NumPy and SciPy, which the CI script installs from PyPI with pip.
 
 This landing is not release 1.0. Every feature of the requirements is built and
 wired into `vgv_top`, and every sign-off run below passes, but one test still
-fails (known issues), so the block is not released:
+fails and one finding of the design review (DR-40) is open (known issues), so
+the block is not released:
 
 | Item | State on this landing |
 | --- | --- |
@@ -420,7 +421,8 @@ Weaknesses:
     full-count table applies, so the handback resumes from the
     diode-emulation duty and the exit preload of DR-33 arrives about 2 us
     later. On the suite's draw the sag stops 6 mV short of a second
-    insertion. This is a gap in the design, not in the bench.
+    insertion. This is a gap in the design, not in the bench (design review
+    DR-40, open).
   - `top_prot_short` (default, five of seven draws, and one reduced-build
     draw): the retry after the short trips averaged OCP on the current that
     is still decaying, and the slew monitor of the test keeps the soft-start
