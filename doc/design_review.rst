@@ -263,7 +263,7 @@ the known issues of the README.
      - ``ref_smoke`` (each way of ending the hold, a regulate preload with
        droop), the reference checker in every test, ``comp_unit`` (random hold
        windows), ``top_restart_loaded`` (the 120 A band) and
-       ``top_findings_hold_step`` (a load-line step and a fast-VID step in the
+       ``top_move_settle`` (a load-line step and a fast-VID step in the
        hold, each repeated after it). That test fails, because every move,
        inside the hold and after it, settles slower than its 10 us bound
        (known issues of the README).
@@ -278,7 +278,7 @@ the known issues of the README.
        target, so an unloaded output is not pumped up and a loaded one gets its
        duty after a sag of about 8 mV.
      - ``ref_smoke`` (starts on a sag), the reference checker in every test,
-       and ``top_findings_near_target`` (restarts at 20, 8 and 4 A, at least
+       and ``top_restart_near_target`` (restarts at 20, 8 and 4 A, at least
        one within 16 codes of the boot target).
    * - DR-21
      - medium
@@ -300,7 +300,7 @@ the known issues of the README.
      - ``dpwm_unit`` (trigger at the flag), ``afe_smoke`` (kept requests and
        their readings), the bound checkers of vgv_dpwm and vgv_afe in every
        test, the proofs ``dpwm_phase`` and ``afe_iadc``, and
-       ``top_findings_cut_short`` (a soft start into a short with
+       ``top_start_into_short`` (a soft start into a short with
        ``cbc_count`` 0).
    * - DR-23
      - low
@@ -321,7 +321,7 @@ the known issues of the README.
        dropped, because the handback stands in for it.
      - ``comp_unit`` (start and KEEP preloads just before and inside events,
        bit-exact against the model), the compensator checker and
-       ``top_findings_atr_regulate`` (an insertion within 26 cycles of regulate
+       ``top_atr_regulate_entry`` (an insertion within 26 cycles of regulate
        entry, with the eight on-times after it against the model).
    * - DR-25
      - low
@@ -403,7 +403,7 @@ DR-31 are fixed.
        late request gives no hold, as a write in the cycle of the request does.
      - ``ref_smoke`` (a register and a fast-VID write in the wait, with the
        late preload, its duty and the hold against the model) and the
-       reference checker in every test. ``top_review_target_wait`` makes the
+       reference checker in every test. ``top_light_target_wait`` makes the
        case at the top level with a register and a fast-VID write.
    * - DR-30
      - low
@@ -424,7 +424,7 @@ DR-31 are fixed.
        the event, one in the cycle of the first frame and one taken later
        required) and the compensator checker in every test, which asserts
        that the first frame after an event is never KEEP.
-       ``top_review_keep_exit`` applies the full-count table of an insertion
+       ``top_light_keep_exit`` applies the full-count table of an insertion
        from light load across that window at the top level.
    * - DR-31
      - medium
@@ -588,7 +588,7 @@ event start clears.
        edge checker drops it in the cycle in which ``active`` rises.
      - ``top_light_entry_0a``, ``top_light_entry_2a``,
        ``top_light_restart``, ``top_light_keep_event``,
-       ``top_review_keep_exit`` and ``top_light_step_ack``.
+       ``top_light_keep_exit`` and ``top_light_step_ack``.
    * - DR-35
      - low
      - ``vid_taper`` takes 0 to 15, but the added time is given for 6 only.

@@ -990,7 +990,7 @@ other random sets unchanged:
    * - ``top_restart_charged``
      - fail, lowest phase current -5.72 A (bound -5 A)
      - pass, -0.32 A
-   * - ``top_findings_hold_step``
+   * - ``top_move_settle``
      - fail, moves settle after 4.7 to 30 us (bound 10 us)
      - fail, 26.9 to 28.9 us
 
@@ -1035,7 +1035,7 @@ on-time that the loop leaves for the first pulse under the stop ramp, which
 accounts for another 0.3 A. The -5 A of the test is therefore a margin on the
 forced-CCM trough of the phase that fires last, not a bound that the limit
 gives.
-The moves of ``top_findings_hold_step``, including the load-line step after
+The moves of ``top_move_settle``, including the load-line step after
 the hold, settle no faster with this set, so the ring of the one-pole set is
 not their only cause. The bench default therefore stays the one-pole set.
 

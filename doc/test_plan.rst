@@ -475,7 +475,7 @@ Tests
        and the strict edge-change check of rail 0 off in the stop as in
        ``top_restart_charged``. Rail 1 must then regulate within 4 mV (design
        review DR-38).
-   * - ``top_findings_hold_step``
+   * - ``top_move_settle``
      - both
      - Rail 0 alone with a load line of 0.6 mOhm (``r_ll`` 154) at 10 A. Half a
        microsecond after the first regulate entry, inside the integrator hold, the
@@ -490,7 +490,7 @@ Tests
        We take 10 us, about one and a half time constants of the integral path
        (ki against a PD gain of about 3 at low frequency and 12 V, some 7 us),
        and the control moves must meet it too (design review DR-19).
-   * - ``top_findings_near_target``
+   * - ``top_restart_near_target``
      - both
      - The restart of ``top_restart_loaded`` on rail 0 with ``hiccup_time`` 4 at
        20, 8 and 4 A, with the measured output at the soft-start entry printed.
@@ -501,7 +501,7 @@ Tests
        is interpolated linearly between its loads (20, 14 and 12 mV here). The
        band of 6 mV from 20 to 30 us after regulate, power good, PROT_STAT and
        the log are checked as in ``top_restart_loaded`` (design review DR-20).
-   * - ``top_findings_cut_short``
+   * - ``top_start_into_short``
      - both
      - Rail 0 alone, with ``cbc_count`` 0 and latch-off, is enabled into a short
        of 20 uOhm that holds each of its eight phase currents at 85 A, above a
@@ -513,7 +513,7 @@ Tests
        the reading path (request, conversion of up to 12 cycles, trim, rail sum
        and decision) takes under 32 cycles. Every phase must then stay TRI while
        the rail is latched (design review DR-22).
-   * - ``top_findings_atr_regulate``
+   * - ``top_atr_regulate_entry``
      - default
      - Rail 0 alone at 20 A with the engine armed from the end of soft start. The
        load steps to 270 A four updates before the reference reaches the boot
@@ -669,7 +669,7 @@ Tests
        flag in q by hierarchical name, and ``active`` rising in q or later. At
        least one step must start its event in q. The steps make the open
        case of design review DR-32. The reduced build has no light load.
-   * - ``top_review_target_wait``
+   * - ``top_light_target_wait``
      - default
      - The second restart of ``top_light_restart`` (light table applied when
        soft start ends at 0.8 V, 6 A), with the engine armed at its default
@@ -685,7 +685,7 @@ Tests
        request and ``hold`` must stay low throughout, both read by hierarchical
        name. The edge checker follows the late preload from the DAC code of its
        cycle, and the preload of every other apply in regulate as in
-       ``top_review_keep_exit``. The target register takes the write at the end of its arrival
+       ``top_light_keep_exit``. The target register takes the write at the end of its arrival
        cycle and an update shows its move one cycle after it reads the
        register, so the reference must first move 2 to 9 cycles after the
        arrival, and then by exactly one step of 10 x 3277 per update until it
@@ -703,9 +703,9 @@ Tests
        the tighter bound above the reference, where the fault of the finding
        left the output about 45 mV high (design review DR-29). The reduced
        build has no light load.
-   * - ``top_review_keep_exit``
+   * - ``top_light_keep_exit``
      - default
-     - Rail 0 alone as in ``top_review_target_wait``, with the dwell at 1, in
+     - Rail 0 alone as in ``top_light_target_wait``, with the dwell at 1, in
        light load at 2 A on one phase. A step to 200 A puts 40 mV across the
        0.2 mOhm ESR at the next sample, past the slope level of 20 mV, so the
        engine fires on the sample after the step and the phase manager asks for

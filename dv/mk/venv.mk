@@ -17,12 +17,12 @@ $(foreach t,$(TOP_TESTS),$(eval top_$(t).top := tb_top))
 $(foreach t,$(TOP_TESTS),$(eval top_$(t).f := dv/tb/tb_top.f))
 $(foreach t,$(TOP_TESTS),$(eval top_$(t).args := +test=$(t)))
 
-# DESIGN-REVIEW CASES, RANDOM SEEDS
-REVIEW_TESTS := restart_charged stop_fast vid_down_light
-TESTS += $(addprefix top_,$(REVIEW_TESTS))
-$(foreach t,$(REVIEW_TESTS),$(eval top_$(t).top := tb_top))
-$(foreach t,$(REVIEW_TESTS),$(eval top_$(t).f := dv/tb/tb_top.f))
-$(foreach t,$(REVIEW_TESTS),$(eval top_$(t).args := +test=$(t)))
+# CHARGED RESTART, FAST STOP AND STEP DOWN IN LIGHT LOAD, RANDOM SEEDS
+STOP_TESTS := restart_charged stop_fast vid_down_light
+TESTS += $(addprefix top_,$(STOP_TESTS))
+$(foreach t,$(STOP_TESTS),$(eval top_$(t).top := tb_top))
+$(foreach t,$(STOP_TESTS),$(eval top_$(t).f := dv/tb/tb_top.f))
+$(foreach t,$(STOP_TESTS),$(eval top_$(t).args := +test=$(t)))
 RANDOM_SEEDS := 1 2 3
 TESTS += $(addprefix top_random_,$(RANDOM_SEEDS))
 $(foreach s,$(RANDOM_SEEDS),$(eval top_random_$(s).top := tb_top))

@@ -35,13 +35,13 @@ task automatic light_entry_case(real amps);
   bit left_light = 1'b0;
   longint events;
 
-  findings_program(1'b0);
+  entry_program(1'b0);
   events = atr_events();
   phm_settings[0] = light_entry_setup(amps);
   write_phm(0);
   commit(0);
   plant.preset(0, 0.0, amps);
-  findings_enable();
+  entry_enable();
   wait_regulate_entry(300.0, entry);
 
   // The edge checker cannot place the preload of the light table.

@@ -16,7 +16,7 @@ localparam int LIGHT_STEP_ENTRY_WAIT = 64;  // cycles from the step to the inser
 // Rail 0 alone with the engine armed and eight phases in a fixed count at
 // light load. The bench resets and programs the block once per test.
 task automatic light_step_program();
-  findings_program(1'b1);
+  entry_program(1'b1);
   phm_settings[0] = light_entry_setup(LIGHT_STEP_BASE_AMPS);
   write_phm(0);
   commit(0);

@@ -468,13 +468,13 @@ task automatic keep_event_case(string what, bit count_change);
   join
   settle_us += real'(watch_from - exit_cycle) / CYCLES_PER_US;
   $display("%s: in %.1f mV of the DAC code %.2f us after the exit (bound %.2f), largest offset %.1f mV, largest edge %0d fine steps after the settle limit (max on %0d)",
-           what, FINDING_BAND_MV, settle_us, bound_us, worst_mv, largest_edge, max_on);
+           what, ENTRY_BAND_MV, settle_us, bound_us, worst_mv, largest_edge, max_on);
   $display("MEASURE keep %s: settle %.2f us (bound %.2f), largest edge %0d",
            count_change ? string'("in event") : string'("control"), settle_us, bound_us,
            largest_edge);
   if (settle_us > bound_us)
     tb_error($sformatf("%s: output outside %.1f mV of the DAC code until %.2f us after the exit, bound %.2f us",
-                       what, FINDING_BAND_MV, settle_us, bound_us));
+                       what, ENTRY_BAND_MV, settle_us, bound_us));
   if (saturated != 0)
     tb_error($sformatf("%s: edge at max on in %0d cycles after the settle limit", what, saturated));
   if (atr_mon.insertions[0] - insertions != 1 || atr_mon.unloads[0] != unloads)
@@ -516,7 +516,7 @@ task automatic test_light_keep_event();
 
   plant.set_load(0, KEEP_BASE_AMPS, 2.0);
   run_us(60.0);
-  check_regulation(2'b01, 10.0, FINDING_BAND_MV, "after the steps");
+  check_regulation(2'b01, 10.0, ENTRY_BAND_MV, "after the steps");
   check_atr_counters();
 endtask
 

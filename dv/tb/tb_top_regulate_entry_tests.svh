@@ -1,8 +1,8 @@
-// OPEN FINDINGS OF THE DESIGN REVIEW
+// REGULATE ENTRY, RESTART NEAR TARGET AND SETTLING AFTER MOVES
 // Bounds that the notes do not give are derived in the test plan (Tests).
-localparam real FINDING_BAND_MV = 6.0;  // regulation band of the reference note
-localparam real FINDING_SETTLE_US = 10.0;
-localparam real FINDING_WATCH_US = 30.0;
+localparam real ENTRY_BAND_MV = 6.0;  // regulation band of the reference note
+localparam real ENTRY_SETTLE_US = 10.0;
+localparam real ENTRY_WATCH_US = 30.0;
 localparam int HOLD_R_LL = 154;  // 0.6 mOhm, 60 mV of droop for 100 A
 localparam real HOLD_BASE_AMPS = 10.0;
 localparam real HOLD_STEP_AMPS = 110.0;
@@ -18,7 +18,7 @@ localparam real CUT_SHORT_OHMS = 20.0e-6;
 // COMMON START
 // Reset and programming of rail 0 alone, with the engine armed at the end of
 // soft start when asked. The rail is enabled by the caller.
-task automatic findings_program(bit arm);
+task automatic entry_program(bit arm);
   rail_used = 2'b01;
   atr_settings[0] = default_atr_setup();
   for (int r = 0; r < NUM_RAILS; r++) slew_code[r] = SLEW_MAX;
@@ -36,7 +36,7 @@ task automatic findings_program(bit arm);
   load_bank(0, 0, coefficients);
 endtask
 
-task automatic findings_enable();
+task automatic entry_enable();
   slew_code[0]  = (setup[0].ss_slew > setup[0].slew) ? setup[0].ss_slew : setup[0].slew;
   rail_timed[0] = 1'b1;
   enable_rail(0);
@@ -73,7 +73,7 @@ task automatic settle_time(real window_us, output real settle_us, output real wo
     @(posedge clk);
     off_mv = (vout[0] - real'(dac_code[0]) * 0.5e-3) * 1000.0;
     if (off_mv < 0.0) off_mv = -off_mv;
-    if (off_mv > FINDING_BAND_MV) last_out = ended_cycle();
+    if (off_mv > ENTRY_BAND_MV) last_out = ended_cycle();
     if (off_mv > worst_mv) worst_mv = off_mv;
   end
   settle_us = real'(last_out - start) / CYCLES_PER_US;
@@ -86,14 +86,14 @@ task automatic judge_move(string what, longint events_before, real window_us);
   real worst_mv;
   settle_time(window_us, settle_us, worst_mv);
   $display("%s: settled within %.1f mV after %.2f us (bound %.1f us), largest offset %.1f mV, %0d engine events",
-           what, FINDING_BAND_MV, settle_us, FINDING_SETTLE_US, worst_mv,
+           what, ENTRY_BAND_MV, settle_us, ENTRY_SETTLE_US, worst_mv,
            atr_events() - events_before);
   if (ATR_EN && atr_events() != events_before)
     tb_error($sformatf("%s: the transient engine fired %0d times on a slew-limited move", what,
                        atr_events() - events_before));
-  if (settle_us > FINDING_SETTLE_US)
+  if (settle_us > ENTRY_SETTLE_US)
     tb_error($sformatf("%s: output outside %.1f mV of the DAC code until %.2f us after the move, bound %.1f us",
-                       what, FINDING_BAND_MV, settle_us, FINDING_SETTLE_US));
+                       what, ENTRY_BAND_MV, settle_us, ENTRY_SETTLE_US));
 endtask
 
 // LOAD-LINE AND FAST-VID STEPS IN THE INTEGRATOR HOLD
@@ -102,7 +102,7 @@ task automatic load_line_step(string what);
   int dac_before = int'(dac_code[0]);
   plant.set_load(0, HOLD_STEP_AMPS, HOLD_RAMP_US);
   run_us(HOLD_RAMP_US + 0.5);
-  judge_move(what, events, FINDING_WATCH_US);
+  judge_move(what, events, ENTRY_WATCH_US);
   $display("%s: DAC code moved by %.1f mV", what, real'(int'(dac_code[0]) - dac_before) * 0.5);
   check_load_line(0);
 endtask
@@ -117,7 +117,7 @@ task automatic fast_vid_step(string what, int target);
   limit = ended_cycle() + longint'(20.0 * CYCLES_PER_US);
   while (vref_probe[0] != goal && ended_cycle() < limit) @(posedge clk);
   if (vref_probe[0] != goal) tb_error($sformatf("%s: the reference did not reach %0d", what, target));
-  judge_move(what, events, FINDING_WATCH_US);
+  judge_move(what, events, ENTRY_WATCH_US);
 endtask
 
 task automatic restart_rail();
@@ -135,14 +135,14 @@ task automatic restart_rail();
   enable_rail(0);
 endtask
 
-task automatic test_findings_hold_step();
+task automatic test_move_settle();
   longint entry;
   logic [15:0] data;
   bit seen;
   setup[0].r_ll = HOLD_R_LL;
-  findings_program(1'b1);
+  entry_program(1'b1);
   plant.set_load(0, HOLD_BASE_AMPS);
-  findings_enable();
+  entry_enable();
 
   // load-line step 0.5 us after regulate entry, then the same step after the hold
   wait_regulate_entry(300.0, entry);
@@ -172,7 +172,7 @@ task automatic test_findings_hold_step();
   fast_vid_step("fast-VID +200 mV after the hold", setup[0].boot_target + HOLD_VID_STEP);
   slew_code[0] = setup[0].slew;
   run_us(20.0);
-  check_regulation(2'b01, 10.0, FINDING_BAND_MV, "after the steps");
+  check_regulation(2'b01, 10.0, ENTRY_BAND_MV, "after the steps");
   check_atr_counters();
 endtask
 
@@ -202,7 +202,7 @@ task automatic watch_restart_output(output int measured);
   measured = int'(history[1]);
 endtask
 
-task automatic test_findings_near_target();
+task automatic test_restart_near_target();
   real loads[3] = '{20.0, 8.0, 4.0};
   int measured;
   int near = 0;
@@ -232,7 +232,7 @@ endtask
 // SOFT START INTO A SHORT WITH THE CBC SHUTDOWN OFF
 // The short holds every phase current above the stage limit, so the stage flag
 // is high at every leading edge and no pulse reaches the pins.
-task automatic test_findings_cut_short();
+task automatic test_start_into_short();
   longint run_cycle;
   longint down_cycle = -1;
   longint limit;
@@ -242,7 +242,7 @@ task automatic test_findings_cut_short();
   fault_e cause_code;
   prot_setup[0].cbc_count = 0;
   prot_setup[0].latch_off = 1'b1;
-  findings_program(1'b0);
+  entry_program(1'b0);
   wait_vin_known();
   faults_expected = 1'b1;
   exempt |= setup[0].phases;
@@ -405,15 +405,15 @@ task automatic check_handback(longint entry, output real worst_excess);
   foreach (excess[j]) if (excess[j] < worst_excess) worst_excess = excess[j];
 endtask
 
-task automatic test_findings_atr_regulate();
+task automatic test_atr_regulate_entry();
   ref_t goal;
   longint entry;
   longint insertions;
   longint unloads;
   real excess;
-  findings_program(1'b1);
+  entry_program(1'b1);
   plant.set_load(0, 20.0);
-  findings_enable();
+  entry_enable();
   goal = ref_t'(setup[0].boot_target) << REF_FRAC_W;
 
   // step four updates ahead of the regulate entry, so that the first armed
@@ -445,7 +445,7 @@ task automatic test_findings_atr_regulate();
   check_atr_counters();
 endtask
 
-`VGV_TEST(findings_hold_step)
-`VGV_TEST(findings_near_target)
-`VGV_TEST(findings_cut_short)
-`VGV_TEST(findings_atr_regulate)
+`VGV_TEST(move_settle)
+`VGV_TEST(restart_near_target)
+`VGV_TEST(start_into_short)
+`VGV_TEST(atr_regulate_entry)

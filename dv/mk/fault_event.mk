@@ -1,10 +1,10 @@
 # TRANSIENT, PHASE-MANAGER AND PROTECTION CASES FROM THE SPECIFICATION
-AUDIT_TESTS := atr_stale_pins prot_atr_event prot_log_overflow ovp_high_side_short afe_late \
+FAULT_EVENT_TESTS := atr_stale_pins prot_atr_event prot_log_overflow ovp_high_side_short afe_late \
   prot_fault_each bal_hold_drop
-TESTS += $(addprefix top_,$(AUDIT_TESTS))
-$(foreach t,$(AUDIT_TESTS),$(eval top_$(t).top := tb_top))
-$(foreach t,$(AUDIT_TESTS),$(eval top_$(t).f := dv/tb/tb_top.f))
-$(foreach t,$(AUDIT_TESTS),$(eval top_$(t).args := +test=$(t)))
+TESTS += $(addprefix top_,$(FAULT_EVENT_TESTS))
+$(foreach t,$(FAULT_EVENT_TESTS),$(eval top_$(t).top := tb_top))
+$(foreach t,$(FAULT_EVENT_TESTS),$(eval top_$(t).f := dv/tb/tb_top.f))
+$(foreach t,$(FAULT_EVENT_TESTS),$(eval top_$(t).args := +test=$(t)))
 top_ovp_high_side_short.builds := default
 
 # The build without the engine holds no cell or net of u_atr; the default

@@ -43,41 +43,41 @@ typedef struct {
   longint take;  // port cycle of the frame that takes it
 } keep_record_t;
 
-bit review_follow = 1'b0;
-int review_count = 0;
-bit review_light = 1'b0;
-longint review_fates[4] = '{default: 0};
-longint review_entry_duties = 0;  // DUTY requests taken
-longint review_duties_cleared = 0;  // DUTY requests cleared by an event
-keep_record_t review_last = '{ack: -1, count: 0, light: 1'b0, duty: 1'b0, fate: KEEP_TAKEN,
+bit request_follow = 1'b0;
+int request_count = 0;
+bit request_light = 1'b0;
+longint request_fates[4] = '{default: 0};
+longint request_entry_duties = 0;  // DUTY requests taken
+longint request_duties_cleared = 0;  // DUTY requests cleared by an event
+keep_record_t request_last = '{ack: -1, count: 0, light: 1'b0, duty: 1'b0, fate: KEEP_TAKEN,
                               exit_cycle: -1, take: -1};
 
 // Accepted port samples of rail 0, with the frozen flag the edge checker uses
-longint review_ports[$];
-bit review_frozen[$];
+longint sample_ports[$];
+bit sample_frozen[$];
 
 always @(posedge clk)
   if (!rst_n) begin
-    review_ports.delete();
-    review_frozen.delete();
+    sample_ports.delete();
+    sample_frozen.delete();
   end else if (err_valid[0] &&
-               (review_ports.size() == 0 || ended_cycle() - review_ports[$] >= SAMPLE_DIV)) begin
-    review_ports.push_back(ended_cycle());
-    review_frozen.push_back(atr_frozen[0]);
-    if (review_ports.size() > 64) begin
-      void'(review_ports.pop_front());
-      void'(review_frozen.pop_front());
+               (sample_ports.size() == 0 || ended_cycle() - sample_ports[$] >= SAMPLE_DIV)) begin
+    sample_ports.push_back(ended_cycle());
+    sample_frozen.push_back(atr_frozen[0]);
+    if (sample_ports.size() > 64) begin
+      void'(sample_ports.pop_front());
+      void'(sample_frozen.pop_front());
     end
   end
 
 function automatic int first_port_from(longint from);
-  foreach (review_ports[k]) if (review_ports[k] >= from) return k;
+  foreach (sample_ports[k]) if (sample_ports[k] >= from) return k;
   return -1;
 endfunction
 
 // The checker compares a sample at the posedge that ends n+4, so the window is
 // opened and closed at falling edges to stay clear of that evaluation.
-task automatic review_keep(keep_record_t record, bit light_entry);
+task automatic judge_keep(keep_record_t record, bit light_entry);
   longint request = record.ack + 1;
   longint entry;
   longint exit_cycle;
@@ -100,13 +100,13 @@ task automatic review_keep(keep_record_t record, bit light_entry);
       take = first_port_from(request - 1);
       if (take < 0) @(negedge clk);
     end while (take < 0);
-    record.take = review_ports[take];
-    review_last = record;
-    if (vgv_model_pkg::phm_duty_mode(review_frozen[take]) == vgv_model_pkg::FRAME_FROZEN) begin
-      review_duties_cleared++;
+    record.take = sample_ports[take];
+    request_last = record;
+    if (vgv_model_pkg::phm_duty_mode(sample_frozen[take]) == vgv_model_pkg::FRAME_FROZEN) begin
+      request_duties_cleared++;
       return;
     end
-    review_entry_duties++;
+    request_entry_duties++;
     while (ended_cycle() < record.take + 1) @(posedge clk);
     @(negedge clk);
     edges.expect_preload(0, 1'b1, duty);
@@ -120,18 +120,18 @@ task automatic review_keep(keep_record_t record, bit light_entry);
   if (entry >= 0 && request >= entry + 2 && (exit_cycle <= entry || request < exit_cycle))
     record.fate = KEEP_IN_EVENT;
   else if (record.exit_cycle >= 0 && request >= record.exit_cycle &&
-           (after_exit < 0 || review_ports[after_exit] >= request - 1))
+           (after_exit < 0 || sample_ports[after_exit] >= request - 1))
     record.fate = KEEP_AT_EXIT;
   else begin
     do begin
       take = first_port_from(request - 1);
       if (take < 0) @(negedge clk);
     end while (take < 0);
-    record.take = review_ports[take];
-    record.fate = review_frozen[take] ? KEEP_CLEARED : KEEP_TAKEN;
+    record.take = sample_ports[take];
+    record.fate = sample_frozen[take] ? KEEP_CLEARED : KEEP_TAKEN;
   end
-  review_fates[int'(record.fate)]++;
-  review_last = record;
+  request_fates[int'(record.fate)]++;
+  request_last = record;
   if (record.fate != KEEP_TAKEN) return;
   while (ended_cycle() < record.take + 1) @(posedge clk);
   @(negedge clk);
@@ -145,8 +145,8 @@ initial
   forever begin
     @(posedge clk);
     if (!rst_n) begin
-      review_count = 0;
-      review_light = 1'b0;
+      request_count = 0;
+      request_light = 1'b0;
       continue;
     end
     if (dut.table_if.ack[0] && dut.table_if.req[0]) begin
@@ -160,14 +160,14 @@ initial
       record.fate = KEEP_TAKEN;
       record.exit_cycle = -1;
       record.take = -1;
-      keep = (record.count != review_count || record.light != review_light) &&
-          record.count != 0 && review_count != 0 && dut.rail_if.ss_done[0];
-      light_entry = record.light && !review_light;
-      review_count = record.count;
-      review_light = record.light;
-      if (keep && review_follow)
+      keep = (record.count != request_count || record.light != request_light) &&
+          record.count != 0 && request_count != 0 && dut.rail_if.ss_done[0];
+      light_entry = record.light && !request_light;
+      request_count = record.count;
+      request_light = record.light;
+      if (keep && request_follow)
         fork
-          review_keep(record, light_entry);
+          judge_keep(record, light_entry);
         join_none
     end
   end
@@ -188,7 +188,7 @@ endfunction
 // COMMON SET-UP
 // Rail 0 alone in automatic mode down to one phase with the range set, light
 // load as in the restart test and the engine armed.
-task automatic review_program(int dwell);
+task automatic wait_program(int dwell);
   rail_used = 2'b01;
   setup[0].ss_slew = LIGHT_SS_SLEW;
   prot_setup[0].latch_off = 1'b1;
@@ -200,7 +200,7 @@ task automatic review_program(int dwell);
   active_mask[0] = setup[0].phases;
   pins.learn[0] = 1'b1;
   pins.allow_skips[0] = 1'b1;
-  review_follow = 1'b1;
+  request_follow = 1'b1;
   program_phm(0, 1'b1, setup[0].n_max, 1, dwell, ADD_LEVEL, DROP_LEVEL);
   program_light(0, 1'b1, matched_de_ratio(0), LIGHT_ENTRY_LEVEL, LIGHT_EXIT_LEVEL);
   commit(0);
@@ -327,7 +327,7 @@ task automatic target_wait_case(string what, bit by_fvid);
     if (!regulating && dut.rail_if.state[0] == RAIL_REGULATE) begin
       regulating = 1'b1;
       entry = now;
-      entry_light = review_light;
+      entry_light = request_light;
       slew_code[0] = setup[0].slew;
       if (!by_fvid)
         fork
@@ -451,8 +451,8 @@ task automatic target_wait_case(string what, bit by_fvid);
   run_us(40.0);
 endtask
 
-task automatic test_review_target_wait();
-  review_program(WAIT_RESTORE_DWELL);
+task automatic test_light_target_wait();
+  wait_program(WAIT_RESTORE_DWELL);
   plant.set_load(0, LIGHT_LOW_AMPS, 2.0);
   wait_light_stat(1'b1, 300.0, "at 2 A");
   run_us(40.0);
@@ -464,12 +464,12 @@ task automatic test_review_target_wait();
   target_wait_case("fast-VID write in the wait", 1'b1);
   check_atr_counters();
   $display("KEEP requests: %0d taken, %0d in an event, %0d at an exit, %0d cleared",
-           review_fates[KEEP_TAKEN], review_fates[KEEP_IN_EVENT], review_fates[KEEP_AT_EXIT],
-           review_fates[KEEP_CLEARED]);
+           request_fates[KEEP_TAKEN], request_fates[KEEP_IN_EVENT], request_fates[KEEP_AT_EXIT],
+           request_fates[KEEP_CLEARED]);
   $display("DUTY requests at a light-load entry: %0d taken, %0d cleared by an event, duty %0d",
-           review_entry_duties, review_duties_cleared,
+           request_entry_duties, request_duties_cleared,
            vgv_model_pkg::phm_entry_duty(setup[0].min_on, setup[0].dead_rise, setup[0].period));
-  if (review_entry_duties == 0) tb_error("no light-load entry in regulate made a DUTY request");
+  if (request_entry_duties == 0) tb_error("no light-load entry in regulate made a DUTY request");
 endtask
 
 // KEEP REQUEST AT THE END OF AN EVENT
@@ -491,14 +491,14 @@ task automatic keep_exit_run(string what, int shift, inout longint length, outpu
   longint limit;
   longint insertions = atr_mon.insertions[0];
   longint unloads = atr_mon.unloads[0];
-  longint ack_before = review_last.ack;
+  longint ack_before = request_last.ack;
   keep_record_t record;
 
   hit  = 1'b0;
   made = 1'b0;
   position = 0;
   wrap = next_wrap(ended_cycle() + 2 * longint'(setup[0].period));
-  last_grid = review_ports[$] + ((wrap - 1 - review_ports[$]) / SAMPLE_DIV) * SAMPLE_DIV;
+  last_grid = sample_ports[$] + ((wrap - 1 - sample_ports[$]) / SAMPLE_DIV) * SAMPLE_DIV;
   entry_target = last_grid - length + longint'(shift) * SAMPLE_DIV;
   if (wrap - entry_target < EXIT_READY_MIN) begin
     $display("%s: shift %0d skipped, the entry would be %0d cycles before the wrap", what, shift,
@@ -514,9 +514,9 @@ task automatic keep_exit_run(string what, int shift, inout longint length, outpu
   entry = atr_mon.last_entry[0];
   while (atr_mon.last_exit[0] <= entry && ended_cycle() < limit) @(posedge clk);
   exit_cycle = atr_mon.last_exit[0];
-  while ((review_last.ack == ack_before || review_last.ack < entry) && ended_cycle() < limit)
+  while ((request_last.ack == ack_before || request_last.ack < entry) && ended_cycle() < limit)
     @(posedge clk);
-  record = review_last;
+  record = request_last;
   if (atr_mon.insertions[0] == insertions || exit_cycle <= entry || record.ack < entry) begin
     tb_error({what, ": no insertion, no exit or no table after it"});
     plant.set_load(0, LIGHT_LOW_AMPS, EXIT_RELEASE_US);
@@ -529,7 +529,7 @@ task automatic keep_exit_run(string what, int shift, inout longint length, outpu
            what, shift, signed_text(entry - wrap), signed_text(entry_target - wrap),
            signed_text(exit_cycle - wrap), record.count, record.light,
            signed_text(record.ack - exit_cycle),
-           signed_text(review_ports[first_port_from(exit_cycle - 1)] - exit_cycle),
+           signed_text(sample_ports[first_port_from(exit_cycle - 1)] - exit_cycle),
            fate_name(record.fate));
   position = record.ack - exit_cycle;
   if (entry != entry_target)
@@ -561,7 +561,7 @@ task automatic delay_sample_grid();
   @(posedge clk);
 endtask
 
-task automatic test_review_keep_exit();
+task automatic test_light_keep_exit();
   longint length = EXIT_LENGTH_GUESS;
   longint position;
   int hits = 0;
@@ -570,7 +570,7 @@ task automatic test_review_keep_exit();
   string hit_list = "";
   bit hit;
   bit made;
-  review_program(EXIT_DWELL);
+  wait_program(EXIT_DWELL);
   plant.set_load(0, LIGHT_LOW_AMPS, 2.0);
   wait_light_stat(1'b1, 300.0, "at 2 A");
   run_us(EXIT_REST_US);
@@ -591,12 +591,12 @@ task automatic test_review_keep_exit();
   for (int p = -1; p < int'(SAMPLE_DIV) - 1; p++)
     if (hit_at.exists(p)) hit_list = {hit_list, " ", signed_text(p)};
   $display("KEEP requests: %0d taken, %0d in an event, %0d at an exit, %0d cleared",
-           review_fates[KEEP_TAKEN], review_fates[KEEP_IN_EVENT], review_fates[KEEP_AT_EXIT],
-           review_fates[KEEP_CLEARED]);
+           request_fates[KEEP_TAKEN], request_fates[KEEP_IN_EVENT], request_fates[KEEP_AT_EXIT],
+           request_fates[KEEP_CLEARED]);
   $display("DUTY requests at a light-load entry: %0d taken, %0d cleared by an event, duty %0d",
-           review_entry_duties, review_duties_cleared,
+           request_entry_duties, request_duties_cleared,
            vgv_model_pkg::phm_entry_duty(setup[0].min_on, setup[0].dead_rise, setup[0].period));
-  if (review_entry_duties == 0) tb_error("no light-load entry in regulate made a DUTY request");
+  if (request_entry_duties == 0) tb_error("no light-load entry in regulate made a DUTY request");
   $display("MEASURE keep at an event exit: %0d of %0d steps applied the table from the last cycle of the event to the first frame after it",
            hits, runs);
   $display("applies at the exit, at x%s", hit_list);
@@ -605,9 +605,9 @@ task automatic test_review_keep_exit();
 
   plant.set_load(0, KEEP_BASE_AMPS, 2.0);
   run_us(60.0);
-  check_regulation(2'b01, 10.0, FINDING_BAND_MV, "after the steps");
+  check_regulation(2'b01, 10.0, ENTRY_BAND_MV, "after the steps");
   check_atr_counters();
 endtask
 
-`VGV_TEST(review_target_wait)
-`VGV_TEST(review_keep_exit)
+`VGV_TEST(light_target_wait)
+`VGV_TEST(light_keep_exit)

@@ -75,8 +75,8 @@ unless the known issues say otherwise:
   is preloaded from the DAC code as well when a transient event ran in light
   load, so the handback after a load step resumes from the forced-CCM duty,
   and an exit on current keeps the present duty (`ref_smoke`, `top_restart_loaded`,
-  `top_restart_charged`, `top_prot_random`, `top_findings_near_target`,
-  `top_light_restart`, `top_review_target_wait`).
+  `top_restart_charged`, `top_prot_random`, `top_restart_near_target`,
+  `top_light_restart`, `top_light_target_wait`).
 - Compensator (PID with two extra poles) on one fast path for both rails, bit-exact
   against the reference model, with anti-windup, integrator bounds, preload,
   freeze and handback, and a period change prepared ahead of the wrap. A KEEP
@@ -84,7 +84,7 @@ unless the known issues say otherwise:
   is dropped so that the handback stands, and so is a phase-manager DUTY
   pending or requested in the first cycle of an event (`comp_unit`, `comp_smoke`,
   `comp_float`, `top_bank_swap`, `top_swap_wrap`, `top_light_keep_event`,
-  `top_review_keep_exit`).
+  `top_light_keep_exit`).
   The compensator note gives the coefficient set for a
   rail that runs a range of phase counts, and `loop_margin` checks the margin
   of every set the benches load and prints its closed-loop peak.
@@ -102,7 +102,7 @@ unless the known issues say otherwise:
   `top_atr_both_rails`, `top_atr_unload_tri`, `top_atr_unload_low`,
   `top_atr_directed`, `top_atr_bank_swap`, `top_atr_lost_sample`,
   `top_atr_stale_pins`, `top_atr_soft_start`, `top_atr_short_force`,
-  `top_findings_atr_regulate`).
+  `top_atr_regulate_entry`).
 - Phase manager with adds that jump in one table to the count the rail current
   needs, drops one phase at a time after a dwell, light load with pulse skipping
   and diode emulation and an exit to the full count, and interleaved offsets
@@ -147,7 +147,7 @@ unless the known issues say otherwise:
   `top_prot_each_fault`, `top_prot_fault_each`, `top_prot_log_overflow`,
   `top_prot_during`, `top_restart_charged`, `top_ovp_high_side_short`,
   `top_vid_down_light`, `top_pgood_delay`, `top_pgood_step`, `top_pgood_filter`,
-  `top_pgood_fault`, `top_findings_cut_short`).
+  `top_pgood_fault`, `top_start_into_short`).
 - Telemetry: averaged Vout, Iout and Pout with programmable windows, peaks,
   valleys and a saturating energy count (`top_tlm_average`, `top_tlm_peak`,
   `top_tlm_energy`, `top_host_tlm_cfg`, `tlm_avg_unit`, `tlm_energy_unit`).
@@ -363,7 +363,7 @@ on this RTL.
 Failing tests, listed in `dv/known_failures.txt` and reported by `make test`
 without failing it:
 
-- `top_findings_hold_step` (both builds): every load-line and fast-VID move
+- `top_move_settle` (both builds): every load-line and fast-VID move
   settles after 25.6 to 29.7 us (26.2 to 29.1 us in the reduced build) against
   the 10 us that the test plan derives, inside the integrator hold and after it
   alike, and in the default build the fast-VID +200 mV move at 50 mV/us fires
@@ -443,8 +443,8 @@ Weaknesses:
 - The integrator hold after soft start ends on a settled error only after 64
   samples in a row within 4 mV. A load whose missing share drives the error
   through that band in less than 1.6 us keeps the full 12.8 us hold.
-  `top_findings_near_target`, `top_findings_cut_short`,
-  `top_findings_atr_regulate`, `top_light_restart` and `top_light_keep_event`
+  `top_restart_near_target`, `top_start_into_short`,
+  `top_atr_regulate_entry`, `top_light_restart` and `top_light_keep_event`
   cover DR-20, DR-22, DR-24 and the light-flag and KEEP rules at the top level.
   A start more than 16 codes above its boot target waits for the sag request.
 - A pulse that spans a dead-time commit is rare in `top_dead_commit`, and its
@@ -453,7 +453,7 @@ Weaknesses:
   Long ADC waits of a cut pulse read a decayed current.
 - DR-29 (a target write in the wait for the late regulate preload) and DR-30
   (a KEEP request just after a transient event) are made at the top level in
-  the default build only (`top_review_target_wait`, `top_review_keep_exit`),
+  the default build only (`top_light_target_wait`, `top_light_keep_exit`),
   because the reduced build has neither light load nor the engine. The bench
   decides the fate of each KEEP request from the engine monitor and the port
   samples. The notes give no bound for a ramp in regulate, so the target test
@@ -474,8 +474,8 @@ Weaknesses:
   released SDA from about 80 cycles after a hang starts rather than at the
   timeout cycle, and its slew monitor allows the largest step of a rail from a
   fast target.
-- The review-finding tests read the flags of the rail interface and the table
-  handshake by hierarchical name, and `top_findings_cut_short` models the short
+- The regulate-entry and light-load wait tests read the flags of the rail interface and the table
+  handshake by hierarchical name, and `top_start_into_short` models the short
   by presetting the phase currents of the plant.
 - The exponential end of soft start (SS_TAPER 8) adds about 18 us to a soft start
   at 20 mV/us, and the last 8 mV run at 1/16 of the slew rate.
