@@ -453,6 +453,55 @@ Tests
        first sample, with the start preload taken by the first frame 18 cycles
        after the entry, the pin and protection monitors stay on, and power good,
        PROT_STAT and the log are checked before a fault clear.
+   * - ``top_restart_charged``
+     - both
+     - Rail 0 regulates at no load, and the plant gives the average current of
+       each of its phases over the 10 us before the stop. The rail is then
+       disabled, with rail 1 running in the default build. From the entry into
+       stop until soft start
+       reaches the boot target, every low interval that begins in DE mode must
+       end within the limit of the modulator note (Off states). The rail must
+       reach off within 60 us, its DAC code must follow the charged output
+       within 4 mV, and no phase may drive while it is off. It is then
+       enabled again 3 us later. No phase may go LOW before its first pulse, soft
+       start must keep its reference within 8 codes and the output within 10 mV
+       below the output at the start, every phase must fire once a 20 A load
+       is applied, and both rails must then regulate within 4 mV (design
+       review DR-12 and DR-13). The firing order and the strict edge-change
+       check of rail 0 are off from the stop until the load is applied.
+
+       From its first trailing edge in the stop until soft start reaches the
+       boot target, the current of each phase k must stay above a bound B_k.
+       The notes give none, so we derive it:
+
+       - By the modulator note (Off states) a phase is lowest at its first
+         crossing after the entry, at the forced-CCM trough that it carried
+         into the stop. A phase whose forced-CCM pulse trails at the entry is
+         watched through the rest of that low interval, down to the trough. A
+         pulse in DE mode that starts at the trough rises by (Vin - Vout) t / L
+         and its low interval of D_ratio cycles, about t at the reset
+         ``de_ratio``, takes back Vout t / L, so it ends above its start. With
+         ``min_on`` 4 and dead times of 32 fine steps D_ratio is at least 4
+         cycles and D_min at most 3, so D_min never sets D. After that pulse
+         the phase goes TRI and every later pulse of the stop and of soft start
+         starts from zero and ends its low interval at or above zero.
+       - The trough of phase k is I_k - dI_k / 2, with I_k its average before
+         the stop and dI_k = (Vin - Vout) D_k P t_clk / L_k its ripple, where
+         D_k = (Vout + I_k DCR_k) / Vin and Vout is the output at the entry.
+       - The last forced on-time can differ from the phase's mean by the
+         compensator's answer to one LSB of error dither. The l1 gain of the
+         eight-phase set (PD section and one integral step) is 59,733 x 2^-24
+         duty per mV, 1.87 kf, which is 7.1 ns at P = 640 and moves the trough
+         by Vin x 7.1 ns / L_k, 0.90 A at 95 nH. We take 1 A.
+
+       So B_k = min(I_k - dI_k / 2, 0) - 1 A. Over the ranges of the bench plant
+       (L_k of 95 to 105 nH, Vin 12 V, Vout 0.8 V, P = 640) dI_k / 2 is 7.86
+       to 7.11 A, and a phase that averages 0 A has B_k of -8.86 to -8.11 A.
+       The count of phases enters only through the share of the load, which is
+       zero here. The average of a single phase is not bounded by the notes
+       with the balance off, so the test takes it from the plant. A phase left
+       LOW through a skipped period would fall by Vout P t_clk / L, about 16 A
+       per period, and break the bound.
    * - ``top_stop_fast``
      - both
      - Rail 0 with ``ss_slew`` 50 runs at no load in forced CCM, and the lowest
@@ -555,8 +604,46 @@ Tests
        eight phases, ``ss_slew`` 20, a 3.2 us hiccup and light load off. At
        20 mV/us the last 8 mV of soft start take 6.4 us, and a load step past
        the exit level sags the output by more than soft start can make up in
-       one period, so the exit comes from the restart itself. The reduced build
-       has no light load.
+       one period, so the exit comes from the restart itself.
+
+       After the restarts the drops take the rail back to one phase at 6 A.
+       PHM_STAT must then show count 1 and the light flag clear, no table may
+       apply after the one-phase table, and from 26 us after its apply the
+       output must stay within 6 mV of the DAC code for 10 us. The window is
+       in forced CCM, because 6 A lies between the entry and exit levels, so
+       diode emulation plays no part in it, and the notes give no band for
+       light load anyway. We derive the settle time for the 6 mV band:
+
+       - One phase at 95 nH carries 15.7 A of ripple, 3.1 mV peak to peak
+         across the ESR and 0.8 mV across C, so the output stays within
+         2.0 mV of its mean. The integrator holds the mean of the rounded
+         error samples at zero, within 0.5 mV. That leaves 3.5 mV for the
+         transient.
+       - Every drop applies with a KEEP preload (phase balance note,
+         "Compensator preload"), which moves the PD part of the on-time into
+         the integrator (compensator note, "Preload"). The PD section passes
+         the output ripple at its high-frequency gain of 72 / Vin, so the
+         integrator takes a step of up to 72 (e_r + 0.5 mV) in switch-node
+         volts, where e_r is half the output ripple before the drop. On two
+         phases e_r is 1.6 mV (14.6 A of summed ripple at 95 nH), which gives
+         154 mV.
+       - Only the integral mode removes that step. Its corner lies at
+         12.7 kHz (compensator note, "Coefficients and the phase count"), and
+         by the averaged loop of ``loop_margin.py --settle`` (range set, one
+         phase, P = 640) a 1 V step of the switch node peaks at 0.0485 V after
+         13.4 us and still leaves 0.023 V at 25 us. Taken with the same
+         sign and adding the earlier drops, 10 us apart (dwell 4 plus the
+         apply) on the loop of their own counts, the sum falls within 3.5 mV
+         25.3 us after the last drop. The PD answer to a slow error moves into
+         the integrator as well, but with the sign that reduces that error, so
+         we leave it out.
+       - The integrator hold after soft start ends at most 12.8 us after the
+         exit request, long before the last drop, and no event or preload
+         follows it.
+
+       We therefore start the window 26 us after the apply. By the same
+       figures a window that starts 21 us after it can reach about 9 mV above
+       the DAC code. The reduced build has no light load.
    * - ``top_light_keep_event``
      - default
      - Rail 0 alone in automatic mode with the range set, ``n_min`` 3 and the

@@ -8,6 +8,7 @@ localparam int LIGHT_SS_SLEW = 50;
 localparam int LIGHT_FAULT_AT = 4;  // cycles after a wrap
 localparam int LIGHT_CLEAR_AT = 40;
 localparam real LIGHT_PGOOD_US = 20.0;
+localparam real LIGHT_FINAL_SETTLE_US = 26.0;  // from the apply of the one-phase table
 localparam int KEEP_N_MIN = 3;
 localparam real KEEP_BASE_AMPS = 20.0;
 localparam real KEEP_STEP_AMPS = 270.0;
@@ -348,6 +349,9 @@ task automatic light_restart_case(string what, bit near);
 endtask
 
 task automatic test_light_restart();
+  longint final_apply;
+  bit final_light;
+  int final_count;
   rail_used = 2'b01;
   setup[0].ss_slew = LIGHT_SS_SLEW;
   prot_setup[0].latch_off = 1'b1;
@@ -386,10 +390,22 @@ task automatic test_light_restart();
   wait_light_stat(1'b1, 1.0, "at 6 A in light load");
   light_restart_case("restart within a period of leaving light load", 1'b1);
 
+  // final window on one phase in forced CCM
+  // Each drop is a KEEP, which moves the PD answer to the output ripple into
+  // the integrator, and only the slow integral mode removes it. The window
+  // therefore waits the settle time of the test plan after the last apply.
   wait_count_stat(1, 200.0, "after the restarts");
-  run_us(20.0);
-  wait_light_stat(1'b0, 1.0, "after the restarts");
+  final_apply = table_ack_cycle;
+  while (ended_cycle() < final_apply + longint'(LIGHT_FINAL_SETTLE_US * CYCLES_PER_US))
+    @(posedge clk);
+  read_light_stat(final_light, final_count);
+  $display("after the restarts: one-phase table applied %.2f us ago, PHM_STAT light %0d, count %0d",
+           real'(ended_cycle() - final_apply) / CYCLES_PER_US, final_light, final_count);
+  if (final_light || final_count != 1)
+    tb_error($sformatf("after the restarts: light flag %0d and count %0d before the final window",
+                       final_light, final_count));
   check_regulation(2'b01, 10.0, RESTART_BAND_MV, "after the restarts");
+  if (table_ack_cycle != final_apply) tb_error("a table applied after the one-phase table");
   $display("KEEP requests of table applies: %0d", keep_requests);
 endtask
 

@@ -16,6 +16,7 @@ longint de_intervals = 0;
 longint de_violations = 0;
 longint early_lows = 0;
 real lowest_phase_current = 0.0;
+real phase_lowest[NUM_PHASES];  // per phase, counted as lowest_phase_current
 
 function automatic int de_limit_cycles(int rail, time_t edge_value_seen);
   pwm_cfg_t pwm;
@@ -35,6 +36,8 @@ always @(posedge clk) begin
     if (!setup[watch_rail].phases[p]) continue;
     if (de_watch && trail_at[p] >= 0 && phase_current[p] < lowest_phase_current)
       lowest_phase_current = phase_current[p];
+    if (de_watch && trail_at[p] >= 0 && phase_current[p] < phase_lowest[p])
+      phase_lowest[p] = phase_current[p];
     if (command != watch_last[p]) begin
       automatic longint at = now + longint'(pwm_fine[p]);
       // The pins trail the modulator by a cycle and the limit uses the edge
@@ -97,22 +100,39 @@ task automatic wait_state(int rail, rail_state_e wanted, real timeout_us, output
 endtask
 
 // RESTART WITH THE OUTPUT STILL CHARGED
+// The lowest current of a phase from its first trailing edge in the stop is
+// bounded by its forced-CCM trough at the entry, or by zero where that trough
+// is positive, as derived in the test plan (Tests) from the plant and the
+// current the phase carried.
+localparam real CHARGED_JITTER_AMPS = 1.0;  // last forced on-time against its mean
+
+function automatic real forced_ccm_trough(int phase, real average, real volts);
+  real duty = (volts + average * plant.dcr[phase]) / plant.vin;
+  real ripple = (plant.vin - volts) * duty * real'(setup[0].period) * CLK_PERIOD_S /
+      plant.inductance[phase];
+  return average - ripple / 2.0;
+endfunction
+
 task automatic test_restart_charged();
   bit  reached;
   real prebias;
   int  prebias_code;
   int  lowest_reference;
   bit  softstart_done;
+  real entry_vout;
+  real average[NUM_PHASES];
+  real least_margin;
   bring_up();
   order_enable = rail_used;
   run_us(40.0);
+  plant.restart_averages();
   check_regulation(2'b01, 10.0, 4.0, "before the stop");
+  for (int p = 0; p < NUM_PHASES; p++) average[p] = plant.average_current(p);
 
   // stop with no load: the phases may not sink the output down
-  // At no load in regulate every phase runs in forced CCM with a ripple trough
-  // near -8 A (about 15 A peak to peak at 12 V, 100 nH and 2 us), and a phase
-  // keeps it until its first pulse of the stop. The watch therefore starts in
-  // stop, and a phase current counts from its first trailing edge there.
+  // A phase keeps its forced-CCM ripple until its first crossing in the stop,
+  // so the watch starts in stop and a phase current counts from its first
+  // trailing edge there.
   watch_rail = 0;
   order_enable[0] = 1'b0;
   rail_timed[0] = 1'b0;
@@ -121,8 +141,12 @@ task automatic test_restart_charged();
   disable_rail(0);
   for (int k = 0; k < 64 && dut.u_ref.state_q[0] != RAIL_STOP; k++) @(posedge clk);
   if (dut.u_ref.state_q[0] != RAIL_STOP) tb_error("rail 0 did not enter stop after the disable");
+  entry_vout = vout[0];
   lowest_phase_current = 0.0;
-  for (int p = 0; p < NUM_PHASES; p++) trail_at[p] = -1;
+  for (int p = 0; p < NUM_PHASES; p++) begin
+    trail_at[p] = -1;
+    phase_lowest[p] = 0.0;
+  end
   de_watch = 1'b1;
   wait_state(0, RAIL_OFF, 60.0, reached);
   if (!reached) begin
@@ -187,9 +211,29 @@ task automatic test_restart_charged();
         $sformatf(
         "soft start reference fell to %0d, the output was at %0d", lowest_reference, prebias_code));
   if (vout_min[0] < prebias - 0.010) tb_error("soft start pulled the charged output down");
-  if (lowest_phase_current < -5.0)
-    tb_error($sformatf("a phase current reached %.2f A", lowest_phase_current));
   if (de_intervals == 0) tb_error("no low interval was checked in DE mode");
+
+  // each phase stays above its own forced-CCM trough at the entry
+  least_margin = 1.0e9;
+  for (int p = 0; p < NUM_PHASES; p++) begin
+    automatic real bound;
+    if (!setup[0].phases[p]) continue;
+    bound = forced_ccm_trough(p, average[p], entry_vout);
+    if (bound > 0.0) bound = 0.0;
+    bound -= CHARGED_JITTER_AMPS;
+    if (phase_lowest[p] - bound < least_margin) least_margin = phase_lowest[p] - bound;
+    $display("phase %0d: L %.1f nH, average %.2f A before the stop, lowest %.2f A, bound %.2f A", p,
+             plant.inductance[p] * 1.0e9, average[p], phase_lowest[p], bound);
+    if (phase_lowest[p] < bound)
+      tb_error($sformatf(
+               "phase %0d reached %.2f A from its first pulse of the stop, bound %.2f A",
+               p,
+               phase_lowest[p],
+               bound
+               ));
+  end
+  $display("MEASURE restart charged: lowest phase current %.2f A, least margin to its bound %.2f A",
+           lowest_phase_current, least_margin);
 
   // The restart lands on the boot target with no load, so the phases may
   // skip every pulse until a load asks for current.
