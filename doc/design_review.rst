@@ -173,7 +173,8 @@ fails today, the README lists it with its reason.
        from a charged output must neither pull it down nor sink current) and
        ``top_restart_charged`` (no phase LOW before its first pulse after the stop,
        every low interval of the stop and the restart within the diode-emulation
-       limit, and no phase current below -5 A from its first pulse of the stop).
+       limit, and no phase current below its forced-CCM trough at the entry, as
+       the test plan bounds it, from its first pulse of the stop).
        A restart that finds the output at its boot target ends soft start at
        once. From duty 0 in forced CCM the output fell to 0.67 V under 20 A, so
        every start is now preloaded with Vout / Vin, and ``top_restart_loaded``

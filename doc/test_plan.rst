@@ -458,17 +458,17 @@ Tests
      - Rail 0 regulates at no load, and the plant gives the average current of
        each of its phases over the 10 us before the stop. The rail is then
        disabled, with rail 1 running in the default build. From the entry into
-       stop until soft start
-       reaches the boot target, every low interval that begins in DE mode must
-       end within the limit of the modulator note (Off states). The rail must
-       reach off within 60 us, its DAC code must follow the charged output
-       within 4 mV, and no phase may drive while it is off. It is then
-       enabled again 3 us later. No phase may go LOW before its first pulse, soft
-       start must keep its reference within 8 codes and the output within 10 mV
-       below the output at the start, every phase must fire once a 20 A load
-       is applied, and both rails must then regulate within 4 mV (design
-       review DR-12 and DR-13). The firing order and the strict edge-change
-       check of rail 0 are off from the stop until the load is applied.
+       stop until soft start reaches the boot target, every low interval that
+       begins in DE mode must end within the limit of the modulator note (Off
+       states). The rail must reach off within 60 us, its DAC code must follow
+       the charged output within 4 mV, and no phase may drive while it is off.
+       It is enabled again 3 us after it reaches off. No phase may go LOW
+       before its first pulse, soft start must keep its reference within 8
+       codes and the output within 10 mV below the output at the start, every
+       phase must fire once a 20 A load is applied, and both rails must then
+       regulate within 4 mV (design review DR-12 and DR-13). The firing order
+       and the strict edge-change check of rail 0 are off from the stop until
+       the load is applied.
 
        From its first trailing edge in the stop until soft start reaches the
        boot target, the current of each phase k must stay above a bound B_k.
@@ -494,9 +494,10 @@ Tests
          duty per mV, 1.87 kf, which is 7.1 ns at P = 640 and moves the trough
          by Vin x 7.1 ns / L_k, 0.90 A at 95 nH. We take 1 A.
 
-       So B_k = min(I_k - dI_k / 2, 0) - 1 A. Over the ranges of the bench plant
-       (L_k of 95 to 105 nH, Vin 12 V, Vout 0.8 V, P = 640) dI_k / 2 is 7.86
-       to 7.11 A, and a phase that averages 0 A has B_k of -8.86 to -8.11 A.
+       So B_k = min(I_k - dI_k / 2, 0) - 1 A. Over the ranges of the bench
+       plant (L_k of 95 to 105 nH, Vin 12 V, Vout 0.8 V, P = 640) dI_k / 2 is
+       7.86 to 7.11 A, and a phase that averages 0 A has B_k of -8.86 to
+       -8.11 A.
        The count of phases enters only through the share of the load, which is
        zero here. The average of a single phase is not bounded by the notes
        with the balance off, so the test takes it from the plant. A phase left
@@ -643,7 +644,9 @@ Tests
 
        We therefore start the window 26 us after the apply. By the same
        figures a window that starts 21 us after it can reach about 9 mV above
-       the DAC code. The reduced build has no light load.
+       the DAC code. ``top_light_restart_seed2`` and
+       ``top_light_restart_seed3`` run the test on two other draws of the bench
+       plant (simulator seeds 2 and 3). The reduced build has no light load.
    * - ``top_light_keep_event``
      - default
      - Rail 0 alone in automatic mode with the range set, ``n_min`` 3 and the

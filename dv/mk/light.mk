@@ -6,3 +6,12 @@ $(foreach t,$(LIGHT_TESTS),$(eval top_$(t).f := dv/tb/tb_top.f))
 $(foreach t,$(LIGHT_TESTS),$(eval top_$(t).args := +test=$(t)))
 top_light_restart.builds := default
 top_light_keep_event.builds := default
+
+# The light-load restart on two other draws of the bench plant (simulator
+# seeds 2 and 3), which miss the final window (known failures)
+LIGHT_RESTART_SEEDS := 2 3
+TESTS += $(addprefix top_light_restart_seed,$(LIGHT_RESTART_SEEDS))
+$(foreach s,$(LIGHT_RESTART_SEEDS),$(eval top_light_restart_seed$(s).top := tb_top))
+$(foreach s,$(LIGHT_RESTART_SEEDS),$(eval top_light_restart_seed$(s).f := dv/tb/tb_top.f))
+$(foreach s,$(LIGHT_RESTART_SEEDS),$(eval top_light_restart_seed$(s).args := +test=light_restart +verilator+seed+$(s)))
+$(foreach s,$(LIGHT_RESTART_SEEDS),$(eval top_light_restart_seed$(s).builds := default))

@@ -121,7 +121,8 @@ task automatic test_restart_charged();
   bit  softstart_done;
   real entry_vout;
   real average[NUM_PHASES];
-  real least_margin;
+  int  lowest_phase = -1;
+  real lowest_bound = 0.0;
   bring_up();
   order_enable = rail_used;
   run_us(40.0);
@@ -214,14 +215,16 @@ task automatic test_restart_charged();
   if (de_intervals == 0) tb_error("no low interval was checked in DE mode");
 
   // each phase stays above its own forced-CCM trough at the entry
-  least_margin = 1.0e9;
   for (int p = 0; p < NUM_PHASES; p++) begin
     automatic real bound;
     if (!setup[0].phases[p]) continue;
     bound = forced_ccm_trough(p, average[p], entry_vout);
     if (bound > 0.0) bound = 0.0;
     bound -= CHARGED_JITTER_AMPS;
-    if (phase_lowest[p] - bound < least_margin) least_margin = phase_lowest[p] - bound;
+    if (lowest_phase < 0 || phase_lowest[p] < phase_lowest[lowest_phase]) begin
+      lowest_phase = p;
+      lowest_bound = bound;
+    end
     $display("phase %0d: L %.1f nH, average %.2f A before the stop, lowest %.2f A, bound %.2f A", p,
              plant.inductance[p] * 1.0e9, average[p], phase_lowest[p], bound);
     if (phase_lowest[p] < bound)
@@ -232,8 +235,8 @@ task automatic test_restart_charged();
                bound
                ));
   end
-  $display("MEASURE restart charged: lowest phase current %.2f A, least margin to its bound %.2f A",
-           lowest_phase_current, least_margin);
+  $display("MEASURE restart charged: lowest phase current %.2f A (phase %0d, bound %.2f A)",
+           lowest_phase_current, lowest_phase, lowest_bound);
 
   // The restart lands on the boot target with no load, so the phases may
   // skip every pulse until a load asks for current.

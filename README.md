@@ -193,9 +193,9 @@ NumPy and SciPy, which the CI script installs from PyPI with pip.
 ## Release status
 
 This landing is not release 1.0. Every feature of the requirements is built and
-wired into `vgv_top`, and every sign-off run below passes, but one test still
-fails and one finding of the design review (DR-40) is open (known issues), so
-the block is not released:
+wired into `vgv_top`, and every sign-off run below passes, but three tests
+still fail and one finding of the design review (DR-40) is open (known issues),
+so the block is not released:
 
 | Item | State on this landing |
 | --- | --- |
@@ -393,6 +393,15 @@ without failing it:
   brings an error down to 22% only, so the bound holds only for moves that
   leave less than about 27 mV.
 
+- `top_light_restart_seed2` and `top_light_restart_seed3` (default): the
+  light-load restart on two other draws of the bench plant (simulator seeds 2
+  and 3) reaches 6.3 mV above the DAC code in its final window, against the
+  6 mV band that the test plan allows from 26 us after the drop to one phase.
+  On both draws the drop from two phases sags the output by about 4 mV, and
+  the output then rises to about 7 mV above the DAC code some 20 us after the
+  apply. The averaged loop from which the test plan derives the 26 us gives
+  neither that sag nor so late a peak, so the cause is not known yet.
+
 Missed targets:
 
 - Area: 214,282 cells against the 50,000 to 70,000 the architecture expects,
@@ -411,7 +420,7 @@ Missed targets:
 Weaknesses:
 
 - Other draws of the bench plant (per-phase inductance and DCR, stage delays,
-  current-sense errors) fail four tests that pass on the draw of `make test`.
+  current-sense errors) fail two tests that pass on the draw of `make test`.
   We ran every top-level test on seeds 1 to 4 of a `COVERAGE=0` bench, whose
   seed 1 is another draw, 752 runs, and the failing ones again on seeds 2 to 4
   of the suite's bench, which gives seven other draws per test:
@@ -428,14 +437,17 @@ Weaknesses:
     is still decaying, and the slew monitor of the test keeps the soft-start
     slew for the faster fault slew that follows. The test plan states neither
     the hiccup time against that decay nor a second shutdown.
-  - `top_restart_charged` (default, five of seven draws): the lowest phase
-    current reaches -5.8 to -7.2 A against the -5 A of the test. It is set by
-    the forced-CCM trough of the phase that fires last at the entry into
-    stop, which the diode-emulation limit does not bound (modulator note,
-    Off states), so the -5 A is a margin of the bench plant.
-  - `top_light_restart` (default, four of seven draws): the final window ends
-    5 to 8 mV above the DAC code against its 6 mV band, on one phase at 6 A.
-    The test plan gives no settle time for that window.
+
+  `top_restart_charged` and `top_light_restart` failed on some of those draws
+  too, against a -5 A floor and a final window that the notes did not
+  derive. Both now check bounds that the test plan derives (Tests). On seeds
+  2 to 8 of the suite's bench `top_restart_charged` passes in both builds,
+  with a lowest phase current of -4.5 to -7.2 A in the default build, and
+  `top_light_restart` fails on seeds 2 and 3 (known issues).
+- With the balance off, the phases of a rail at no load average between
+  -7.5 and +7.1 A on the draws we ran, although their sum is zero. The trough
+  bound of `top_restart_charged` follows the average of each phase, so it is
+  loose for a phase that carries a negative one.
 - The exit preload of DR-33 follows an exit from light load after a
   transient event only. An exit on current keeps the present duty, and a load
   that rises to the exit level without an event still starts from the duty of
