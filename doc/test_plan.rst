@@ -431,7 +431,8 @@ Tests
      - Random stage flags and over-voltage samples under load and target traffic,
        with the dead-time checker on. Both rails must return to regulation. The
        registered seed is 1 (``+seed=1``). The test seeds its own process from
-       ``+seed``, so the plant spread, the OVP safe state and every fault, load,
+       ``+seed``, so the plant spread of draw 0 (Plant draws), the OVP safe
+       state and every fault, load,
        target and wait follow it, and the log prints a fingerprint of the drawn
        sequence. ADC latencies, backpressure and APB idle cycles come from the
        simulator seed, which the run script fixes.
@@ -1054,6 +1055,46 @@ phase manager takes it only if that frame runs. A frozen one means that an event
 started in the request cycle or later, which clears the request. It holds the integrator of a sample whose frame starts with
 ``rail.hold`` high, and the reference checker asserts that signal in every
 cycle against its own copy of the rule.
+
+Plant draws
+~~~~~~~~~~~
+
+The top-level bench draws the spread of its plant for each phase when it sets
+the plant up:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Value
+     - Range
+     - Step
+   * - inductance
+     - 95 to 105 nH
+     - 0.1 nH
+   * - DCR
+     - 0.19 to 0.21 mOhm
+     - 0.2 uOhm
+   * - stage delay
+     - 0 to 8 fine steps
+     - 1
+   * - current-sense gain error
+     - -3% to +3%
+     - 0.01%
+   * - current-sense offset error
+     - -4 to +4 ADC codes
+     - 0.1
+
+The plusarg ``+plant=N`` chooses the draw. Draw 0, the default, takes the
+values from the random state of the test's own process, so they change with
+``+seed`` in the random tests and with the simulator seed, which the run script
+fixes. Every registration without ``+plant`` runs on draw 0. A draw N of 1 or
+more takes each value from a hash of N and the index of the value alone, so it
+is the same plant in every test and build and for every seed. The process
+draws are made for every N, so the traffic that a test draws after the plant
+does not change with the draw. Every top-level test that sets the plant up
+prints its draw as one line, ``plant draw N, checksum C:`` followed by the
+values of phases 0 to 15.
 
 Dead-time commits
 ~~~~~~~~~~~~~~~~~

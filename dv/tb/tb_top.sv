@@ -523,20 +523,60 @@ module tb_top
     apb.read(address, data);
   endtask
 
+  // PLANT DRAW
+  // With +plant=N (N >= 1) the per-phase spread comes from a hash of N and the
+  // index of the value, so a draw is the same in every test and for every
+  // traffic seed. Draw 0 takes the spread from the random state of the test's
+  // process, as the suite's registrations always have.
+  localparam int PLANT_FIELDS = 5;
+  localparam int PLANT_SPAN[PLANT_FIELDS] = '{100, 100, 8, 600, 80};  // L, DCR, delay, gain, offset
+
+  int plant_draw = 0;
+
+  function automatic int unsigned plant_hash(int unsigned draw, int unsigned index);
+    int unsigned h = (draw * 32'h9e37_79b9) ^ (index * 32'h85eb_ca6b);
+    h ^= h >> 16;
+    h *= 32'h7feb_352d;
+    h ^= h >> 15;
+    h *= 32'h846c_a68b;
+    h ^= h >> 16;
+    return h;
+  endfunction
+
   // PLANT AND CONVERTER SET-UP
   task automatic configure_plant();
+    int raw[PLANT_FIELDS];
+    int unsigned checksum = 32'h811c_9dc5;
+    string inductances = "", resistances = "", delays = "", gains = "", offsets = "";
     for (int p = 0; p < NUM_PHASES; p++) begin
       plant.rail_of[p] = -1;
       for (int r = 0; r < NUM_RAILS; r++)
       if (rail_used[r] && setup[r].phases[p]) plant.rail_of[p] = r;
-      plant.inductance[p] = 100.0e-9 * (0.95 + real'($urandom_range(0, 100)) / 1000.0);
-      plant.dcr[p] = 0.2e-3 * (0.95 + real'($urandom_range(0, 100)) / 1000.0);
-      plant.stage_delay[p] = $urandom_range(0, 8);
-      gain_error[p] = real'($urandom_range(0, 600)) / 10000.0 - 0.03;
-      offset_error[p] = real'($urandom_range(0, 80)) / 10.0 - 4.0;
+
+      // The process draws are made for every draw number, so that the traffic
+      // a test draws after them does not depend on the plant.
+      for (int k = 0; k < PLANT_FIELDS; k++) raw[k] = $urandom_range(0, PLANT_SPAN[k]);
+      if (plant_draw > 0)
+        for (int k = 0; k < PLANT_FIELDS; k++)
+        raw[k] = int'(plant_hash(plant_draw, p * PLANT_FIELDS + k) % (PLANT_SPAN[k] + 1));
+
+      plant.inductance[p] = 100.0e-9 * (0.95 + real'(raw[0]) / 1000.0);
+      plant.dcr[p] = 0.2e-3 * (0.95 + real'(raw[1]) / 1000.0);
+      plant.stage_delay[p] = raw[2];
+      gain_error[p] = real'(raw[3]) / 10000.0 - 0.03;
+      offset_error[p] = real'(raw[4]) / 10.0 - 4.0;
       iadc.scale[p] = 4.0 * (1.0 + gain_error[p]);
       iadc.offset[p] = 128.0 + offset_error[p];
+
+      for (int k = 0; k < PLANT_FIELDS; k++) checksum = (checksum ^ raw[k]) * 32'h0100_0193;
+      inductances = {inductances, $sformatf(" %.1f", plant.inductance[p] * 1.0e9)};
+      resistances = {resistances, $sformatf(" %.1f", plant.dcr[p] * 1.0e6)};
+      delays = {delays, $sformatf(" %0d", plant.stage_delay[p])};
+      gains = {gains, $sformatf(" %.2f", gain_error[p] * 100.0)};
+      offsets = {offsets, $sformatf(" %.1f", offset_error[p])};
     end
+    $display("plant draw %0d, checksum %08x: L/nH%s, DCR/uOhm%s, delay/fine%s, gain/%%%s, offset/LSB%s",
+             plant_draw, checksum, inductances, resistances, delays, gains, offsets);
     vt_value[0] = plant.vin;
     vt_value[1] = 40.0;
     vtadc.scale[0] = 100.0;
@@ -895,6 +935,7 @@ module tb_top
     update_checker_settings();
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("errors=%d", error_print_limit));
+    void'($value$plusargs("plant=%d", plant_draw));
     $display("test %s, RAIL1_EN %0d ATR_EN %0d LIGHT_LOAD_EN %0d I2C_EN %0d", test_name, RAIL1_EN,
              ATR_EN, LIGHT_LOAD_EN, I2C_EN);
     test_go = 1'b1;

@@ -184,6 +184,8 @@ copy and checks that its proof fails). Mutants applies each one-line fault of
 `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy of the tree and runs the
 test named in its row, which must fail, or the equivalence proof of the row. One
 test runs with `make test-NAME`, and `make synth` runs synthesis and timing.
+A top-level test runs on the plant draw of its own random state unless
+`+plant=N` in its arguments chooses a fixed draw (test plan, Plant draws).
 
 We use Verilator 5.052 with verilator_coverage, slang, Yosys with its built-in
 `read_slang` front end, SymbiYosys with Yices and ABC, eqy, and the OpenROAD flow
