@@ -28,3 +28,12 @@ TESTS += $(addprefix top_random_,$(RANDOM_SEEDS))
 $(foreach s,$(RANDOM_SEEDS),$(eval top_random_$(s).top := tb_top))
 $(foreach s,$(RANDOM_SEEDS),$(eval top_random_$(s).f := dv/tb/tb_top.f))
 $(foreach s,$(RANDOM_SEEDS),$(eval top_random_$(s).args := +test=random +seed=$(s)))
+
+# OTHER PLANT DRAWS
+# The same tests on draws 1 and 2 of the bench plant (+plant), in the builds of each.
+STOP_DRAW_TESTS := restart_charged random_1 random_2 random_3
+TESTS += $(foreach t,$(STOP_DRAW_TESTS),top_$(t)_plant1 top_$(t)_plant2)
+$(foreach t,$(STOP_DRAW_TESTS),$(foreach d,1 2,$(eval top_$(t)_plant$(d).top := tb_top)))
+$(foreach t,$(STOP_DRAW_TESTS),$(foreach d,1 2,$(eval top_$(t)_plant$(d).f := dv/tb/tb_top.f)))
+$(foreach t,$(STOP_DRAW_TESTS),$(foreach d,1 2,$(eval top_$(t)_plant$(d).args := $(top_$(t).args) +plant=$(d))))
+$(foreach t,$(STOP_DRAW_TESTS),$(foreach d,1 2,$(eval top_$(t)_plant$(d).builds := $(top_$(t).builds))))
