@@ -420,8 +420,37 @@ Tests
        ``seq_delay`` x 256 + 1 cycles after power good and stops before rail 0.
    * - ``top_prot_short``
      - both
-     - A short that clears after the first retry, so the rail returns through soft
-       start, and one that stays until latch-off and a fault clear.
+     - A short of 0.2 mOhm on a rail that regulates at 20 A, with
+       ``hiccup_time`` 8 (T = 2048 cycles) and stage limits of 90 A. On rail 0,
+       with ``retries`` 3, the short is removed in the off time after the
+       first retry has tripped. Each later restart meets the current that the
+       short left, which decays far more slowly than T (protection note,
+       "Choosing the off time"), so it may trip again. The rail must then
+       return to power good, or latch at the shutdown that finds the count at
+       3 and return after a fault clear. The other rail (rail 0 again in the
+       reduced build), with ``retries`` 2, keeps the short and must latch at
+       exactly its third shutdown, then return after a fault clear. Every
+       shutdown is held to "Retry into a fault" of the protection note. Its
+       decision d is the first cycle with ``shutdown`` high and must be the
+       time stamp of its log entry. A hiccup must release at d + T + 1 with
+       the rail off at d + T + 2 and in soft start with ``run`` high at
+       d + T + 3, and from d + 1 to the release every phase of the rail must
+       be TRI and ``pgood`` low. The bench keeps the retry count of the rule
+       (one up at each release, 0 at a rise of ``pgood`` and at a fault
+       clear), which decides the shutdown that latches. PROT_STAT must then
+       show LATCHED, RETRY_COUNT equal to ``retries``, the cause of the last
+       shutdown and the flag of every cause logged. Each log entry needs an
+       input that decides it in d: for OCP a result of the logged phase above
+       ``ocp_level`` at the port in d - 5 (trimmed by the rule of the sense
+       note), for TOCP a rail sum above ``tocp_level`` in d - 7 (phases not
+       measured since the restart count as 0), for CBC a stage flag of the
+       phase within ``cbc_count`` + 1 periods, and for UVP a rail in
+       regulate. The other way round, a result above ``ocp_level`` at the
+       port in cycle m of a running rail must take it down by m + 5 with the
+       phases safe at m + 6, and a sum above ``tocp_level`` by m + 7. The slew
+       monitor takes the code of the rail state in each update (50 in off
+       and fault, ``ss_slew`` in soft start, ``slew`` in regulate), as the
+       reference note's table of updates gives it.
    * - ``top_prot_global_order``
      - both
      - OTP and UVLO take both rails down by three cycles after the decision, log

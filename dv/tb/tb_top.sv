@@ -373,6 +373,29 @@ module tb_top
   real gain_error[NUM_PHASES];
   real offset_error[NUM_PHASES];
 
+  // Slew codes from the rail state (the reference note's table of updates)
+  // for a rail that protection stops and restarts. The monitor and this block
+  // sample the same edge, so a step may use the code of the state in its own
+  // update cycle or in the cycle after it.
+  bit [NUM_RAILS-1:0] slew_from_state = '0;
+  int state_slew_last[NUM_RAILS] = '{default: SLEW_MAX};
+
+  function automatic int state_slew(int rail, rail_state_e state);
+    case (state)
+      RAIL_SOFTSTART, RAIL_STOP: return setup[rail].ss_slew;
+      RAIL_REGULATE: return setup[rail].slew;
+      default: return SLEW_MAX;
+    endcase
+  endfunction
+
+  always @(posedge clk)
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      automatic int code = state_slew(r, dut.rail_if.state[r]);
+      if (slew_from_state[r])
+        slew_code[r] = (code > state_slew_last[r]) ? code : state_slew_last[r];
+      state_slew_last[r] = code;
+    end
+
   function automatic rail_setup_t default_setup(int rail);
     rail_setup_t s;
     s.period = 640;

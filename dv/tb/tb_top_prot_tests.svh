@@ -553,80 +553,315 @@ task automatic wait_shutdown(int rail, real timeout_us, output bit seen);
   end
 endtask
 
+// RETRIES INTO A SHORT
+// Every shutdown of the watched rail is recorded from its decision cycle d,
+// the first cycle with shutdown high, and held to the cycles of the protection
+// note (Responses, Retry into a fault): a hiccup releases at d+T+1, the rail
+// is off at d+T+2 and in soft start with run high at R = d+T+3, the phases
+// stay TRI and pgood low from d+1 until the release, and a shutdown latches
+// exactly when the retry count is at or above retries. A phase result above
+// ocp_level, or a rail sum above tocp_level, at the port in cycle m of a
+// running rail must have taken the rail down by m+5 or m+7.
+typedef struct {
+  longint decision;
+  longint released;  // first cycle with shutdown low again, -1 while held
+  longint restart;  // R, -1 before it
+  int count;  // retry count of the rule in cycle d
+  bit latch;
+  bit regulating;  // ss_done in cycle d-1, so UVP could decide
+  longint flag_seen[NUM_PHASES];  // last cycle with the stage pin high, at d
+} shutdown_record_t;
+
+int retry_rail = -1;  // rail under watch, -1 for none
+shutdown_record_t retry_records[$];
+int retry_logged = 0;  // records already compared with the log
+int retry_count = 0;
+longint retry_clear_cycle = -1;  // last fault clear issued by the test
+longint retry_over_phase = -1;  // port cycle of an open phase result above ocp_level
+longint retry_over_rail = -1;  // the same for the rail sum
+int retry_current[NUM_PHASES];
+bit ocp_results[longint];  // port cycles of phase results above ocp_level
+int ocp_phase[longint];
+bit tocp_results[longint];
+longint cycle_zero = -1;  // bench cycle of cycle 0 after reset, the time stamp origin
+bit reset_last = 1'b1;
+bit shutdown_last = 1'b0;
+bit retry_ss_done_last = 1'b0;
+bit retry_pgood_last = 1'b0;
+
+function automatic int off_cycles(int rail);
+  return ((prot_setup[rail].hiccup_time == 0) ? 1 : prot_setup[rail].hiccup_time) * 256;
+endfunction
+
+always @(posedge clk) begin
+  automatic longint now = ended_cycle();
+  if (rst_n && reset_last) cycle_zero = now;
+  reset_last = !rst_n;
+  if (rst_n && retry_rail >= 0) begin
+    automatic int r = retry_rail;
+    automatic int off = off_cycles(r);
+    automatic bit shut = dut.safe_if.shutdown[r];
+    automatic bit run = dut.rail_if.run[r];
+    automatic rail_state_e state = dut.rail_if.state[r];
+
+    // decisions and releases
+    if (shut && !shutdown_last) begin
+      automatic shutdown_record_t record;
+      record.decision = now;
+      record.released = -1;
+      record.restart = -1;
+      record.count = retry_count;
+      record.latch = prot_setup[r].retries != 0 && retry_count >= prot_setup[r].retries;
+      record.regulating = retry_ss_done_last;
+      record.flag_seen = flag_cycle;
+      retry_records.push_back(record);
+      for (int p = 0; p < NUM_PHASES; p++) if (setup[r].phases[p]) retry_current[p] = 0;
+      retry_over_phase = -1;
+      retry_over_rail = -1;
+    end
+    if (!shut && shutdown_last && retry_records.size() > 0) begin
+      automatic int k = retry_records.size() - 1;
+      retry_records[k].released = now;
+      if (retry_records[k].latch) begin
+        if (retry_clear_cycle < retry_records[k].decision)
+          tb_error($sformatf("rail %0d latched at cycle %0d released at %0d without a fault clear",
+                             r, retry_records[k].decision, now));
+      end else begin
+        if (now != retry_records[k].decision + off + 1)
+          tb_error($sformatf("rail %0d hiccup from d = %0d released at d+%0d, not d+%0d", r,
+                             retry_records[k].decision, now - retry_records[k].decision, off + 1));
+        if (retry_clear_cycle < retry_records[k].decision)
+          retry_count = (prot_setup[r].retries == 0 && retry_count == 15) ? 15 : retry_count + 1;
+      end
+    end
+
+    // restart after a hiccup
+    if (retry_records.size() > 0 && !retry_records[$].latch && retry_records[$].released >= 0 &&
+        retry_records[$].restart < 0) begin
+      automatic longint d = retry_records[$].decision;
+      if (now == d + off + 2 && state != RAIL_OFF)
+        tb_error($sformatf("rail %0d in state %s at d+T+2 after the hiccup from %0d, not off", r,
+                           state.name(), d));
+      if (now == d + off + 3) begin
+        automatic real highest = 0.0;
+        if (state != RAIL_SOFTSTART || !run)
+          tb_error($sformatf("rail %0d in state %s, run %0d at d+T+3 after the hiccup from %0d", r,
+                             state.name(), run, d));
+        retry_records[$].restart = now;
+        for (int p = 0; p < NUM_PHASES; p++)
+        if (setup[r].phases[p] && phase_current[p] > highest) highest = phase_current[p];
+        $display("rail %0d restart %0d at cycle %0d: highest phase current %.1f A", r,
+                 retry_records.size(), now - cycle_zero, highest);
+      end
+    end
+
+    // safe state and power good through every off time and latch
+    if (shutdown_last) begin
+      for (int p = 0; p < NUM_PHASES; p++)
+      if (setup[r].phases[p] && pwm_cmd[p] != PWM_TRI)
+        tb_error($sformatf("phase %0d %s in cycle %0d of the shutdown from %0d", p,
+                           pwm_cmd[p].name(), now - retry_records[$].decision,
+                           retry_records[$].decision));
+      if (pgood[r]) tb_error($sformatf("pgood[%0d] high in a shutdown", r));
+    end
+    if (pgood[r] && !retry_pgood_last) retry_count = 0;
+
+    // averaged and total OCP from the results of a running rail
+    if (retry_over_phase >= 0 && now >= retry_over_phase + 5 && !shut) begin
+      tb_error($sformatf("rail %0d running at m+%0d after a phase result over ocp_level at m = %0d",
+                         r, now - retry_over_phase, retry_over_phase));
+      retry_over_phase = -1;
+    end
+    if (retry_over_rail >= 0 && now >= retry_over_rail + 7 && !shut) begin
+      tb_error($sformatf("rail %0d running at m+%0d after a rail sum over tocp_level at m = %0d", r,
+                         now - retry_over_rail, retry_over_rail));
+      retry_over_rail = -1;
+    end
+    if (iadc_rsp_valid && setup[r].phases[int'(iadc_rsp_chan)] && run && !shut) begin
+      automatic int p = int'(iadc_rsp_chan);
+      automatic int sum = 0;
+      retry_current[p] = traced_trim(p, int'(iadc_rsp_data));
+      for (int q = 0; q < NUM_PHASES; q++) if (setup[r].phases[q]) sum += retry_current[q];
+      if (retry_current[p] > prot_setup[r].ocp_level) begin
+        ocp_results[now] = 1'b1;
+        ocp_phase[now] = p;
+        // The protection monitor numbers its cycles from the first clock edge,
+        // one above ended_cycle(), so the decision m+5 is passed as now + 6.
+        if (retry_over_phase < 0) begin
+          retry_over_phase = now;
+          protection.watch("over-current after a retry", prot_phases[r], now + 6, 1);
+        end
+      end
+      if (sum > prot_setup[r].tocp_level) begin
+        tocp_results[now] = 1'b1;
+        if (retry_over_rail < 0) retry_over_rail = now;
+      end
+    end
+    shutdown_last = shut;
+  end else begin
+    shutdown_last = 1'b0;
+  end
+  retry_ss_done_last = (retry_rail >= 0) && dut.rail_if.ss_done[retry_rail];
+  retry_pgood_last = (retry_rail >= 0) && pgood[retry_rail];
+end
+
+task automatic retry_watch(int rail);
+  retry_records.delete();
+  ocp_results.delete();
+  ocp_phase.delete();
+  tocp_results.delete();
+  retry_logged = 0;
+  retry_count = 0;  // the rail has had power good
+  retry_over_phase = -1;
+  retry_over_rail = -1;
+  retry_current = '{default: 0};
+  retry_rail = rail;
+endtask
+
+// Marked before the write, because the release can come before the write
+// task returns.
+task automatic retry_clear(int rail);
+  retry_clear_cycle = ended_cycle();
+  retry_count = 0;
+  clear_faults(rail);
+endtask
+
+task automatic wait_retry_shutdowns(int count, real timeout_us, output bit seen);
+  longint limit = ended_cycle() + longint'(timeout_us * CYCLES_PER_US);
+  while (retry_records.size() < count && ended_cycle() < limit) @(posedge clk);
+  seen = retry_records.size() >= count;
+endtask
+
+function automatic bit retry_latched();
+  return retry_records.size() > 0 && retry_records[$].latch && retry_records[$].released < 0;
+endfunction
+
+// Every new record against its log entry: the time stamp is d, the cause is
+// one that an input decides in d, and stat (PROT_STAT read after the last
+// shutdown) shows its cause and the flag of every cause. The entries are
+// popped.
+task automatic retry_check_log(int rail, logic [31:0] stat, string what);
+  logic [31:0] count, low, high;
+  int records = retry_records.size() - retry_logged;
+  rd(REG_LOG_COUNT, count);
+  if (int'(count[4:0]) != ((records > 16) ? 16 : records) ||
+      int'(count[31:16]) != ((records > 16) ? records - 16 : 0))
+    tb_error($sformatf("%s: LOG_COUNT 0x%08x for %0d shutdowns", what, count, records));
+  for (int k = retry_logged; k < retry_records.size() && k < retry_logged + 16; k++) begin
+    automatic shutdown_record_t record = retry_records[k];
+    automatic longint stamp;
+    automatic int cause;
+    automatic int phase;
+    automatic bit explained;
+    rd(REG_LOG_LO, low);
+    rd(REG_LOG_HI, high);
+    wr(REG_CMD, 32'b10);
+    stamp = longint'({high, low[31:16]});
+    cause = int'(low[3:0]);
+    phase = int'(low[7:4]);
+    $display("%s: shutdown %0d at %0d, cause %0d phase %0d, count %0d%s", what, k + 1,
+             record.decision - cycle_zero, cause, phase, record.count, record.latch ? ", latched" : "");
+    if (stamp != record.decision - cycle_zero || int'(low[8]) != rail)
+      tb_error($sformatf("%s: log entry %0d rail %0d time %0d, shutdown of rail %0d decided at %0d",
+                         what, k + 1, low[8], stamp, rail, record.decision - cycle_zero));
+    case (cause)
+      int'(FAULT_OCP):
+      explained = ocp_results.exists(record.decision - 5) && ocp_phase[record.decision - 5] == phase;
+      int'(FAULT_TOCP): explained = tocp_results.exists(record.decision - 7) && phase == 0;
+      int'(FAULT_CBC):
+      explained = record.flag_seen[phase] >= record.decision -
+          longint'(prot_setup[rail].cbc_count + 1) * longint'(setup[rail].period);
+      int'(FAULT_UVP): explained = record.regulating && phase == 0;
+      default: explained = 1'b0;
+    endcase
+    if (!explained)
+      tb_error($sformatf("%s: shutdown %0d, cause %0d phase %0d, has no input that decides it in %0d",
+                         what, k + 1, cause, phase, record.decision - cycle_zero));
+    if (!stat[16+cause-1])
+      tb_error($sformatf("%s: PROT_STAT 0x%08x without the flag of cause %0d", what, stat, cause));
+    if (k == retry_records.size() - 1 && int'(stat[3:0]) != cause)
+      tb_error($sformatf("%s: PROT_STAT 0x%08x, the last shutdown has cause %0d", what, stat, cause));
+  end
+  retry_logged = retry_records.size();
+endtask
+
 task automatic short_case(int rail, bit clears);
   bit seen;
-  logic [31:0] stat, status, count;
-  int attempts = 0;
-  int state;
+  logic [31:0] stat;
   prot_setup[rail].hiccup_time = 8;
   prot_setup[rail].retries = clears ? 3 : 2;
   program_prot(rail);
   for (int p = 0; p < NUM_PHASES; p++) if (setup[rail].phases[p]) stage.limit_amps[p] = 90.0;
   release_loop_checks(rail);
+  slew_from_state[rail] = 1'b1;
   faults_expected = 1'b1;
   exempt |= setup[rail].phases;
   protection.uvp_level[rail] = prot_setup[rail].uvp_level;
   protection.uvp_armed[rail] = 1'b1;
+  retry_watch(rail);
 
   // the short trips the regulating rail, and the first retry runs into it
   short_rail(rail, 0.2e-3, 0.0);
-  wait_shutdown(rail, 20.0, seen);
+  wait_retry_shutdowns(1, 20.0, seen);
   if (!seen) tb_error($sformatf("rail %0d did not shut down into the short", rail));
   protection.uvp_armed[rail] = 1'b0;
-  if (pgood[rail]) tb_error("pgood high on a shorted rail");
-  for (attempts = 1; attempts < 8; attempts++) begin
-    read_prot_stat(rail, stat);
-    if (stat[4]) break;
-    if (clears && stat[11:8] == 4'd1) break;
-    do begin
-      cycles(64);
-      read_state(rail, state, status);
-    end while (state == int'(RAIL_FAULT));
-    wait_shutdown(rail, 60.0, seen);
-    if (!seen) begin
-      tb_error($sformatf("rail %0d restarted into the short without a fault", rail));
-      break;
-    end
-  end
-  $display("short on rail %0d: %0d shutdowns, PROT_STAT 0x%08x", rail, attempts, stat);
+  wait_retry_shutdowns(2, 60.0, seen);
+  if (!seen) tb_error($sformatf("rail %0d restarted into the short without a fault", rail));
 
   if (clears) begin
-    // removed during the off time: the next retry is a normal soft start
+    // Removed in the off time after the first retry. Each later restart meets
+    // the current that the short left, and may trip on it until the count
+    // reaches retries.
     short_rail(rail, 0.0, 20.0);
-    do begin
-      cycles(16);
-      read_state(rail, state, status);
-    end while (state != int'(RAIL_SOFTSTART) && state != int'(RAIL_REGULATE));
-    slew_code[rail] = setup[rail].ss_slew;
+    do @(posedge clk);
+    while (!pgood[rail] && !retry_latched() && ended_cycle() < retry_records[$].decision + 400 * 320);
+    read_prot_stat(rail, stat);
+    $display("short on rail %0d cleared: %0d shutdowns, PROT_STAT 0x%08x", rail,
+             retry_records.size(), stat);
+    if (retry_latched()) begin
+      if (!stat[4] || int'(stat[11:8]) != prot_setup[rail].retries)
+        tb_error($sformatf("rail %0d latched by the rule, PROT_STAT 0x%08x", rail, stat));
+      retry_check_log(rail, stat, "restarts after the short");
+      retry_clear(rail);
+    end
     wait_pgood(rail, 300.0, seen);
     if (!seen) tb_error($sformatf("rail %0d did not come back after the short cleared", rail));
     read_prot_stat(rail, stat);
-    if (stat[11:8] != 4'd0 || stat[4]) tb_error($sformatf("PROT_STAT 0x%08x after the restart", stat));
-    rd(REG_LOG_COUNT, count);
-    if (int'(count[4:0]) != attempts)
-      tb_error($sformatf("%0d log entries for %0d shutdowns", count[4:0], attempts));
+    if (stat[11:8] != 4'd0 || stat[4])
+      tb_error($sformatf("PROT_STAT 0x%08x after the restart", stat));
+    retry_check_log(rail, stat, "short cleared");
     run_us(40.0);
     check_regulation(2'b01 << rail, 10.0, 6.0, "after the short cleared");
   end else begin
     // the retries run out and the rail latches until the fault clear
-    if (!stat[4]) tb_error($sformatf("rail %0d not latched after %0d shutdowns", rail, attempts));
-    if (attempts != prot_setup[rail].retries + 1)
-      tb_error($sformatf("latched after %0d shutdowns, %0d retries programmed", attempts,
+    while (!retry_latched() && retry_records.size() <= prot_setup[rail].retries + 1 &&
+           ended_cycle() < retry_records[$].decision + 100 * 320)
+      @(posedge clk);
+    cycles(8);
+    read_prot_stat(rail, stat);
+    $display("short on rail %0d: %0d shutdowns, PROT_STAT 0x%08x", rail, retry_records.size(), stat);
+    if (!stat[4] || int'(stat[11:8]) != prot_setup[rail].retries)
+      tb_error($sformatf("rail %0d PROT_STAT 0x%08x after the retries, %0d programmed", rail, stat,
                          prot_setup[rail].retries));
+    if (retry_records.size() != prot_setup[rail].retries + 1)
+      tb_error($sformatf("latched after %0d shutdowns, %0d retries programmed", retry_records.size(),
+                         prot_setup[rail].retries));
+    retry_check_log(rail, stat, "short held");
     run_us(40.0);
-    for (int p = 0; p < NUM_PHASES; p++)
-      if (setup[rail].phases[p] && pwm_cmd[p] != PWM_TRI) tb_error($sformatf("phase %0d switches while latched", p));
     short_rail(rail, 0.0, 20.0);
     run_us(10.0);
     read_prot_stat(rail, stat);
     if (!stat[4]) tb_error("latch released without a fault clear");
-    clear_faults(rail);
+    retry_clear(rail);
     wait_pgood(rail, 300.0, seen);
     if (!seen) tb_error($sformatf("rail %0d did not restart after the fault clear", rail));
+    read_prot_stat(rail, stat);
+    retry_check_log(rail, stat, "after the fault clear");
   end
   for (int p = 0; p < NUM_PHASES; p++) stage.limit_amps[p] = 0.0;
-  clear_faults(rail);
-  for (int k = 0; k < 16; k++) wr(REG_CMD, 32'b10);
+  retry_clear(rail);
+  retry_rail = -1;
+  slew_from_state[rail] = 1'b0;
   slew_code[rail] = SLEW_MAX;
   exempt &= ~setup[rail].phases;
 endtask
