@@ -367,9 +367,13 @@ The response follows the settings of the rail:
   cycle the retry count of the rail goes up by one.
 - Retry limit. A shutdown that starts while ``retries`` is not 0 and the retry
   count equals ``retries`` latches instead, so ``retries`` restarts are made and
-  the next fault latches the rail. ``retries`` 0 means endless retries. The retry
-  count is cleared when ``pgood`` of the rail rises, after its assertion delay
-  (Power good and alert), and by ``fault_clear``.
+  the next fault latches the rail. ``retries`` 0 means endless retries, and the
+  count then stops at 15. The retry count is cleared when ``pgood`` of the rail
+  rises, after its assertion delay (Power good and alert), and by
+  ``fault_clear``. The compare is an equality, so ``retries`` must not be
+  lowered below the count of a rail that hiccups. The count has then passed the
+  limit, and the rail retries without end until power good or ``fault_clear``
+  clears it.
 
 When ``shutdown`` falls, vgv_ref takes the rail from fault to off, and if it is
 still enabled from off through the normal start, so a restart always passes
@@ -396,6 +400,123 @@ rail is held by its latch or hiccup timer sets its flag and leaves the cause of 
 rail alone. The Vin wait after reset holds every enabled rail in the same way but
 starts no shutdown, so the first measured UVLO or OTP starts one, with its log
 entries.
+
+Retry into a fault
+~~~~~~~~~~~~~~~~~~
+
+A restart is an ordinary start. Protection has no blanking time after it, and
+averaged OCP has no window to fill, because every current result is compared on
+its own. A fault that is still present, or a current that is still above its
+level, therefore trips the restart as it would trip a rail in regulate. This is a
+new shutdown with its own decision, cause, flag and log entry, and its own
+response. For a hiccup shutdown decided in cycle d, with R the first cycle of
+``run`` after the off time:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Event
+     - Cycle
+   * - ``shutdown`` falls, RETRY_COUNT goes up by one
+     - d+T+1
+   * - rail from fault to off
+     - d+T+2
+   * - rail in soft start and ``run`` high, cycle R
+     - d+T+3
+   * - earliest rail decision of the restart
+     - R+1
+   * - averaged OCP, a result above ``ocp_level`` at the port in cycle m
+     - m+5, pins safe at m+6
+   * - total OCP, rail sum above ``tocp_level`` formed from that result
+     - m+7, pins safe at m+8
+
+Rail 1 with ``seq_after`` passes through wait first, so its R is later
+(Sense, reference and phase table, Sequencing). From d+1 to R-1 ``run`` is low,
+so no rail decision is taken in cycles d+2 to R. A decision shown in d+1, from an
+input of cycle d, sets its flag only, because the timer already holds the rail.
+
+Each fault meets the restart as follows:
+
+- Averaged OCP. Every phase of the rail reads 0 from d+1 (Sense, reference and
+  phase table, Stopped rails) until the first result of a pulse after R. That
+  first result reads the current left at the end of the off time plus its rise
+  to mid on-time, and if it is above ``ocp_level`` it trips at m+5.
+- Total OCP. The rail sum holds only the phases measured since R, and the others
+  count as 0. It trips at the first sum above ``tocp_level``.
+- Stage flag. A phase whose synchronized flag is high is safe whatever the rail
+  does, so it stays TRI through the restart. Its cycle-by-cycle count starts from
+  0 at R, and the time from R to its first leading edge counts as one period, so
+  a flag held through the restart decides CBC in the cycle after the
+  ``cbc_count``-th leading edge after R. Its first leading edge also gives a
+  sample of the cut pulse (Cut pulses), so averaged OCP can decide first.
+- OVP and SENSE are decided from R as in regulate, and UVP only once soft start
+  has ended.
+
+The shutdown of the restart, in cycle d2, is counted like any other. The retry
+count does not change at d2. If the count equals a ``retries`` that is not 0, the
+shutdown latches and LATCHED is 1 from d2+1. Otherwise a new off time runs and the
+count goes up again at d2+T+1. From a count of 0, a fault that stays therefore
+gives ``retries`` + 1 shutdowns and ``retries`` off times, and the rail is latched
+from the last shutdown on. It then shows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Output
+     - Value
+   * - ``shutdown``, ``safe``
+     - high in d to d+T of every off time and from the last shutdown until
+       ``fault_clear``, so low only in d+T+1 to d2-1 of each restart
+   * - pins
+     - every phase of the rail TRI in each off time and while latched, or low side
+       on while the cause of the present shutdown is OVP with ``ovp_low`` set
+   * - PROT_STAT
+     - LATCHED 1, RETRY_COUNT equal to ``retries``, CAUSE of the last shutdown,
+       FLAGS the OR of every decision since the last clear, including those shown
+       while the rail was held
+   * - fault log
+     - one entry per shutdown, ``retries`` + 1 in all, each with its own cause,
+       phase and time stamp. Entries that find the log full are dropped and
+       counted in DROPPED
+   * - ``pgood``
+     - low from d+1 of the first shutdown. A restart that trips before power good
+       keeps the count
+   * - ``alert_oe``
+     - high from d+1 of the first shutdown until the ``fault_clear`` that clears
+       the flags
+
+A restart that reaches power good clears the count, so a fault that returns only
+after power good starts a new sequence from a count of 0.
+
+Choosing the off time
+~~~~~~~~~~~~~~~~~~~~~
+
+Through the off time every phase of the rail is TRI, so a positive phase current
+freewheels through the low-side diode of its stage and decays as
+L di/dt = -(V_D + V_out + R_DCR i), with L and R_DCR of the phase and V_D the
+diode drop. Into a short the output is near 0 (about N R_S i for N phases into a
+short of R_S), so the current decays with the time constant L / (R_DCR + N R_S),
+and a diode drop only speeds its fall to 0. The slowest case is a dead short with
+a small diode drop, where the time constant is L / R_DCR, and we choose the off
+time for that case.
+
+The first result of a restart reads the current left from the short plus
+V_in t_on / (2 L) of its first pulse. A restart after a short that has cleared
+therefore trips averaged OCP again on the current the short left, unless the
+user picks ``hiccup_time`` so that
+
+``hiccup_time x 256 x 3.125 ns >= (L / R_DCR) ln(I_0 / (I_OCP - V_in t_on / (2 L)))``
+
+with I_0 the highest phase current at the shutdown and I_OCP the current of
+``ocp_level``. Total OCP needs the same margin with the sum of the currents
+against ``tocp_level``. With a shorter off time every retry trips, is logged and
+counted, and the rail latches after ``retries`` restarts even when the short has
+gone. On the testbench plant, whose stages freewheel with no drop, L / R_DCR is
+100 nH / 0.2 mOhm = 500 us. A phase at 90 A then needs 203 us to fall to 60 A
+(``ocp_level`` 480), which is ``hiccup_time`` 254 before the rise of the first
+pulse, and the reset value of 1250 (1 ms) leaves 12 A.
 
 Power good and alert
 --------------------
