@@ -761,6 +761,11 @@ vgv_prot_pgood_checker) assert that:
   arrived since reset,
 - ``pgood`` is low in the cycle after the rail is down and is high only after a
   cycle with ``ss_done``, and a latched rail is down,
+- a rail is down and starts no shutdown through each hiccup off time, the retry
+  count goes up by one in the cycle after every off time ends and changes
+  otherwise only to 0, after ``fault_clear`` or with the rise of ``pgood``, and a
+  rail shutdown latches exactly when ``latch_off`` is set or the count equals a
+  ``retries`` that is not 0 (vgv_prot_checker, which times the off time itself),
 - ``pgood`` is low in the cycle after one in which the rail is not eligible,
   rises exactly 256 x DELAY cycles after the cycle that follows its qualifying
   sample and never after an out-of-band sample during the delay, stays high

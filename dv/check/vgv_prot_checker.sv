@@ -26,6 +26,10 @@ module vgv_prot_checker
     input dac_t            [ NUM_RAILS-1:0] dac,
     input prot_cfg_t       [ NUM_RAILS-1:0] prot_cfg,
     input prot_rail_stat_t [ NUM_RAILS-1:0] stat,
+    input logic            [ NUM_RAILS-1:0] start,
+    input fault_e          [ NUM_RAILS-1:0] start_cause,
+    input logic            [ NUM_RAILS-1:0] fault_clear,
+    input logic            [ NUM_RAILS-1:0] sense_fault,
     input logic                             alert_oe
 );
 
@@ -76,6 +80,72 @@ module vgv_prot_checker
     assert property (@(posedge clk) disable iff (!rst_n) pgood[r] |-> $past(ss_done[r]));
     a_latched_is_down :
     assert property (@(posedge clk) disable iff (!rst_n) stat[r].latched |-> down[r]);
+
+    // HICCUP AND RETRY COUNT
+    // A start whose cause is OTP or UVLO has a response of its own only when a
+    // sense decision comes with it, because SENSE is the one rail fault coded
+    // above the global ones.
+    logic        sense_q;
+    logic        rail_start;
+    logic        latch_expect;
+    logic        off_end;
+    logic [23:0] off_left_q;  // cycles of the off time still to run
+    logic [ 3:0] retry;
+    logic [ 3:0] retry_last_q;
+    logic        latched_last_q;
+    logic        rail_start_q;
+    logic        latch_expect_q;
+    logic        off_end_q;
+    logic        clear_q;
+    logic        pgood_last_q;
+
+    assign retry = stat[r].retry_count;
+    assign rail_start = start[r] && (sense_q || !(start_cause[r] inside {FAULT_OTP, FAULT_UVLO}));
+    assign latch_expect = prot_cfg[r].latch_off ||
+        ((prot_cfg[r].retries != '0) && (retry == prot_cfg[r].retries) && !fault_clear[r]);
+    assign off_end = (off_left_q == 24'd1) && !fault_clear[r];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) off_left_q <= '0;
+      else if (rail_start)
+        off_left_q <= latch_expect ? '0 :
+            {(prot_cfg[r].hiccup_time == '0) ? 16'd1 : prot_cfg[r].hiccup_time, 8'h00};
+      else if (fault_clear[r]) off_left_q <= '0;
+      else if (off_left_q != '0) off_left_q <= off_left_q - 1'b1;
+    end
+
+    always_ff @(posedge clk) begin
+      sense_q        <= run[r] && sense_fault[r];
+      retry_last_q   <= retry;
+      latched_last_q <= stat[r].latched;
+      rail_start_q   <= rail_start;
+      latch_expect_q <= latch_expect;
+      off_end_q      <= off_end;
+      clear_q        <= fault_clear[r];
+      pgood_last_q   <= pgood[r];
+    end
+
+    a_off_time_down :
+    assert property (@(posedge clk) disable iff (!rst_n) off_left_q != '0 |-> down[r]);
+    a_no_start_in_off_time :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (off_left_q != '0) && !fault_clear[r] |-> !start[r]);
+    a_retry_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        live_q && rail_start_q |-> stat[r].latched == latch_expect_q);
+    a_latch_at_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        live_q && stat[r].latched && !latched_last_q |-> rail_start_q);
+    a_retry_at_off_end :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        live_q && off_end_q && (retry_last_q != '1) |-> retry == retry_last_q + 1'b1);
+    a_retry_steps :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        live_q && (retry != retry_last_q) |-> (retry == '0) ||
+        (off_end_q && (retry == retry_last_q + 1'b1)));
+    a_retry_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        live_q && (retry == '0) && (retry_last_q != '0) |-> clear_q || (pgood[r] && !pgood_last_q));
   end
 
   // NO START ON AN UNKNOWN VIN
@@ -122,5 +192,9 @@ bind vgv_prot vgv_prot_checker #(
     .dac         (rail.dac),
     .prot_cfg    (cfg.prot),
     .stat        (stat.prot),
+    .start       (start),
+    .start_cause (start_cause),
+    .fault_clear (cfg.fault_clear),
+    .sense_fault (sample.sense_fault),
     .alert_oe    (alert_oe)
 );
