@@ -495,28 +495,29 @@ Choosing the off time
 
 Through the off time every phase of the rail is TRI, so a positive phase current
 freewheels through the low-side diode of its stage and decays as
-L di/dt = -(V_D + V_out + R_DCR i), with L and R_DCR of the phase and V_D the
-diode drop. Into a short the output is near 0 (about N R_S i for N phases into a
-short of R_S), so the current decays with the time constant L / (R_DCR + N R_S),
-and a diode drop only speeds its fall to 0. The slowest case is a dead short with
-a small diode drop, where the time constant is L / R_DCR, and we choose the off
-time for that case.
+L di/dt = -(V_D + V_out + DCR i), with L and DCR of the phase and V_D the diode
+drop. Into a short the output is near 0 (about N R_short i for N phases into a
+short of R_short), so the current decays with the time constant
+L / (DCR + N R_short), and a diode drop only speeds its fall to 0. The slowest
+case is a dead short with a small diode drop, where the time constant is
+L / DCR, and we choose the off time for that case.
 
-The first result of a restart reads the current left from the short plus
-V_in t_on / (2 L) of its first pulse. A restart after a short that has cleared
-therefore trips averaged OCP again on the current the short left, unless the
-user picks ``hiccup_time`` so that
+The first result of each phase after a restart reads the current left from the
+short plus the rise V_in t_on / (2 L) to mid on-time of its first pulse. A restart
+after a short that has cleared can therefore trip averaged OCP again on the
+current the short left, unless the user picks ``hiccup_time`` so that
 
-``hiccup_time x 256 x 3.125 ns >= (L / R_DCR) ln(I_0 / (I_OCP - V_in t_on / (2 L)))``
+``hiccup_time x 256 x 3.125 ns >= (L / DCR) ln(I_0 / (I_OCP - V_in t_on / (2 L)))``
 
 with I_0 the highest phase current at the shutdown and I_OCP the current of
 ``ocp_level``. Total OCP needs the same margin with the sum of the currents
-against ``tocp_level``. With a shorter off time every retry trips, is logged and
-counted, and the rail latches after ``retries`` restarts even when the short has
-gone. On the testbench plant, whose stages freewheel with no drop, L / R_DCR is
-100 nH / 0.2 mOhm = 500 us. A phase at 90 A then needs 203 us to fall to 60 A
-(``ocp_level`` 480), which is ``hiccup_time`` 254 before the rise of the first
-pulse, and the reset value of 1250 (1 ms) leaves 12 A.
+against ``tocp_level``. With a shorter off time a restart can trip on that
+current, and the shutdown is logged and counted like any other, so the rail can
+latch after ``retries`` restarts when the short has gone. On the testbench plant,
+whose stages freewheel with no drop, L / DCR is 100 nH / 0.2 mOhm = 500 us. A
+phase at 90 A then needs 203 us to fall to 60 A (``ocp_level`` 480), which is
+``hiccup_time`` 254 before the rise of the first pulse, and the reset value of
+1250 (1 ms) leaves 12 A.
 
 Power good and alert
 --------------------
