@@ -366,14 +366,12 @@ The response follows the settings of the rail:
   in cycle d, ``shutdown`` is high in cycles d to d+T and low at d+T+1. In that
   cycle the retry count of the rail goes up by one.
 - Retry limit. A shutdown that starts while ``retries`` is not 0 and the retry
-  count equals ``retries`` latches instead, so ``retries`` restarts are made and
-  the next fault latches the rail. ``retries`` 0 means endless retries, and the
-  count then stops at 15. The retry count is cleared when ``pgood`` of the rail
-  rises, after its assertion delay (Power good and alert), and by
-  ``fault_clear``. The compare is an equality, so ``retries`` must not be
-  lowered below the count of a rail that hiccups. The count has then passed the
-  limit, and the rail retries without end until power good or ``fault_clear``
-  clears it.
+  count is at or above ``retries`` latches instead, so ``retries`` restarts are
+  made and the next fault latches the rail. ``retries`` 0 means endless
+  retries, and the count then stops at 15. The retry count is cleared when
+  ``pgood`` of the rail rises, after its assertion delay (Power good and
+  alert), and by ``fault_clear``. A ``retries`` committed below the count of a
+  rail that hiccups therefore latches the rail at its next shutdown.
 
 When ``shutdown`` falls, vgv_ref takes the rail from fault to off, and if it is
 still enabled from off through the normal start, so a restart always passes
@@ -454,7 +452,7 @@ Each fault meets the restart as follows:
   has ended.
 
 The shutdown of the restart, in cycle d2, is counted like any other. The retry
-count does not change at d2. If the count equals a ``retries`` that is not 0, the
+count does not change at d2. If the count is at or above a ``retries`` that is not 0, the
 shutdown latches and LATCHED is 1 from d2+1. Otherwise a new off time runs and the
 count goes up again at d2+T+1. From a count of 0, a fault that stays therefore
 gives ``retries`` + 1 shutdowns and ``retries`` off times, and the rail is latched
@@ -765,7 +763,7 @@ vgv_prot_pgood_checker) assert that:
 - a rail is down and starts no shutdown through each hiccup off time, the retry
   count goes up by one in the cycle after every off time ends and changes
   otherwise only to 0, after ``fault_clear`` or with the rise of ``pgood``, and a
-  rail shutdown latches exactly when ``latch_off`` is set or the count equals a
+  rail shutdown latches exactly when ``latch_off`` is set or the count is at or above a
   ``retries`` that is not 0 (vgv_prot_checker, which times the off time itself),
 - ``pgood`` is low in the cycle after one in which the rail is not eligible,
   rises exactly 256 x DELAY cycles after the cycle that follows its qualifying

@@ -102,7 +102,7 @@ module vgv_prot_checker
     assign retry = stat[r].retry_count;
     assign rail_start = start[r] && (sense_q || !(start_cause[r] inside {FAULT_OTP, FAULT_UVLO}));
     assign latch_expect = prot_cfg[r].latch_off ||
-        ((prot_cfg[r].retries != '0) && (retry == prot_cfg[r].retries) && !fault_clear[r]);
+        ((prot_cfg[r].retries != '0) && (retry >= prot_cfg[r].retries) && !fault_clear[r]);
     assign off_end = (off_left_q == 24'd1) && !fault_clear[r];
 
     always_ff @(posedge clk) begin

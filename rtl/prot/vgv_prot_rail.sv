@@ -173,7 +173,7 @@ module vgv_prot_rail
 
   // The clear acts first, so a decision in its cycle sees a retry count of 0.
   assign latch_now = cfg.latch_off ||
-      ((cfg.retries != '0) && (retry_q == cfg.retries) && !fault_clear);
+      ((cfg.retries != '0) && (retry_q >= cfg.retries) && !fault_clear);
   assign off_time = {(cfg.hiccup_time == '0) ? 16'd1 : cfg.hiccup_time, 8'h00};
   assign cause_now = start ? start_cause : cause_q;
   assign down = rail_trip || global_down || hold || vin_wait;
