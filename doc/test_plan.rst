@@ -1125,6 +1125,87 @@ does not change with the draw. Every top-level test that sets the plant up
 prints its draw as one line, ``plant draw N, checksum C:`` followed by the
 values of phases 0 to 15.
 
+Eight tests run again on draws 1 and 2, registered as NAME_plant1 and
+NAME_plant2 in the builds of the test: ``top_random_1`` to ``top_random_3``,
+``top_prot_random``, ``top_prot_short`` and ``top_restart_charged`` in both
+builds, and ``top_light_step_after`` and ``top_light_restart`` in the default
+build. A draw test that fails stays registered and is listed in
+``dv/known_failures.txt``. The random tests draw the same traffic on every
+draw (same event counts and fault fingerprints as on draw 0). On this landing
+the draws gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 10 10 46
+
+   * - Test
+     - Draw
+     - Default
+     - Reduced
+     - Figure
+   * - ``top_random_1`` to ``top_random_3``
+     - 0, 1, 2
+     - pass
+     - pass
+     - settled within 5 mV on every draw
+   * - ``top_prot_random``
+     - 0, 1, 2
+     - pass
+     - pass
+     - both rails back in regulation
+   * - ``top_prot_short``
+     - 0
+     - pass
+     - pass
+     - default: 3 shutdowns on rail 0 (UVP, OCP into the short, OCP on the
+       current it left) and 3 on rail 1 with the latch. Reduced: 2 and 3
+   * - ``top_prot_short``
+     - 1
+     - pass
+     - pass
+     - 2 shutdowns with the short cleared, 3 with the latch, in both builds
+   * - ``top_prot_short``
+     - 2
+     - pass
+     - pass
+     - default: 3 and 3, as on draw 0. Reduced: 2 and 3
+   * - ``top_restart_charged``
+     - 0
+     - pass
+     - pass
+     - lowest phase current -3.99 A (reduced -0.04 A), bound -5 A
+   * - ``top_restart_charged``
+     - 1
+     - fail
+     - pass
+     - lowest phase current -6.11 A (reduced -1.67 A), bound -5 A
+   * - ``top_restart_charged``
+     - 2
+     - fail
+     - pass
+     - lowest phase current -6.60 A (reduced -1.87 A), bound -5 A
+   * - ``top_light_step_after``
+     - 0, 1, 2
+     - pass
+     - not run
+     - one insertion per step, 30 to 50 us after each step within -5.00 to
+       4.49 mV of the DAC code
+   * - ``top_light_restart``
+     - 0
+     - pass
+     - not run
+     - final window 0.8000 to 0.8031 V at a DAC code of 0.8000 V, band 6 mV
+   * - ``top_light_restart``
+     - 1
+     - fail
+     - not run
+     - final window 0.8021 to 0.8068 V, 6.8 mV above the DAC code
+   * - ``top_light_restart``
+     - 2
+     - pass
+     - not run
+     - final window 0.8001 to 0.8040 V
+
 Dead-time commits
 ~~~~~~~~~~~~~~~~~
 

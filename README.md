@@ -195,8 +195,8 @@ NumPy and SciPy, which the CI script installs from PyPI with pip.
 ## Release status
 
 This landing is not release 1.0. Every feature of the requirements is built and
-wired into `vgv_top`, and every sign-off run below passes, but one test still
-fails and one finding of the design review (DR-40) is open (known issues), so
+wired into `vgv_top`, and every sign-off run below passes, but some tests still
+fail and one finding of the design review (DR-40) is open (known issues), so
 the block is not released:
 
 | Item | State on this landing |
@@ -394,6 +394,12 @@ without failing it:
   plan takes its 10 us as 1.5 time constants of the integral path, which
   brings an error down to 22% only, so the bound holds only for moves that
   leave less than about 27 mV.
+- `top_restart_charged_plant1` and `top_restart_charged_plant2` (default
+  build): the lowest phase current reaches -6.11 and -6.60 A against the
+  -5 A of the test. `top_light_restart_plant1` (default build): the final
+  window ends 6.8 mV above the DAC code against its 6 mV band. Both are the
+  cases of other plant draws under Weaknesses, now registered on the fixed
+  draws 1 and 2.
 
 Missed targets:
 
@@ -413,10 +419,12 @@ Missed targets:
 Weaknesses:
 
 - Other draws of the bench plant (per-phase inductance and DCR, stage delays,
-  current-sense errors) fail four tests that pass on the draw of `make test`.
+  current-sense errors) fail tests that pass on the draw of `make test`.
   We ran every top-level test on seeds 1 to 4 of a `COVERAGE=0` bench, whose
   seed 1 is another draw, 752 runs, and the failing ones again on seeds 2 to 4
-  of the suite's bench, which gives seven other draws per test:
+  of the suite's bench, which gives seven other draws per test. The four
+  tests below and the random tests now also run on the fixed draws 1 and 2
+  (test plan, Plant draws):
   - `top_light_step_after` (default, four of seven draws): the engine fires
     twice against one, and the output leaves its 6 mV band by up to 1.5 mV.
     The first event ends about 0.4 us after the 250 A step, before the
@@ -424,19 +432,26 @@ Weaknesses:
     diode-emulation duty and the exit preload of DR-33 arrives about 2 us
     later. On the suite's draw the sag stops 6 mV short of a second
     insertion. This is a gap in the design, not in the bench (design review
-    DR-40, open).
-  - `top_prot_short` (default, five of seven draws, and one reduced-build
-    draw): the retry after the short trips averaged OCP on the current that
-    is still decaying, and the slew monitor of the test keeps the soft-start
-    slew for the faster fault slew that follows. The test plan states neither
-    the hiccup time against that decay nor a second shutdown.
-  - `top_restart_charged` (default, five of seven draws): the lowest phase
-    current reaches -5.8 to -7.2 A against the -5 A of the test. It is set by
+    DR-40, open). It passes on draws 1 and 2.
+  - `top_prot_short` failed on five of seven draws (and one reduced-build
+    draw), because the retry after the short trips averaged OCP on the
+    current that is still decaying, and the slew monitor kept the soft-start
+    slew for the faster tracking that follows. The protection note now gives
+    that retry as a shutdown like any other (Retry into a fault, Choosing the
+    off time). The test checks every shutdown against it, its slew monitor
+    follows the rail state, and it passes on draws 0 to 2 in both builds. In
+    the default build draws 0 and 2 take one shutdown more after the short
+    has gone. No draw run has latched after the short has gone, so that
+    branch of the test has not run.
+  - `top_restart_charged` (default, five of seven draws and draws 1 and 2):
+    the lowest phase current reaches -5.8 to -7.2 A against the -5 A of the
+    test. It is set by
     the forced-CCM trough of the phase that fires last at the entry into
     stop, which the diode-emulation limit does not bound (modulator note,
     Off states), so the -5 A is a margin of the bench plant.
-  - `top_light_restart` (default, four of seven draws): the final window ends
-    5 to 8 mV above the DAC code against its 6 mV band, on one phase at 6 A.
+  - `top_light_restart` (default, four of seven draws and draw 1): the final
+    window ends 5 to 8 mV above the DAC code against its 6 mV band, on one
+    phase at 6 A.
     The test plan gives no settle time for that window.
 - The exit preload of DR-33 follows an exit from light load after a
   transient event only. An exit on current keeps the present duty, and a load
