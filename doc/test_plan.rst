@@ -420,8 +420,37 @@ Tests
        ``seq_delay`` x 256 + 1 cycles after power good and stops before rail 0.
    * - ``top_prot_short``
      - both
-     - A short that clears after the first retry, so the rail returns through soft
-       start, and one that stays until latch-off and a fault clear.
+     - A short of 0.2 mOhm on a rail that regulates at 20 A, with
+       ``hiccup_time`` 8 (T = 2048 cycles) and stage limits of 90 A. On rail 0,
+       with ``retries`` 3, the short is removed in the off time after the
+       first retry has tripped. Each later restart meets the current that the
+       short left, which decays far more slowly than T (protection note,
+       "Choosing the off time"), so it may trip again. The rail must then
+       return to power good, or latch at the shutdown that finds the count at
+       3 and return after a fault clear. The other rail (rail 0 again in the
+       reduced build), with ``retries`` 2, keeps the short and must latch at
+       exactly its third shutdown, then return after a fault clear. Every
+       shutdown is held to "Retry into a fault" of the protection note. Its
+       decision d is the first cycle with ``shutdown`` high and must be the
+       time stamp of its log entry. A hiccup must release at d + T + 1 with
+       the rail off at d + T + 2 and in soft start with ``run`` high at
+       d + T + 3, and from d + 1 to the release every phase of the rail must
+       be TRI and ``pgood`` low. The bench keeps the retry count of the rule
+       (one up at each release, 0 at a rise of ``pgood`` and at a fault
+       clear), which decides the shutdown that latches. PROT_STAT must then
+       show LATCHED, RETRY_COUNT equal to ``retries``, the cause of the last
+       shutdown and the flag of every cause logged. Each log entry needs an
+       input that decides it in d: for OCP a result of the logged phase above
+       ``ocp_level`` at the port in d - 5 (trimmed by the rule of the sense
+       note), for TOCP a rail sum above ``tocp_level`` in d - 7 (phases not
+       measured since the restart count as 0), for CBC a stage flag of the
+       phase within ``cbc_count`` + 1 periods, and for UVP a rail in
+       regulate. The other way round, a result above ``ocp_level`` at the
+       port in cycle m of a running rail must take it down by m + 5 with the
+       phases safe at m + 6, and a sum above ``tocp_level`` by m + 7. The slew
+       monitor takes the code of the rail state in each update (50 in off
+       and fault, ``ss_slew`` in soft start, ``slew`` in regulate), as the
+       reference note's table of updates gives it.
    * - ``top_prot_global_order``
      - both
      - OTP and UVLO take both rails down by three cycles after the decision, log
@@ -431,7 +460,8 @@ Tests
      - Random stage flags and over-voltage samples under load and target traffic,
        with the dead-time checker on. Both rails must return to regulation. The
        registered seed is 1 (``+seed=1``). The test seeds its own process from
-       ``+seed``, so the plant spread, the OVP safe state and every fault, load,
+       ``+seed``, so the plant spread of draw 0 (Plant draws), the OVP safe
+       state and every fault, load,
        target and wait follow it, and the log prints a fingerprint of the drawn
        sequence. ADC latencies, backpressure and APB idle cycles come from the
        simulator seed, which the run script fixes.
@@ -1144,6 +1174,127 @@ phase manager takes it only if that frame runs. A frozen one means that an event
 started in the request cycle or later, which clears the request. It holds the integrator of a sample whose frame starts with
 ``rail.hold`` high, and the reference checker asserts that signal in every
 cycle against its own copy of the rule.
+
+Plant draws
+~~~~~~~~~~~
+
+The top-level bench draws the spread of its plant for each phase when it sets
+the plant up:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Value
+     - Range
+     - Step
+   * - inductance
+     - 95 to 105 nH
+     - 0.1 nH
+   * - DCR
+     - 0.19 to 0.21 mOhm
+     - 0.2 uOhm
+   * - stage delay
+     - 0 to 8 fine steps
+     - 1
+   * - current-sense gain error
+     - -3% to +3%
+     - 0.01%
+   * - current-sense offset error
+     - -4 to +4 ADC codes
+     - 0.1
+
+The plusarg ``+plant=N`` chooses the draw. Draw 0, the default, takes the
+values from the random state of the test's own process, so they change with
+``+seed`` in the random tests and with the simulator seed, which the run script
+fixes. Every registration without ``+plant`` runs on draw 0. A draw N of 1 or
+more takes each value from a hash of N and the index of the value alone, so it
+is the same plant in every test and build and for every seed. The process
+draws are made for every N, so the traffic that a test draws after the plant
+does not change with the draw. Every top-level test that sets the plant up
+prints its draw as one line, ``plant draw N, checksum C:`` followed by the
+values of phases 0 to 15.
+
+Eight tests run again on draws 1 and 2, registered as NAME_plant1 and
+NAME_plant2 in the builds of the test: ``top_random_1`` to ``top_random_3``,
+``top_prot_random``, ``top_prot_short`` and ``top_restart_charged`` in both
+builds, and ``top_light_step_after`` and ``top_light_restart`` in the default
+build. A draw test that fails stays registered and is listed in
+``dv/known_failures.txt``. The random tests draw the same traffic on every
+draw (same event counts and fault fingerprints as on draw 0). On this landing
+the draws gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 10 10 46
+
+   * - Test
+     - Draw
+     - Default
+     - Reduced
+     - Figure
+   * - ``top_random_1`` to ``top_random_3``
+     - 0, 1, 2
+     - pass
+     - pass
+     - settled within 5 mV on every draw
+   * - ``top_prot_random``
+     - 0, 1, 2
+     - pass
+     - pass
+     - both rails back in regulation
+   * - ``top_prot_short``
+     - 0
+     - pass
+     - pass
+     - default: 3 shutdowns on rail 0 (UVP, OCP into the short, OCP on the
+       current it left) and 3 on rail 1 with the latch. Reduced: 2 and 3
+   * - ``top_prot_short``
+     - 1
+     - pass
+     - pass
+     - 2 shutdowns with the short cleared, 3 with the latch, in both builds
+   * - ``top_prot_short``
+     - 2
+     - pass
+     - pass
+     - default: 3 and 3, as on draw 0. Reduced: 2 and 3
+   * - ``top_restart_charged``
+     - 0
+     - pass
+     - pass
+     - lowest phase current -3.99 A (reduced -0.04 A), bound -5 A
+   * - ``top_restart_charged``
+     - 1
+     - fail
+     - pass
+     - lowest phase current -6.11 A (reduced -1.67 A), bound -5 A
+   * - ``top_restart_charged``
+     - 2
+     - fail
+     - pass
+     - lowest phase current -6.60 A (reduced -1.87 A), bound -5 A
+   * - ``top_light_step_after``
+     - 0, 1, 2
+     - pass
+     - not run
+     - one insertion per step, 30 to 50 us after each step within -5.00 to
+       4.49 mV of the DAC code
+   * - ``top_light_restart``
+     - 0
+     - pass
+     - not run
+     - final window 0.8000 to 0.8031 V at a DAC code of 0.8000 V, band 6 mV
+   * - ``top_light_restart``
+     - 1
+     - fail
+     - not run
+     - final window 0.8021 to 0.8068 V, 6.8 mV above the DAC code
+   * - ``top_light_restart``
+     - 2
+     - pass
+     - not run
+     - final window 0.8001 to 0.8040 V
 
 Dead-time commits
 ~~~~~~~~~~~~~~~~~

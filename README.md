@@ -184,6 +184,8 @@ copy and checks that its proof fails). Mutants applies each one-line fault of
 `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy of the tree and runs the
 test named in its row, which must fail, or the equivalence proof of the row. One
 test runs with `make test-NAME`, and `make synth` runs synthesis and timing.
+A top-level test runs on the plant draw of its own random state unless
+`+plant=N` in its arguments chooses a fixed draw (test plan, Plant draws).
 
 We use Verilator 5.052 with verilator_coverage, slang, Yosys with its built-in
 `read_slang` front end, SymbiYosys with Yices and ABC, eqy, and the OpenROAD flow
@@ -392,6 +394,12 @@ without failing it:
   plan takes its 10 us as 1.5 time constants of the integral path, which
   brings an error down to 22% only, so the bound holds only for moves that
   leave less than about 27 mV.
+- `top_restart_charged_plant1` and `top_restart_charged_plant2` (default
+  build): the lowest phase current reaches -6.11 and -6.60 A against the
+  -5 A of the test. `top_light_restart_plant1` (default build): the final
+  window ends 6.8 mV above the DAC code against its 6 mV band. Both are the
+  cases of other plant draws under Weaknesses, now registered on the fixed
+  draws 1 and 2.
 
 - `top_light_restart_seed2` and `top_light_restart_seed3` (default): the
   light-load restart on two other draws of the bench plant (simulator seeds 2
@@ -423,7 +431,9 @@ Weaknesses:
   current-sense errors) fail two tests that pass on the draw of `make test`.
   We ran every top-level test on seeds 1 to 4 of a `COVERAGE=0` bench, whose
   seed 1 is another draw, 752 runs, and the failing ones again on seeds 2 to 4
-  of the suite's bench, which gives seven other draws per test:
+  of the suite's bench, which gives seven other draws per test. The four
+  tests below and the random tests now also run on the fixed draws 1 and 2
+  (test plan, Plant draws):
   - `top_light_step_after` (default, four of seven draws): the engine fires
     twice against one, and the output leaves its 6 mV band by up to 1.5 mV.
     The first event ends about 0.4 us after the 250 A step, before the
