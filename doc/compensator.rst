@@ -512,6 +512,13 @@ A start preload of the reference unit, pending or requested in that cycle, is
 not affected. A phase-manager DUTY requested in a later cycle of the event is
 taken by the next frozen frame like a start preload.
 
+A phase-manager KEEP request in a cycle with rail event_preload[r] high is
+ignored, and it does not replace a pending request. A pending preload stays
+pending. The reference unit holds event_preload high from the cycle after it
+decides the forced-CCM preload at the start of an event in light load up to
+and including the first cycle after the exit from light load, which is the
+cycle of the KEEP request for that exit.
+
 The sample of the frame that takes a preload is sent from the state before
 the preload. A request in a cycle with run[r] low is ignored.
 
@@ -554,14 +561,20 @@ DUTY only after an ack with active[r] low, so its request comes in the first
 cycle of an event at the latest, and clearing it in that cycle covers every
 entry.
 
-The exit from light load works the other way. The phase manager requests
-KEEP at the exit ack. After a transient event in light load the reference
-unit follows 19 cycles later with a start preload of the forced-CCM duty
-(Sense, reference and phase table, Start preload). That preload is taken by
-the first frame, frozen or not, so the handback resumes from the forced-CCM
-duty instead of the much lower duty of diode emulation. An exit on current
-keeps the KEEP. The output is then well below the DAC code, and the b0 e of
-a DUTY frame with a cleared PD history would overshoot it.
+An event in light load works the other way. The integrator that it holds
+is the duty of diode emulation, far below the duty of forced CCM, and the
+phase manager leaves light load when the event starts, so the full-count
+table follows at a later wrap. The reference unit requests the forced-CCM
+duty 19 cycles after the event starts (Sense, reference and phase table,
+Start preload), and a frozen frame takes it, so the handback resumes from
+that duty with the PD history of the event. The exit that follows then runs
+without a preload. Its KEEP would move the PD part of the handback into the
+integrator, and a DUTY would clear the PD history, while the output is still
+recovering from the event. An exit after an event that made no such request
+gets a start preload of the forced-CCM duty 19 cycles after the KEEP of the
+exit, taken by the first frame, frozen or not. An exit on current keeps the
+KEEP. The output is then well below the DAC code, and the b0 e of a DUTY
+frame with a cleared PD history would overshoot it.
 
 Rail off and stale samples
 --------------------------
@@ -629,7 +642,7 @@ Ports
      - comp status per rail
    * - rail
      - vgv_rail_if.sink
-     - run, start, start_duty and hold per rail
+     - run, start, start_duty, hold and event_preload per rail
 
 The parameter RAIL1_EN removes the lane, scale multiplier and state of rail
 1, which then sends nothing and shows ready low. After reset, P and P_alt
@@ -656,8 +669,9 @@ sample, the anti-windup hold, the cleared state while a rail is off, a DUTY
 or FROZEN frame setting the bounded duty, the first frame after a DUTY
 request taking it, frozen or not, a KEEP frame only after a KEEP request made
 outside an event and after the first frame that follows one, with no event
-cycle since, the first frame after an event never being KEEP, and the
-neighbour rules above. The reference
+cycle since, the first frame after an event never being KEEP, a
+phase-manager KEEP request with event_preload high never reaching the rail
+state while every other request does, and the neighbour rules above. The reference
 checker asserts the cycle and the value of every start preload against its own
 quotient, and ``hold`` in every cycle against its own copy of the rule.
 comp_unit drives ``hold`` in windows of random length, requests start

@@ -670,8 +670,8 @@ the reviews above had missed, because it needs a fast stop ramp and the
 forced-CCM rest of the phases that fire last in a period (DR-38). The balance
 test at ``gain_shift`` 7 had failed since it was written (DR-39). A sweep of
 every top-level test over seven other draws of the bench plant found one gap
-in the design (DR-40). Its other failures are bounds of the bench, listed in
-the known issues of the README.
+in the design (DR-40), which is fixed. Its other failures are bounds of the
+bench, listed in the known issues of the README.
 
 .. list-table::
    :header-rows: 1
@@ -731,8 +731,19 @@ the known issues of the README.
        output sags again, a second insertion fires (bound one), and the output
        leaves its 6 mV band by up to 1.5 mV. On the suite's draw the sag stops
        6 mV short of the insertion level.
-     - Open. A preload of the forced-CCM duty taken by the frozen frames of an
-       event that starts in light load would remove the window, and it is not
-       built.
-     - ``top_light_step_after`` fails on those draws (known issues of the
-       README) and passes on the suite's draw.
+     - Fixed. The reference unit requests the forced-CCM duty (DAC code over
+       Vin) in the first cycle of an event of a rail in regulate with the
+       light table applied, and a frozen frame takes it, so the handback
+       resumes from it (Sense, reference and phase table, Start preload).
+       The exit that follows makes no request, and the compensator ignores
+       its KEEP while the new ``event_preload`` flag is high (Compensator,
+       Preload). With the DUTY of DR-33 kept at that exit, a 60 A step
+       overshot by up to 30 mV and left the 6 mV band 30 us later on three
+       of four draws, the suite's among them. With only the KEEP it fired
+       the engine five to seven times. Each 250 A step now gives one
+       insertion with at most 4 mV of overshoot on all eight draws.
+     - ``top_light_step_after`` on the suite's draw and on seeds 2 to 4 of
+       the suite's bench and 1 to 4 of a ``COVERAGE=0`` bench (one
+       insertion per step, band held), and the reference and compensator
+       checkers, which assert the event request, ``event_preload`` and the
+       ignored KEEP in every test.

@@ -824,13 +824,22 @@ and bank swap, Error responses).
        a transient event of the rail
      - The DUTY is cleared, or the request is ignored, and a start preload
        pending or requested in that cycle stands.
+   * - Transient event of a rail in regulate with the light table applied
+     - The reference unit requests the start preload of the forced-CCM duty
+       (the DAC code over Vin) 19 cycles after ``active`` rises, once per
+       application of the light table, and the frozen frames of the event
+       take it. The phase manager leaves light load, and the handback after
+       the load step resumes from the forced-CCM duty whether the full-count
+       table applies during the event or after it.
    * - Light-load exit of a rail in regulate
-     - The phase manager requests KEEP in the cycle after the ack. When
-       ``active`` was high in a cycle with the light table applied, or when
-       this is the first exit after a soft start that ended in light load, the
-       start preload of the forced-CCM duty follows 19 cycles later and
-       replaces the KEEP if it is still pending. Any other exit, on current
-       or by the host, keeps the KEEP.
+     - The phase manager requests KEEP in the cycle after the ack. After an
+       event that made the request above, the compensator ignores that KEEP
+       and no preload follows, so the loop continues from the handback. When
+       ``active`` was high in a cycle with the light table applied without
+       that request, or when this is the first exit after a soft start that
+       ended in light load, the start preload of the forced-CCM duty follows
+       19 cycles later and replaces the KEEP if it is still pending. Any
+       other exit, on current or by the host, keeps the KEEP.
 
 Latency bounds
 ==============

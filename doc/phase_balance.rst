@@ -235,13 +235,15 @@ neither gets a preload. The kind of the request depends on the change:
 - Every other change requests KEEP, with ``use_duty`` 0 and ``duty`` 0. This
   is the rule that the compensator also uses to hand back after a transient
   event, so the next on-time continues from the present one without a bump.
-  A light-load exit requests KEEP as well. After a transient event in light
-  load, and at the first exit after a soft start that ended in light load,
-  the reference unit follows 19 cycles later with a DUTY preload of the
-  forced-CCM duty, which replaces the KEEP if it is still pending (Sense,
-  reference and phase table, Start preload). The event would otherwise hand
-  back the duty of diode emulation, which is too low for forced CCM. An exit
-  on current keeps the KEEP.
+  A light-load exit requests KEEP as well. A transient event in light load
+  gets the forced-CCM duty from the reference unit at its start, and the
+  compensator then ignores the KEEP of the exit that follows. At the first
+  exit after a soft start that ended in light load, and after an event that
+  made no such request, the reference unit follows 19 cycles later with a
+  DUTY preload of the forced-CCM duty, which replaces the KEEP if it is
+  still pending (Sense, reference and phase table, Start preload). The event
+  would otherwise hand back the duty of diode emulation, which is too low
+  for forced CCM. An exit on current keeps the KEEP.
 
 The requested flag is still 1 after the ack only if it was 1 in the ack cycle
 and none of the exit conditions under "Entry and exit" held in that cycle,

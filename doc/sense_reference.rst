@@ -365,11 +365,11 @@ Ports
    * - ``rail`` (vgv_rail_if.ref_out)
      - out
      - state, ``run``, ``ss_done``, ``ramp_busy``, ``settled``, ``dac``,
-       ``vref``, ``start``, ``start_duty`` and ``hold``
+       ``vref``, ``start``, ``start_duty``, ``hold`` and ``event_preload``
 
 With ``RAIL1_EN`` = 0 rail 1 has no logic and shows state off, ``run``,
-``ss_done``, ``ramp_busy``, ``settled``, ``start`` and ``hold`` low, and
-``dac``, ``vref`` and ``start_duty`` 0.
+``ss_done``, ``ramp_busy``, ``settled``, ``start``, ``hold`` and
+``event_preload`` low, and ``dac``, ``vref`` and ``start_duty`` 0.
 
 Reference and updates
 ~~~~~~~~~~~~~~~~~~~~~
@@ -540,7 +540,7 @@ A rail that starts on a charged output needs the duty that holds that output
 at once. From duty 0 the phases would pull the output down while the
 integrator winds up, and under load it sagged by more than 100 mV. vgv_ref
 therefore forms the duty Vout / Vin by a divider and the compensator takes it
-as a DUTY preload (Compensator, Preload). There are four occasions:
+as a DUTY preload (Compensator, Preload). There are five occasions:
 
 - entry into soft start (first enable, restart after a hiccup, start after a
   fault clear, start after rail 1 waited for rail 0), with Vout the measured
@@ -554,12 +554,16 @@ as a DUTY preload (Compensator, Preload). There are four occasions:
   the output fell by about 20 mV when soft start ended at 30 A. While the
   applied phase table still has light load set, this request waits for the
   exit from light load (see below);
+- the start of a transient event of a rail in regulate while the applied
+  table has light load set, with Vout the DAC code. The integrator that the
+  event holds is the duty of diode emulation, which is far below the duty of
+  forced CCM. The frozen frames of the event take this preload into the
+  integrator, so the handback resumes from the duty of forced CCM;
 - an exit from light load of a rail in regulate after a transient event in
-  light load, with Vout the DAC code. The event hands back the integrator at
-  the duty of diode emulation, which is far below the duty of forced CCM.
-  Without this preload the handback after a load step resumed from that duty,
-  the output sagged back after every exit and the engine fired until averaged
-  OCP shut the rail down.
+  light load that made no request at its start, with Vout the DAC code.
+  Without a forced-CCM preload the handback after a load step resumed from
+  the duty of diode emulation, the output sagged back after every exit and
+  the engine fired until averaged OCP shut the rail down.
 
 Every other exit from light load (on current, by the host or by a count
 change) gets only the KEEP of the phase manager. The exit on current comes on
@@ -597,6 +601,12 @@ It is cleared while L is clear, and in a cycle with L clear it is set exactly
 when ``active[r]`` was high in at least one cycle with L set since L last rose.
 With ``ATR_EN`` = 0, ``active`` is 0 and E stays clear.
 
+The event-request flag A of a rail is a register, 0 after reset, that takes
+``L and (A or R)`` of every cycle, where R is 1 in a cycle in which an event
+request is decided (below). Like E it is cleared while L is clear, and in the
+first cycle with L clear it shows whether an event request was decided since
+L last rose. The reference unit drives ``rail.event_preload[r]`` with A.
+
 Let c be the cycle in which the request is decided. The entries are decided in
 the last cycle in another state before the state becomes soft start or
 regulate, and the sag in a cycle in which the rail is in soft start and stays
@@ -605,15 +615,20 @@ in cycle c + 1, with L clear in cycle c and set in cycle c - 1. An exit
 request is decided in an exit c when either
 
 - c is the first exit after a regulate entry with L set, or
-- E is set in cycle c.
+- E is set and A is clear in cycle c.
 
-Other exits decide nothing. The operands are taken in cycle c:
+Other exits decide nothing. An event request is decided in a cycle c in
+which the rail is in regulate and stays there in cycle c + 1, L is set, E is
+clear and ``active[r]`` is high. This is the cycle before E rises, so a rail
+makes at most one event request each time L rises. The operands are taken in
+cycle c:
 
 - M, the measured output register of the rail (``sat(dac - 2 * err)``, 12
   bits at 0.5 mV, the value that pre-bias tracking uses) for a soft-start
   entry or a sag, ``sat(target - droop)`` for a regulate entry, with the
   ``target`` register and the droop code of the load line (Load line and DAC),
-  clamped to 0 to 4095, or the DAC code ``rail.dac[r]`` for an exit request,
+  clamped to 0 to 4095, or the DAC code ``rail.dac[r]`` for an exit request
+  or an event request,
 - U, ``meas.vin`` (12 bits at 10 mV),
 - the low flag ``M + 16 < boot_target`` with ``boot_target`` of cycle c,
   compared without wrap.
@@ -630,10 +645,11 @@ cycle c in soft start, with the state in cycle c + 1 still soft start, in
 which the low flag is set and no request has yet been decided since the
 soft-start entry. It is decided at most once per soft start. A regulate entry
 requests a preload when L is clear in cycle c. With L set it requests none,
-and the exit request follows. An exit request always requests a preload,
-and an exit that decides nothing leaves a request still in division as it
-is. A rail that is not in regulate in both cycle c and cycle c + 1 makes no
-exit request, so a stop or a fault that begins in cycle c + 1 gives none.
+and the exit request follows. An exit request and an event request always
+request a preload, and an exit that decides nothing leaves a request still in
+division as it is. A rail that is not in regulate in both cycle c and cycle
+c + 1 makes no exit or event request, so a stop or a fault that begins in
+cycle c + 1 gives none.
 
 The duty, 16 bits at 2^-16 of the period, is
 
@@ -645,19 +661,51 @@ The quotient is formed by a restoring divider of 16 steps, one quotient bit
 per cycle, with no divide operator and no rounding. With s = c + 1,
 ``rail.start[r]`` is high for the one cycle s + 18 when the decision requests
 a preload, and ``rail.start_duty[r]`` shows the duty in that cycle and holds it
-until the next request. When another entry, a sag or an exit request follows
-in a cycle s' <= s + 18, the request of s is not made and the division starts
-over for s'. A regulate entry with L set counts as such a decision, so it
-cancels a request still in division. A request in a cycle in which ``run`` is
-low has no effect in the compensator.
+until the next request. When another entry, a sag, an exit request or an
+event request follows in a cycle s' <= s + 18, the request of s is not made
+and the division starts over for s'. A regulate entry with L set counts as
+such a decision, so it cancels a request still in division. A request in a
+cycle in which ``run`` is low has no effect in the compensator.
+
+An event whose ``active[r]`` rises in cycle e while L is set has c = e, and
+its request comes in cycle e + 19. The compensator takes it in the first
+frame that starts in or after that cycle, which is a frozen frame when the
+event lasts that long, and the PD filter then keeps running (Compensator,
+Preload). The full-count table follows at a later wrap, because the phase
+manager leaves light load when the event starts. That exit makes no request
+unless it is the first after a regulate entry with L set, and the compensator
+ignores the KEEP that the phase manager requests for it while
+``event_preload`` is high, so the loop runs through the exit on the
+integrator and the PD history of the handback.
+
+We measured the rule with ``top_light_step_after`` on the suite's plant draw
+and seven other draws. A 250 A step 5 cycles after the light table applies
+starts an event that ends about 0.3 us later, and the full-count table
+follows about 2 us after the step. The integrator held through the event was
+about 520, against 4,369 for forced CCM at no load and about 4,600 at
+250 A. With the exit request alone, four draws gave a second insertion, an
+overshoot of up to 39 mV and up to 7.5 mV from the DAC code 30 to 50 us after
+the step. With the event request every draw gives one insertion, at most
+4 mV of overshoot and at most 2.3 mV in that window. Both preloads at the
+exit did harm once the integrator was right:
+
+- a DUTY 19 cycles after the exit cleared the PD history while a 60 A step
+  still overshot by 12 mV. The peak rose to 23 to 30 mV, and the window reached
+  6.1 to 6.8 mV on three of four draws, the suite's draw among them;
+- the KEEP moved a PD part of about -2,300 (3.5% of the period) into the
+  integrator, and the same step then fired the engine five to seven times.
+
+Without either, the 60 A step peaks at 25 to 26 mV and stays within 5.9 mV
+in the window, against 11 to 21 mV and 4.5 mV before. The low integrator of
+diode emulation had offset part of the PD history of the event.
 
 An exit acked at a wrap in cycle a has c = a + 1. L is still set in cycle a,
-so ``active[r]`` in that cycle counts for E. The request comes in cycle
-a + 20, 19 cycles after the KEEP request of the phase manager for the same
-table (Phase manager, Compensator preload). The DUTY replaces that KEEP
-if it is still pending. The compensator takes it in the first frame after
-the request, frozen or not, so a handback after an event resumes from this
-duty.
+so ``active[r]`` in that cycle counts for E, and an event that starts in
+cycle a makes its own request there, with A set in the exit. An exit request
+comes in cycle a + 20, 19 cycles after the KEEP request of the phase manager
+for the same table (Phase manager, Compensator preload). The DUTY replaces
+that KEEP if it is still pending. The compensator takes it in the first frame
+after the request, frozen or not.
 
 At 0.8 V and 12 V (M = 1600, U = 1200) the duty is
 floor(2^16 * 1600 / 24000) = 4369. A start from 0 V gives a duty of 0 or near
@@ -686,9 +734,10 @@ Let c be the cycle in which the regulate preload is decided, which is the
 last cycle in soft start, or the cycle of the first exit request after a
 regulate entry with L set (Start preload). ``hold`` is high from cycle c + 1
 for 4,096 cycles (12.8 us, to c + 4096), unless it ends earlier. Between a
-regulate entry with L set and that exit request ``hold`` is low. An exit
-request after an event leaves ``hold`` as it is, because the load step behind
-the event leaves an error that the PD terms alone do not remove.
+regulate entry with L set and that exit request ``hold`` is low. An event
+request, and an exit request after an event, leave ``hold`` as it is, because
+the load step behind the event leaves an error that the PD terms alone do not
+remove.
 It is low from cycle k + 1 on after the first cycle k >= c + 1 with one of
 
 - a target write, ``cfg.target_valid[r]`` or ``vid.valid[r]`` (register or

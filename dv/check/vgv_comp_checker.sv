@@ -1,4 +1,4 @@
-// Assertions on the compensator's sample timing, on-time limits and table handshake.
+// Assertions on the compensator's timing, on-time limits, table handshake and preload sources.
 module vgv_comp_checker
   import vgv_pkg::*;
 #(
@@ -17,7 +17,12 @@ module vgv_comp_checker
     input logic    [NUM_RAILS-1:0] req,
     input logic    [NUM_RAILS-1:0] ready,
     input logic    [NUM_RAILS-1:0] ack,
-    input coarse_t [NUM_RAILS-1:0] period
+    input coarse_t [NUM_RAILS-1:0] period,
+    input logic    [NUM_RAILS-1:0] phm_req,
+    input logic    [NUM_RAILS-1:0] phm_use_duty,
+    input logic    [NUM_RAILS-1:0] start,
+    input logic    [NUM_RAILS-1:0] event_preload,
+    input logic    [NUM_RAILS-1:0] preload_req  // request as the rail state sees it
 );
 
   logic collide;
@@ -43,6 +48,16 @@ module vgv_comp_checker
     ));
     a_ontime_off :
     assert property (@(posedge clk) disable iff (!rst_n) !run[r] |=> ontime[r] == '0);
+
+    // PRELOAD SOURCES
+    // A KEEP of the phase manager is ignored after a forced-CCM preload at an event in light
+    // load, and every other request reaches the rail state.
+    a_keep_ignored :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        phm_req[r] && !phm_use_duty[r] && event_preload[r] && !start[r] |-> !preload_req[r]);
+    a_request_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        start[r] || (phm_req[r] && (phm_use_duty[r] || !event_preload[r])) |-> preload_req[r]);
   end
 
   // SAMPLE TO ON-TIME
@@ -90,5 +105,10 @@ bind vgv_comp vgv_comp_checker #(
     .req         (table_if.req),
     .ready       (table_if.ready),
     .ack         (table_if.ack),
-    .period      (table_if.period)
+    .period      (table_if.period),
+    .phm_req     (preload_if.req),
+    .phm_use_duty(preload_if.use_duty),
+    .start       (rail_if.start),
+    .event_preload(rail_if.event_preload),
+    .preload_req (preload_req)
 );

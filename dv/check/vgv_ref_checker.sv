@@ -22,6 +22,7 @@ module vgv_ref_checker
     input logic        [NUM_RAILS-1:0] sample_valid,
     input err_t        [NUM_RAILS-1:0] sample_err,
     input logic        [NUM_RAILS-1:0] hold,
+    input logic        [NUM_RAILS-1:0] event_preload,
     input logic        [NUM_RAILS-1:0] table_ack,
     input logic        [NUM_RAILS-1:0] table_light,
     input logic        [NUM_RAILS-1:0] atr_active,
@@ -162,11 +163,14 @@ module vgv_ref_checker
     // output falls that far. A regulate entry asks for the target after the load line unless the
     // applied table has light load set. A cycle in regulate in which that flag has just cleared
     // asks for the DAC code of that cycle when it is the first after a regulate entry with the
-    // flag set, which also starts the hold, or when the engine was active while the flag was set.
+    // flag set, which also starts the hold, or when the engine was active while the flag was set
+    // and no event request was made. The first cycle of the engine in regulate with the flag set
+    // makes that event request, for the DAC code as well.
     logic  entry_start;
     logic  entry_regulate;
     logic  entry_late;
     logic  light_exit;
+    logic  event_asks;
     logic  exit_asks;
     logic  regulate_asks;
     logic  hold_starts;
@@ -190,6 +194,8 @@ module vgv_ref_checker
     dac_t  start_measured_q;
     vt_t   start_vin_q;
     logic  start_wanted_q;
+    logic  event_wanted_q;  // the last decision was an event request
+    logic  event_asked_q;  // an event request since the flag rose, one cycle before
     logic  wanted;
 
     assign entry_start = state_q[r] == RAIL_SOFTSTART && prev_state_q != RAIL_SOFTSTART;
@@ -200,11 +206,14 @@ module vgv_ref_checker
     assign light_exit = light_older_q && !light_seen_q && state_q[r] == RAIL_REGULATE &&
         prev_state_q == RAIL_REGULATE;
     assign entry_late = late_q && light_exit;
-    assign exit_asks = light_exit && (late_q || event_seen_q);
-    assign regulate_asks = (entry_regulate && !light_seen_q) || exit_asks;
+    assign event_asks = event_q && !event_seen_q && state_q[r] == RAIL_REGULATE &&
+        prev_state_q == RAIL_REGULATE;
+    assign exit_asks = light_exit && (late_q || (event_seen_q && !event_asked_q));
+    assign regulate_asks = (entry_regulate && !light_seen_q) || exit_asks || event_asks;
     assign hold_starts = (entry_regulate && !light_seen_q) || entry_late;
-    assign since = (entry_start || entry_regulate || entry_sag || exit_asks) ? 0 : since_q + 1;
-    assign wanted = (entry_regulate || exit_asks) ? regulate_asks : low;
+    assign since = (entry_start || entry_regulate || entry_sag || exit_asks || event_asks) ? 0 :
+        since_q + 1;
+    assign wanted = (entry_regulate || exit_asks || event_asks) ? regulate_asks : low;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -213,6 +222,7 @@ module vgv_ref_checker
         light_older_q <= 1'b0;
         event_q       <= 1'b0;
         event_seen_q  <= 1'b0;
+        event_asked_q <= 1'b0;
         late_q        <= 1'b0;
       end else begin
         if (table_ack[r]) light_q <= table_light[r];
@@ -220,6 +230,7 @@ module vgv_ref_checker
         light_older_q <= light_seen_q;
         event_q       <= light_q && (event_q || atr_active[r]);
         event_seen_q  <= event_q;
+        event_asked_q <= light_seen_q && (event_asked_q || event_asks);
         if (state_q[r] != RAIL_REGULATE || entry_late) late_q <= 1'b0;
         else if (entry_regulate) late_q <= light_seen_q;
       end
@@ -238,6 +249,7 @@ module vgv_ref_checker
         start_measured_q <= '0;
         start_vin_q      <= '0;
         start_wanted_q   <= 1'b0;
+        event_wanted_q   <= 1'b0;
       end else begin
         since_q        <= (since > START_DELAY) ? START_DELAY + 1 : since;
         measured_q     <= meas_q[r];
@@ -247,12 +259,13 @@ module vgv_ref_checker
         vin_q          <= vin;
         if (entry_start) asked_q <= low;
         else if (entry_sag) asked_q <= 1'b1;
-        if (entry_start || entry_regulate || entry_sag || exit_asks) begin
-          start_measured_q <= exit_asks ? dac_level_q :
+        if (entry_start || entry_regulate || entry_sag || exit_asks || event_asks) begin
+          start_measured_q <= (exit_asks || event_asks) ? dac_level_q :
               !entry_regulate ? measured_q : (regulate_level < 0) ? '0 :
               (regulate_level > 4095) ? '1 : dac_t'(regulate_level);
           start_vin_q      <= vin_q;
           start_wanted_q   <= wanted;
+          event_wanted_q   <= event_asks;
         end
       end
     end
@@ -277,6 +290,25 @@ module vgv_ref_checker
               start_measured_q, start_vin_q
           )
       );
+
+    // An event request that no later decision replaces reaches the compensator as the
+    // forced-CCM duty of the DAC code.
+    a_event_request :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && event_wanted_q && since == START_DELAY |->
+        start[r] && start_duty[r] == start_duty_of(start_measured_q, start_vin_q))
+    else $error("rail %0d: no forced-CCM preload 19 cycles after the start of an event", r);
+
+    // The compensator ignores the KEEP of the exit while this flag is high.
+    a_event_preload :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) |-> $past(
+        event_preload[r]
+    ) == event_asked_q)
+    else $error("rail %0d: event_preload %0b, an event request since light load rose %0b", r,
+                $past(event_preload[r]), event_asked_q);
 
     // INTEGRATOR HOLD AFTER SOFT START
     // The hold is rebuilt a cycle late: entry_regulate marks the cycle after the entry decision,
@@ -365,6 +397,7 @@ bind vgv_ref vgv_ref_checker u_ref_checker (
     .sample_valid(sample.valid),
     .sample_err  (sample.err),
     .hold        (rail.hold),
+    .event_preload(rail.event_preload),
     .table_ack   (tbl.ack),
     .table_light (tbl.light),
     .atr_active  (atr.active),

@@ -133,6 +133,7 @@ module tb_comp_smoke;
     rail_if.start         = '0;
     rail_if.start_duty    = '0;
     rail_if.hold          = '0;
+    rail_if.event_preload = '0;
     for (int r = 0; r < NUM_RAILS; r++) begin
       cfg_if.pwm[r]         = PWM_CFG_RESET;  // max_on 15360, min pulse 160 at P = 640
       cfg_if.comp[r].int_hi = 16'sh7fff;

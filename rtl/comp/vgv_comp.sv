@@ -61,12 +61,15 @@ module vgv_comp
 
   // PRELOAD SOURCES
   // The start preload of the reference unit wins over a phase-manager preload in the same
-  // cycle. A later request of either kind replaces a pending one.
+  // cycle. A later request of either kind replaces a pending one. After the reference unit has
+  // preloaded the forced-CCM duty at an event in light load, the KEEP of the exit is ignored,
+  // because it would move the PD part that the handback runs on into the integrator.
   always_comb begin
     for (int r = 0; r < NUM_RAILS; r++) begin
-      preload_req[r]      = preload_if.req[r] || rail_if.start[r];
+      preload_req[r] = (preload_if.req[r] && (preload_if.use_duty[r] || !rail_if.event_preload[r]))
+          || rail_if.start[r];
       preload_use_duty[r] = preload_if.use_duty[r] || rail_if.start[r];
-      preload_duty[r]     = rail_if.start[r] ? rail_if.start_duty[r] : preload_if.duty[r];
+      preload_duty[r] = rail_if.start[r] ? rail_if.start_duty[r] : preload_if.duty[r];
     end
   end
 

@@ -12,8 +12,12 @@ interface vgv_rail_if;
   logic [NUM_RAILS-1:0]        start;  // strobe, start preload of the compensator
   duty_t [NUM_RAILS-1:0]       start_duty;  // Vout / Vin when the rail started
   logic [NUM_RAILS-1:0]        hold;  // integrator hold after soft start
+  logic [NUM_RAILS-1:0]        event_preload;  // forced-CCM duty asked at an event in light load
 
   modport ref_out(output state, run, ss_done, ramp_busy, settled, dac, vref, start, start_duty,
-                  hold);
-  modport sink(input state, run, ss_done, ramp_busy, settled, dac, vref, start, start_duty, hold);
+                  hold, event_preload);
+  modport sink(
+      input state, run, ss_done, ramp_busy, settled, dac, vref, start, start_duty, hold,
+      event_preload
+  );
 endinterface

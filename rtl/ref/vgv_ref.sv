@@ -94,6 +94,7 @@ module vgv_ref
   logic                        light_q       [NUM_RAILS];  // applied table in light load
   logic                        light_last_q  [NUM_RAILS];  // the same, one cycle before
   logic                        event_q       [NUM_RAILS];  // transient event since light load rose
+  logic                        event_asked_q [NUM_RAILS];  // event request since light load rose
   logic                        late_q        [NUM_RAILS];  // regulate preload waits for CCM
   logic                        late_write_q  [NUM_RAILS];  // target write in that wait
 
@@ -140,6 +141,7 @@ module vgv_ref
       logic                         entry_regulate;
       logic                         entry_late;
       logic                         light_exit;
+      logic                         event_ask;
       logic                         exit_ask;
       logic                         hold_start;
       logic                         regulate_now;
@@ -362,28 +364,33 @@ module vgv_ref
           !asked_q[r] && (start_room > 0);
       // The regulate preload is the duty of forced CCM. While the applied table still has light
       // load set the phases stay in diode emulation, where that duty pumps the output up, so the
-      // request waits for the first cycle in regulate with the flag clear. A later exit asks
-      // again only after a transient event in light load, whose handback would otherwise resume
-      // from the duty of diode emulation. Other exits keep the KEEP of the phase manager,
+      // request waits for the first cycle in regulate with the flag clear. An event in light load
+      // asks for it in its first cycle, so that the frozen frames take it before the handback.
+      // Its exit then asks for nothing and the compensator drops the KEEP there, because either
+      // preload would upset the PD history that the handback runs on. Other exits keep the KEEP,
       // because a DUTY frame clears the PD history and overshoots into averaged OCP.
       always_ff @(posedge clk) begin
         if (!rst_n) begin
-          light_q[r]      <= 1'b0;
-          light_last_q[r] <= 1'b0;
-          event_q[r]      <= 1'b0;
+          light_q[r]       <= 1'b0;
+          light_last_q[r]  <= 1'b0;
+          event_q[r]       <= 1'b0;
+          event_asked_q[r] <= 1'b0;
         end else begin
           if (tbl.ack[r]) light_q[r] <= tbl.light[r];
-          light_last_q[r] <= light_q[r];
-          event_q[r]      <= light_q[r] && (event_q[r] || atr.active[r]);
+          light_last_q[r]  <= light_q[r];
+          event_q[r]       <= light_q[r] && (event_q[r] || atr.active[r]);
+          event_asked_q[r] <= light_q[r] && (event_asked_q[r] || event_ask);
         end
       end
 
       assign light_exit = light_last_q[r] && !light_q[r] && (state_q[r] == RAIL_REGULATE) &&
           (state_next == RAIL_REGULATE);
+      assign event_ask = light_q[r] && !event_q[r] && atr.active[r] &&
+          (state_q[r] == RAIL_REGULATE) && (state_next == RAIL_REGULATE);
       assign entry_late = late_q[r] && light_exit;
-      assign exit_ask = light_exit && (late_q[r] || event_q[r]);
-      assign regulate_now = entry_regulate || exit_ask;
-      assign regulate_ask = (entry_regulate && !light_q[r]) || exit_ask;
+      assign exit_ask = light_exit && (late_q[r] || (event_q[r] && !event_asked_q[r]));
+      assign regulate_now = entry_regulate || exit_ask || event_ask;
+      assign regulate_ask = (entry_regulate && !light_q[r]) || exit_ask || event_ask;
       assign hold_start = (entry_regulate && !light_q[r]) || entry_late;
 
       always_ff @(posedge clk) begin
@@ -401,7 +408,8 @@ module vgv_ref
       assign regulate_diff = (DROOP_W + 2)'({1'b0, target_q[r]}) - (DROOP_W + 2)'(droop_q[r]);
       assign regulate_level = (regulate_diff < 0) ? '0 :
           (regulate_diff > (DROOP_W + 2)'(2 ** DAC_W - 1)) ? '1 : regulate_diff[DAC_W-1:0];
-      assign start_level = exit_ask ? dac_q[r] : entry_regulate ? regulate_level : meas_q[r];
+      assign start_level = (exit_ask || event_ask) ? dac_q[r] : entry_regulate ? regulate_level :
+          meas_q[r];
 
       always_ff @(posedge clk) begin
         if (!rst_n) asked_q[r] <= 1'b0;
@@ -509,6 +517,7 @@ module vgv_ref
         light_q[r]       <= 1'b0;
         light_last_q[r]  <= 1'b0;
         event_q[r]       <= 1'b0;
+        event_asked_q[r] <= 1'b0;
         late_q[r]        <= 1'b0;
         late_write_q[r]  <= 1'b0;
       end
@@ -525,8 +534,9 @@ module vgv_ref
     assign rail.dac[r]       = dac_q[r];
     assign rail.vref[r]      = vref_q[r][REF_W-1:REF_FRAC_W];
     assign rail.start[r]     = start_q[r];
-    assign rail.start_duty[r] = start_duty_q[r];
-    assign rail.hold[r]       = (hold_q[r] != '0);
+    assign rail.start_duty[r]    = start_duty_q[r];
+    assign rail.hold[r]          = (hold_q[r] != '0);
+    assign rail.event_preload[r] = event_asked_q[r];
   end
 
 endmodule

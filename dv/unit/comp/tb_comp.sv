@@ -286,6 +286,7 @@ module tb_comp #(
     rail_if.start = '0;
     rail_if.start_duty = '0;
     rail_if.hold = '0;
+    rail_if.event_preload = '0;
   endtask
 
   // State of the model and of the modulator side after a reset
