@@ -8,14 +8,14 @@ module vgv_comp
     input logic clk,
     input logic rst_n,
 
-    vgv_sample_if.sink   sample_if,
-    vgv_ontime_if.comp   ontime_if,
-    vgv_table_if.comp    table_if,
-    vgv_atr_if.sink      atr_if,
-    vgv_preload_if.comp  preload_if,
-    vgv_cfg_if.unit      cfg_if,
-    vgv_stat_if.comp_out stat_if,
-    vgv_rail_if.sink     rail_if
+    vgv_sample_if.sink    sample_if,
+    vgv_ontime_if.comp    ontime_if,
+    vgv_table_if.comp     table_if,
+    vgv_atr_if.sink       atr_if,
+    vgv_preload_if.comp   preload_if,
+    vgv_cfg_if.unit       cfg_if,
+    vgv_stat_if.comp_out  stat_if,
+    vgv_rail_if.comp_sink rail_if
 );
 
   localparam int unsigned RAILS = RAIL1_EN ? NUM_RAILS : 1;

@@ -16,7 +16,8 @@ interface vgv_rail_if;
 
   modport ref_out(output state, run, ss_done, ramp_busy, settled, dac, vref, start, start_duty,
                   hold, event_preload);
-  modport sink(
+  modport sink(input state, run, ss_done, ramp_busy, settled, dac, vref, start, start_duty, hold);
+  modport comp_sink(
       input state, run, ss_done, ramp_busy, settled, dac, vref, start, start_duty, hold,
       event_preload
   );

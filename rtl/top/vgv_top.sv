@@ -174,7 +174,7 @@ module vgv_top
       .preload_if(preload_if.comp),
       .cfg_if(cfg_if.unit),
       .stat_if(stat_if.comp_out),
-      .rail_if(rail_if.sink)
+      .rail_if(rail_if.comp_sink)
   );
 
   // PHASE MANAGER
