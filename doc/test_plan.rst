@@ -397,13 +397,42 @@ Tests
        power good only for short spells in this traffic (2 to 20 rises in
        200,000 cycles over the seeds and builds), so the samples held and
        dropped by the filter are only counted here and are placed by
-       ``top_pgood_filter``.
+       ``top_pgood_filter``. The runs also print the latches at a count above
+       a ``retries`` lowered under it, which the random settings reach only by
+       chance (one latch in each of three of the six runs of ``prot_unit``,
+       ``prot_unit_b`` and ``prot_unit_vin`` over both builds), so
+       ``prot_unit_retry`` places them.
    * - ``prot_unit_vin``
      - both
      - The same comparison on a third seed with ``CTRL.ENABLE`` driven from the
        random rail enables, so that after each reset an enabled rail meets the
        Vin wait. The two runs above keep the enables at 0, as before the Vin wait
        existed, so that their random traffic is unchanged.
+   * - ``prot_unit_retry``
+     - both
+     - The unit against the model in every cycle (``+retry_lower`` instead of the
+       random traffic). Rail 0 hiccups with ``hiccup_time`` 1 on full-scale
+       samples that stay, and its ``retries`` is lowered below the count: from 0
+       to 2 in the off time of the sixth shutdown, to 3 in the cycle in which
+       the fifth off time ends, and to 1 in an off time once the count has
+       stopped at 15. The rail must latch at the next shutdown, after 7, 6 and
+       17 shutdowns with RETRY_COUNT 6, 5 and 15. A fourth case keeps
+       ``retries`` at 2 from a count of 0 and latches after 3 shutdowns. The
+       bench also keeps its own count by the retry rules (Protection,
+       Responses) and checks every shutdown against it: ``shutdown`` high in d
+       to d+256 and low at d+257 for a hiccup, the count one higher from d+257,
+       LATCHED from d+1 exactly when the count in cycle d is at or above a
+       ``retries`` that is not 0, the latch held until ``fault_clear``, cause
+       OVP and the alert from d+1, then every log entry with its decision cycle
+       as the time stamp (16 held and 1 dropped in the last case).
+   * - ``prot_unit_slot``
+     - default
+     - The unit against the model in every cycle (``+log_slot``). A Vin result
+       below ``uvlo_off`` takes both rails down in cycle d, so the entry of
+       rail 1 waits through d+1, and a ``fault_clear`` of rail 1 in d+1 starts
+       a new shutdown of that rail. Its entry must be dropped and counted: two
+       entries of UVLO stamped d (rail 0, then rail 1), DROPPED 1, and cause
+       and flag UVLO on rail 1. The reduced build has no rail 1.
    * - ``top_prot_stage_each``
      - both
      - A stage flag in mid on-time on every active phase. The pulse is cut by n+3,
@@ -422,6 +451,18 @@ Tests
      - both
      - A short that clears after the first retry, so the rail returns through soft
        start, and one that stays until latch-off and a fault clear.
+   * - ``top_prot_retry_lower``
+     - both
+     - Rail 0 hiccups with ``retries`` 0 and ``hiccup_time`` 8 on a -400 mV
+       offset of its error samples, which stays, until RETRY_COUNT reads 5 or
+       more. ``retries`` 2 is then committed inside the next off time, and the
+       count c read there must not change before the off time ends. The next
+       shutdown must latch: LATCHED 1, cause OVP, FLAGS with the OVP bit alone,
+       RETRY_COUNT c + 1, c + 2 shutdowns in all, every off time 2049 cycles of
+       ``shutdown`` high, c + 2 log entries of OVP on rail 0 phase 0 stamped
+       with their decision cycles, the alert high and ``pgood`` low. The latch
+       must hold through three off times with every phase of the rail TRI, and
+       a fault clear must bring the rail back to power good with PROT_STAT 0.
    * - ``top_prot_global_order``
      - both
      - OTP and UVLO take both rails down by three cycles after the decision, log
@@ -1713,6 +1754,10 @@ it, and says what is left unchecked where a test covers a case only in part.
    * - Short that clears after the first retry, and one that stays
      - ``top_prot_short``, ``top_prot_hiccup``
      - Return through soft start, and latch-off after the retries.
+   * - Retry limit lowered below the count of a hiccuping rail
+     - ``top_prot_retry_lower``, ``prot_unit_retry``
+     - The next shutdown latches, whether the new limit arrives in an off time
+       or in the restart after it, and also once the count has stopped at 15.
    * - OTP and UVLO on both rails
      - ``top_prot_global_order``, ``top_prot_global``
      - Both rails down, one log entry per rail, and the restart in order.
@@ -1736,10 +1781,11 @@ it, and says what is left unchecked where a test covers a case only in part.
        returns to the power-good band. Default build only, because the reduced
        build has no light load.
    * - Fault log depth and overflow
-     - ``top_prot_log_overflow``, ``prot_unit``
+     - ``top_prot_log_overflow``, ``prot_unit``, ``prot_unit_slot``
      - Eighteen shutdowns keep the oldest sixteen entries with their decision
        cycles as time stamps and count two dropped. The empty log reads 0 and
-       ignores a pop.
+       ignores a pop. A start that finds the slot of its rail still waiting is
+       dropped and counted.
    * - Power good and alert
      - Every top-level test, ``top_prot_ovp``
      - ``pgood`` against the power-good rule (rise at n + 2 + 256 x DELAY after

@@ -222,6 +222,15 @@
     return o;
   endfunction
 
+  // Each rail has one slot for an entry waiting to be written. An entry that
+  // is written at the end of this cycle frees it for a new start, but the entry
+  // of rail 1 that follows rail 0 by a cycle still holds it, so a start of
+  // rail 1 in that cycle (after its fault_clear) is dropped and counted.
+  function automatic logic slot_waiting(prot_state_t s, int rail);
+    foreach (s.write_next[k]) if (s.write_next[k][8] == 1'(rail)) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic prot_state_t prot_next(prot_state_t s, prot_in_t in, bit rail1_en);
     prot_state_t n = s;
     int rails = rail1_en ? 2 : 1;
@@ -311,11 +320,13 @@
         if (s.timer[r] == 1 && s.retry[r] != 4'hf) n.retry[r] = s.retry[r] + 1;
       end
 
+      // A count above the limit latches too, because retries can be lowered
+      // below it while the rail hiccups.
       if (starts[r]) begin
         n.cause[r] = start_cause(s, r);
         if (rail_fault) begin
           if (in.prot[r].latch_off ||
-              (in.prot[r].retries != 0 && n.retry[r] == in.prot[r].retries)) begin
+              (in.prot[r].retries != 0 && n.retry[r] >= in.prot[r].retries)) begin
             n.latched[r] = 1'b1;
             n.timer[r] = 0;
           end else n.timer[r] = off_time * HICCUP_UNIT;
@@ -381,7 +392,9 @@
         automatic fault_e cause = start_cause(s, r);
         if (cause == FAULT_CBC) entry[7:4] = s.trip_phase[r][0];
         if (cause == FAULT_OCP) entry[7:4] = s.trip_phase[r][1];
-        if (r == 1 && starts[0]) n.write_next.push_back(entry);
+        if (slot_waiting(s, r)) begin
+          if (n.log_dropped < 65535) n.log_dropped++;
+        end else if (r == 1 && starts[0]) n.write_next.push_back(entry);
         else n.write_now.push_back(entry);
       end
     end

@@ -267,6 +267,123 @@ task automatic test_prot_hiccup();
   prot_wait_pgood(0, 50.0, "restart after the latch");
 endtask
 
+// RETRY LIMIT LOWERED BELOW THE COUNT OF A HICCUPING RAIL
+// A false over-voltage that stays keeps rail 0 in hiccup with endless retries
+// until RETRY_COUNT reads 5 or more. Retries 2 is then committed inside an off
+// time, and the shutdown after that off time must latch.
+localparam int LOWER_HICCUP = 8;
+localparam int LOWER_OFF = LOWER_HICCUP * 256;
+
+bit lower_watch = 1'b0;
+longint lower_rises[$];  // cycle d of every shutdown of rail 0
+longint lower_falls[$];
+logic lower_down_last = 1'b0;
+
+always @(posedge clk) begin
+  if (lower_watch && dut.safe_if.shutdown[0] && !lower_down_last)
+    lower_rises.push_back(ended_cycle());
+  if (lower_watch && !dut.safe_if.shutdown[0] && lower_down_last)
+    lower_falls.push_back(ended_cycle());
+  lower_down_last = lower_watch && dut.safe_if.shutdown[0];
+end
+
+task automatic test_prot_retry_lower();
+  logic [31:0] value;
+  int count = 0;
+  int rises_seen;
+  int shutdowns;
+  longint limit;
+  faults_expected = 1'b1;
+  bring_up();
+  run_us(20.0);
+  prot_setup[0].retries = 0;
+  prot_setup[0].hiccup_time = LOWER_HICCUP;
+  program_prot(0);
+  prot_quiet_monitors(0);
+  lower_watch = 1'b1;
+
+  // endless retries into the fault until the count reads 5 or more
+  err_adc.offset_mv[0] = -400.0;
+  limit = ended_cycle() + 10 * (LOWER_OFF + 320);
+  while (count < 5 && ended_cycle() < limit) begin
+    cycles(64);
+    rd(rail_reg(0, R_PROT_STAT), value);
+    if (value[4]) tb_error($sformatf("PROT_STAT 0x%08x, latched with endless retries", value));
+    count = int'(value[11:8]);
+  end
+  if (count < 5) tb_error($sformatf("RETRY_COUNT %0d after ten off times", count));
+
+  // retries 2 committed inside the next off time
+  rises_seen = lower_rises.size();
+  limit = ended_cycle() + 2 * LOWER_OFF;
+  while (lower_rises.size() == rises_seen && ended_cycle() < limit) @(posedge clk);
+  cycles(32);
+  rd(rail_reg(0, R_PROT_STAT), value);
+  count = int'(value[11:8]);
+  prot_setup[0].retries = 2;
+  program_prot(0);
+  rd(rail_reg(0, R_PROT_STAT), value);
+  if (lower_falls.size() > rises_seen || value[4] || int'(value[11:8]) != count)
+    tb_error($sformatf("commit not inside the off time of shutdown %0d (PROT_STAT 0x%08x)",
+                       rises_seen + 1, value));
+
+  // the off time raises the count once more, and the restart trips and latches
+  limit = ended_cycle() + 2 * LOWER_OFF;
+  while (lower_rises.size() <= rises_seen + 1 && ended_cycle() < limit) @(posedge clk);
+  cycles(16);
+  shutdowns = lower_rises.size();
+  $display("retries 2 committed at RETRY_COUNT %0d after %0d shutdowns, latched after %0d",
+           count, rises_seen + 1, shutdowns);
+  rd(rail_reg(0, R_PROT_STAT), value);
+  if (!value[4] || int'(value[3:0]) != FAULT_CODE_OVP || int'(value[11:8]) != count + 1 ||
+      value[24:16] != (9'(1) << (FAULT_CODE_OVP - 1)))
+    tb_error($sformatf("PROT_STAT 0x%08x, expected latched with cause OVP, RETRY_COUNT %0d", value,
+                       count + 1));
+  if (shutdowns != rises_seen + 2 || count + 1 != shutdowns - 1)
+    tb_error($sformatf("%0d shutdowns for a count of %0d before the last off time", shutdowns,
+                       count));
+  if (!alert_oe || pgood[0]) tb_error($sformatf("alert %b pgood %b when latched", alert_oe, pgood[0]));
+
+  // every off time 256 x hiccup_time + 1 cycles long, then one entry per shutdown
+  for (int k = 0; k < lower_falls.size(); k++)
+  if (lower_falls[k] - lower_rises[k] != LOWER_OFF + 1)
+    tb_error($sformatf("off time %0d from cycle %0d lasted %0d cycles", k, lower_rises[k],
+                       lower_falls[k] - lower_rises[k]));
+  if (lower_falls.size() != shutdowns - 1)
+    tb_error($sformatf("%0d off times for %0d shutdowns", lower_falls.size(), shutdowns));
+  prot_expect_log(shutdowns, "retries lowered");
+  for (int k = 0; k < shutdowns; k++) begin
+    logic [31:0] low;
+    logic [31:0] high;
+    rd(REG_LOG_LO, low);
+    rd(REG_LOG_HI, high);
+    if (low[15:0] != 16'(FAULT_CODE_OVP) ||
+        longint'({high, low[31:16]}) != lower_rises[k] - reset_end_cycle)
+      tb_error($sformatf("log entry %0d 0x%08x_%08x, expected OVP of rail 0 phase 0 at %0d", k,
+                         high, low, lower_rises[k] - reset_end_cycle));
+    wr(REG_CMD, 32'h2);
+  end
+
+  // the latch holds through three off times
+  run_us(3.0 * real'(LOWER_OFF) / CYCLES_PER_US);
+  if (lower_falls.size() != shutdowns - 1) tb_error("latched rail released without a fault clear");
+  prot_expect_state(0, RAIL_STATE_FAULT, "latched after the lowered limit");
+  for (int p = 0; p < NUM_PHASES; p++)
+  if (setup[0].phases[p] && pwm_cmd[p] != PWM_TRI)
+    tb_error($sformatf("phase %0d is %s while latched", p, pwm_cmd[p].name()));
+
+  // as in the hiccup test, the restart waits for tracking to come back down
+  lower_watch = 1'b0;
+  err_adc.offset_mv[0] = 0.0;
+  run_us(60.0);
+  prot_clear(0);
+  wait_regulate(0, 300.0);
+  prot_wait_pgood(0, 50.0, "restart after the latch");
+  rd(rail_reg(0, R_PROT_STAT), value);
+  if (value != 32'd0) tb_error($sformatf("PROT_STAT 0x%08x after the fault clear", value));
+  if (alert_oe) tb_error("alert after the fault clear");
+endtask
+
 // OTP AND UVLO TAKE BOTH RAILS DOWN; RAIL 1 RESTARTS AFTER RAIL 0 POWER GOOD
 localparam int SEQ_DELAY = 2;
 
@@ -369,4 +486,5 @@ endtask
 `VGV_TEST(prot_stage_cut)
 `VGV_TEST(prot_cbc_latch)
 `VGV_TEST(prot_hiccup)
+`VGV_TEST(prot_retry_lower)
 `VGV_TEST(prot_global)

@@ -75,6 +75,7 @@ module tb_prot
   // COVERAGE OF THE MODEL
   int unsigned starts_by_cause[9];
   int unsigned latches = 0;
+  int unsigned latches_above = 0;  // count above a retries lowered under it
   int unsigned hiccup_ends = 0;
   int unsigned drops = 0;
   int unsigned pops = 0;
@@ -318,6 +319,9 @@ module tb_prot
     for (int r = 0; r < (RAIL1_EN ? 2 : 1); r++) begin
       if (rail_starts(model, in, r)) starts_by_cause[int'(start_cause(model, r))]++;
       if (next.latched[r] && !model.latched[r]) latches++;
+      if (next.latched[r] && !model.latched[r] && in.prot[r].retries != 0 &&
+          next.retry[r] > in.prot[r].retries)
+        latches_above++;
       if (model.timer[r] == 1) hiccup_ends++;
       if (next.pgood[r] && !model.pgood[r]) pgood_rises++;
       if (model.pgood[r] && next.pgood[r] && next.out_count[r] > model.out_count[r]) pgood_holds++;
@@ -333,6 +337,313 @@ module tb_prot
     for (int r = 0; r < NUM_RAILS; r++)
       if (in.state[r] == RAIL_STOP && in.sample_valid[r] && in.err[r] == err_t'(-256)) stop_full_scale++;
   endfunction
+
+  // DIRECTED CASE: RETRY LIMIT LOWERED WHILE A RAIL HICCUPS
+  // +retry_lower replaces the random traffic. Rail 0 hiccups on an over-voltage
+  // that stays, and its active retries is changed at chosen points. The model is
+  // compared in every cycle, and every shutdown is also checked against the
+  // retry rules (Protection, Responses) with a count kept by the bench.
+  localparam int RETRY_OFF = 256;  // hiccup_time 1
+  localparam int LOG_ENTRIES = 16;
+
+  event stepped;
+  bit retry_fault = 1'b0;  // full-scale samples on rail 0
+  longint first_cycle = 0;  // cycle 0 of the time counter
+  int low_cycles[NUM_RAILS] = '{default: 0};  // cycles since the shutdown was last high
+  int run_cycles[NUM_RAILS] = '{default: 0};
+  bit rules_on = 1'b0;
+  longint down_cycles[$];  // cycle d of every shutdown since the last clear
+  longint down_start = -1;  // cycle d of the present shutdown
+  bit latch_due = 1'b0;
+  logic [3:0] own_count = '0;
+  bit shutdown_before = 1'b1;  // the Vin wait holds the rail from reset
+  bit clear_before = 1'b0;
+  int unsigned dropped_total = 0;
+
+  function automatic void check_retry_rules();
+    prot_rail_stat_t stat = stat_if.prot[0];
+    bit shutdown = safe_if.shutdown[0];
+    string what = "";
+
+    // count up by one as an off time ends, stopping at 15, and 0 after a clear
+    if (clear_before) begin
+      own_count = '0;
+      down_start = -1;
+      latch_due = 1'b0;
+    end else if (down_start >= 0 && !latch_due && cycle == down_start + RETRY_OFF + 1 &&
+                 own_count != 4'hf)
+      own_count++;
+
+    // a shutdown latches when the count is at or above a retries that is not 0
+    if (shutdown && !shutdown_before) begin
+      down_start = cycle;
+      latch_due  = in.prot[0].retries != '0 && own_count >= in.prot[0].retries;
+      down_cycles.push_back(cycle);
+    end
+
+    if (stat.retry_count !== own_count)
+      what = {what, $sformatf(" RETRY_COUNT %0d, expected %0d", stat.retry_count, own_count)};
+    if (down_start >= 0 && cycle > down_start) begin
+      if (stat.latched !== latch_due)
+        what = {what, $sformatf(" LATCHED %b, expected %b", stat.latched, latch_due)};
+      if (stat.cause !== FAULT_OVP) what = {what, $sformatf(" CAUSE %0d", stat.cause)};
+      if (!alert_oe) what = {what, " alert low"};
+      if (latch_due && !shutdown) what = {what, " latched rail released"};
+      if (!latch_due && cycle <= down_start + RETRY_OFF && !shutdown)
+        what = {what, " off time ended early"};
+      if (!latch_due && cycle == down_start + RETRY_OFF + 1 && shutdown)
+        what = {what, " off time longer than 256 cycles"};
+    end
+    if (shutdown && safe_if.safe[7:0] !== 8'hff)
+      what = {what, $sformatf(" safe %02x on a rail that is down", safe_if.safe[7:0])};
+    if (what != "")
+      tb_error($sformatf("cycle %0d, %0d cycles after the shutdown of cycle %0d:%s", cycle,
+                         cycle - down_start, down_start, what));
+    shutdown_before = shutdown;
+    clear_before = in.fault_clear[0];
+  endfunction
+
+  // One cycle. Verilator inlines every call of the model functions, and a call
+  // per scenario step kept the bench compiling for over ten minutes, so one
+  // process steps and the scenario waits on stepped to set the next inputs.
+  // Rail 0 goes from fault to off in the second cycle after its shutdown falls
+  // and runs from the third, and soft start takes 64 cycles.
+  task automatic directed_step();
+    prot_out_t expected;
+    @(negedge clk);
+    rst_n = 1'b1;
+    expected = prot_outputs(model, in, RAIL1_EN);
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      if (expected.shutdown[r]) low_cycles[r] = 0;
+      else if (low_cycles[r] < 3) low_cycles[r]++;
+      in.run[r] = in.rail_enable[r] && (low_cycles[r] == 3);
+      run_cycles[r] = in.run[r] ? run_cycles[r] + 1 : 0;
+      in.ss_done[r] = (run_cycles[r] > 64);
+      in.state[r] = (low_cycles[r] < 2) ? RAIL_FAULT : (low_cycles[r] == 2) ? RAIL_OFF :
+          in.ss_done[r] ? RAIL_REGULATE : RAIL_SOFTSTART;
+      sample_count[r]++;
+      in.sample_valid[r] = in.rail_enable[r] && (sample_count[r] % 8 == 0);
+    end
+    in.err[0] = retry_fault ? err_t'(-256) : '0;
+
+    apply_inputs();
+    #1ps;
+    expected = prot_outputs(model, in, RAIL1_EN);
+    compare(expected);
+    if (rules_on) check_retry_rules();
+    model = prot_next(model, in, RAIL1_EN);
+    cycle++;
+    ->stepped;
+  endtask
+
+  task automatic directed_steps(int count);
+    repeat (count) @(stepped);
+  endtask
+
+  task automatic retry_until_count(logic [3:0] count);
+    longint limit = cycle + longint'(count + 1) * (RETRY_OFF + 64);
+    while (stat_if.prot[0].retry_count != count && cycle < limit) @(stepped);
+    if (stat_if.prot[0].retry_count != count)
+      tb_error($sformatf("RETRY_COUNT never reached %0d", count));
+  endtask
+
+  task automatic retry_next_shutdown();
+    longint limit = cycle + 2 * RETRY_OFF;
+    longint last = down_start;
+    while (down_start == last && cycle < limit) @(stepped);
+    if (down_start == last) tb_error($sformatf("no shutdown after the one of cycle %0d", last));
+  endtask
+
+  // The latched state of the note after a fault that stays, then every log
+  // entry in order with its decision cycle
+  task automatic retry_expect_latched(int shutdowns, logic [3:0] count, string what);
+    prot_rail_stat_t stat;
+    logic [63:0] entry;
+    int held = (shutdowns < LOG_ENTRIES) ? shutdowns : LOG_ENTRIES;
+    directed_steps(8);
+    stat = stat_if.prot[0];
+    $display("%s: %0d shutdowns, LATCHED %b RETRY_COUNT %0d CAUSE %0d FLAGS %03x, log %0d dropped %0d",
+             what, down_cycles.size(), stat.latched, stat.retry_count, stat.cause, stat.flags,
+             stat_if.log_count, stat_if.log_dropped);
+    if (!stat.latched || stat.retry_count != count || stat.cause != FAULT_OVP ||
+        stat.flags != (9'(1) << (int'(FAULT_OVP) - 1)))
+      tb_error($sformatf("%s: expected LATCHED 1, RETRY_COUNT %0d, CAUSE and FLAGS OVP", what,
+                         count));
+    if (!safe_if.shutdown[0] || safe_if.pgood[0] || !alert_oe)
+      tb_error($sformatf("%s: shutdown %b pgood %b alert %b", what, safe_if.shutdown[0],
+                         safe_if.pgood[0], alert_oe));
+    if (down_cycles.size() != shutdowns)
+      tb_error($sformatf("%s: %0d shutdowns, expected %0d", what, down_cycles.size(), shutdowns));
+    dropped_total += shutdowns - held;
+    if (stat_if.log_count != 5'(held) || stat_if.log_dropped != 16'(dropped_total))
+      tb_error($sformatf("%s: LOG_COUNT %0d dropped %0d, expected %0d and %0d", what,
+                         stat_if.log_count, stat_if.log_dropped, held, dropped_total));
+    for (int k = 0; k < held && k < down_cycles.size(); k++) begin
+      entry = {48'(down_cycles[k] - first_cycle), 7'd0, 1'b0, 4'd0, 4'(FAULT_OVP)};
+      if (stat_if.log_head !== entry)
+        tb_error($sformatf("%s: log entry %0d %016x, expected %016x", what, k, stat_if.log_head,
+                           entry));
+      in.log_pop = 1'b1;
+      @(stepped);
+      in.log_pop = 1'b0;
+      @(stepped);
+    end
+    if (stat_if.log_count != 0) tb_error($sformatf("%s: log not empty after the pops", what));
+
+    // the latch holds without a clear
+    directed_steps(4 * RETRY_OFF);
+  endtask
+
+  task automatic retry_clear(logic [3:0] retries);
+    prot_rail_stat_t stat;
+    retry_fault = 1'b0;
+    directed_steps(16);
+    in.prot[0].retries = retries;
+    in.fault_clear[0] = 1'b1;
+    @(stepped);
+    in.fault_clear[0] = 1'b0;
+    directed_steps(300);
+    stat = stat_if.prot[0];
+    if (stat != '0 || safe_if.shutdown[0] || alert_oe)
+      tb_error($sformatf("after the clear: PROT_STAT %0x shutdown %b alert %b", stat,
+                         safe_if.shutdown[0], alert_oe));
+    down_cycles.delete();
+  endtask
+
+  // Settings of both directed cases, reset, and the stepping process
+  task automatic directed_start(logic [NUM_RAILS-1:0] rails);
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      in.prot[r] = '0;
+      in.prot[r].ovp_level = 12'd2000;
+      in.prot[r].uvp_level = 12'd1200;
+      in.prot[r].ocp_level = 12'd480;
+      in.prot[r].tocp_level = 16'd3000;
+      in.prot[r].cbc_count = 8'd4;
+      in.prot[r].hiccup_time = 16'(RETRY_OFF / HICCUP_UNIT);
+      in.prot[r].pgood_band = 8'd50;
+    end
+    in.glb.otp_level = vt_t'(900);
+    in.glb.otp_clear = vt_t'(800);
+    in.glb.uvlo_on = vt_t'(1000);
+    in.glb.uvlo_off = vt_t'(950);
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      in.phase[p] = '0;
+      in.phase[p].enable = (p < 8) || rails[1];
+      in.phase[p].rail = (p >= 8);
+    end
+    in.rail_enable = rails;
+    apply_inputs();
+    repeat (4) @(negedge clk);
+    first_cycle = cycle;
+    fork
+      forever directed_step();
+    join_none
+
+    // a Vin result ends the wait, and the rails start and regulate
+    in.vin_valid = 1'b1;
+    in.vin = vt_t'(1200);
+    @(stepped);
+    in.vin_valid = 1'b0;
+    directed_steps(300);
+    for (int r = 0; r < NUM_RAILS; r++)
+      if (rails[r] && (safe_if.shutdown[r] || !safe_if.pgood[r]))
+        tb_error($sformatf("rail %0d not in power good before the fault", r));
+  endtask
+
+  task automatic run_retry_case();
+    rules_on = 1'b1;
+    directed_start(2'b01);
+
+    // endless retries lowered to 2 in the off time of the sixth shutdown, at a
+    // count of 5, so the seventh latches at 6
+    retry_fault = 1'b1;
+    retry_until_count(4'd5);
+    retry_next_shutdown();
+    directed_steps(100);
+    in.prot[0].retries = 4'd2;
+    retry_next_shutdown();
+    retry_expect_latched(7, 4'd6, "lowered to 2 in an off time");
+
+    // at the limit, as before the change
+    retry_clear(4'd2);
+    retry_fault = 1'b1;
+    retry_until_count(4'd2);
+    retry_next_shutdown();
+    retry_expect_latched(3, 4'd2, "retries 2 from a count of 0");
+
+    // lowered to 3 as the fifth off time ends, before the restart runs
+    retry_clear(4'd0);
+    retry_fault = 1'b1;
+    retry_until_count(4'd5);
+    in.prot[0].retries = 4'd3;
+    retry_next_shutdown();
+    retry_expect_latched(6, 4'd5, "lowered to 3 in a restart");
+
+    // endless retries stop at 15, then 1 latches the seventeenth shutdown
+    retry_clear(4'd0);
+    retry_fault = 1'b1;
+    retry_until_count(4'd15);
+    retry_next_shutdown();
+    directed_steps(100);
+    in.prot[0].retries = 4'd1;
+    retry_next_shutdown();
+    retry_expect_latched(17, 4'd15, "lowered to 1 at a count of 15");
+
+    retry_clear(4'd0);
+    $display("cycles %0d, mismatching cycles %0d", cycle, mismatches);
+    tb_finish();
+  endtask
+
+  // DIRECTED CASE: A START THAT FINDS ITS LOG SLOT TAKEN
+  // +log_slot, default build. A Vin result below uvlo_off takes both rails
+  // down in cycle d, so the entry of rail 1 waits through d+1. A fault_clear of
+  // rail 1 in d+1 starts a new shutdown while that entry waits, and the new
+  // entry must be dropped and counted (Protection, Fault log).
+  task automatic run_slot_case();
+    longint down_at;
+    logic [63:0] entry;
+    directed_start(2'b11);
+
+    in.vin_valid = 1'b1;
+    in.vin = vt_t'(900);
+    @(stepped);
+    in.vin_valid = 1'b0;
+    @(stepped);
+    down_at = cycle - 1;
+    if (safe_if.shutdown !== 2'b11)
+      tb_error($sformatf("shutdown %b at the UVLO decision", safe_if.shutdown));
+    in.fault_clear[1] = 1'b1;
+    @(stepped);
+    in.fault_clear[1] = 1'b0;
+    directed_steps(8);
+
+    $display("UVLO with a clear of rail 1 in the next cycle: LOG_COUNT %0d dropped %0d, PROT_STAT %0x %0x",
+             stat_if.log_count, stat_if.log_dropped, stat_if.prot[0], stat_if.prot[1]);
+    if (stat_if.log_count != 5'd2 || stat_if.log_dropped != 16'd1)
+      tb_error("expected two entries held and one dropped");
+    if (stat_if.prot[1].cause != FAULT_UVLO ||
+        stat_if.prot[1].flags != (9'(1) << (int'(FAULT_UVLO) - 1)))
+      tb_error("rail 1 status after the second start, expected cause and flag UVLO");
+    for (int r = 0; r < 2; r++) begin
+      entry = {48'(down_at - first_cycle), 7'd0, 1'(r), 4'd0, 4'(FAULT_UVLO)};
+      if (stat_if.log_head !== entry)
+        tb_error($sformatf("log entry %0d %016x, expected %016x", r, stat_if.log_head, entry));
+      in.log_pop = 1'b1;
+      @(stepped);
+      in.log_pop = 1'b0;
+      @(stepped);
+    end
+
+    // Vin returns and both rails start again
+    in.vin_valid = 1'b1;
+    in.vin = vt_t'(1200);
+    @(stepped);
+    in.vin_valid = 1'b0;
+    directed_steps(300);
+    if (safe_if.shutdown != 2'b00) tb_error("rails still down after Vin returned");
+    $display("cycles %0d, mismatching cycles %0d", cycle, mismatches);
+    tb_finish();
+  endtask
 
   // MAIN LOOP
   int reset_cycles = 0;
@@ -378,6 +689,12 @@ module tb_prot
     pwm_if.mid_on = '0;
     pwm_if.skipped = '0;
     model = prot_reset();
+    if ($test$plusargs("retry_lower")) run_retry_case();
+    else if ($test$plusargs("log_slot")) run_slot_case();
+    else run_random();
+  end
+
+  task automatic run_random();
     apply_inputs();
     reset_cycles = 4;
 
@@ -404,15 +721,15 @@ module tb_prot
       cycle++;
     end
     report();
-  end
+  endtask
 
   task automatic report();
     string missing = "";
     $display("cycles %0d, mismatching cycles %0d, resets in traffic %0d", cycle, mismatches,
              resets_in_traffic);
     for (int k = 1; k < 9; k++) $display("shutdowns with cause %0d: %0d", k, starts_by_cause[k]);
-    $display("latches %0d, hiccup ends %0d, log drops %0d, pops %0d, low-side safe %0d cycles",
-             latches, hiccup_ends, drops, pops, low_safe);
+    $display("latches %0d (%0d above the limit), hiccup ends %0d, log drops %0d, pops %0d, low-side safe %0d cycles",
+             latches, latches_above, hiccup_ends, drops, pops, low_safe);
     $display("pgood rises %0d, held samples %0d, drops by the filter %0d, cycles with a cut by a flag %0d",
              pgood_rises, pgood_holds, pgood_filter_drops, flag_cuts);
     $display("cycles with an enabled rail in the Vin wait %0d", vin_waits);
