@@ -687,16 +687,20 @@ each built rail that was not already down, rail 0 first.
 The time counter is 48 bits wide, is 0 in cycle 0 and counts up by one every
 cycle, wrapping after 2^48 cycles.
 
-A shutdown that starts in cycle d is written into the storage at the end of cycle
-d+1, and from cycle d+3 it counts in ``LOG_COUNT`` and can be read, when
-``stat.log_valid`` pulses for one cycle. When both rails start a shutdown in the
-same cycle, the entry of rail 1 follows one cycle later. When the log already holds 16
-entries, including one written but not yet counted, the new entry is dropped and
-the dropped count goes up by one (saturating at 65535). The log keeps the oldest
-entries, because the first fault is the one that explains a shutdown. Each rail
-has one slot for an entry waiting to be written. A ``fault_clear`` can start a
-new shutdown of a rail while the entry of its previous start still waits, and the
-new entry is then dropped and counted in the same way.
+A shutdown that starts in cycle d waits in a slot of its rail, and each rail has
+one slot. The storage takes one entry per cycle, the waiting entry of rail 0 first.
+An entry of rail 0 is therefore written at the end of cycle d+1, and from cycle
+d+3 it counts in ``LOG_COUNT`` and can be read, when ``stat.log_valid`` pulses for
+one cycle. An entry of rail 1 is written at the end of the first cycle after d in
+which no entry of rail 0 waits, so when both rails start a shutdown in the same
+cycle the entry of rail 1 follows one cycle later. A start of a rail in the cycle
+in which its slot is written takes the slot again. A ``fault_clear`` can start a
+new shutdown of rail 1 while its previous entry still waits behind one of rail 0,
+and the new entry is then dropped. When the log already holds 16 entries,
+including one written but not yet counted, the entry to be written is dropped.
+A dropped entry raises the dropped count by one from the next cycle (saturating
+at 65535). The log keeps the oldest entries, because the first fault is the one
+that explains a shutdown.
 
 Software reads the head entry through LOG_LO, which also captures bits 63:32 into
 LOG_HI, and removes it by writing 1 to CMD.LOG_POP. The pop reaches vgv_prot in the
@@ -772,8 +776,7 @@ vgv_prot_pgood_checker) assert that:
   (vgv_prot_pgood_checker, which keeps its own count of the samples),
 - ``alert_oe`` equals the OR of the flags of both rails,
 - the log never holds more than 16 entries, its fill level matches its pointers,
-  a pop of an empty log and a write to a full log move no pointer, and a new
-  shutdown always finds the pending slot of its rail free.
+  and a pop of an empty log and a write to a full log move no pointer.
 
 Verification
 ------------
