@@ -367,7 +367,8 @@ The response follows the settings of the rail:
   cycle the retry count of the rail goes up by one.
 - Retry limit. A shutdown that starts while ``retries`` is not 0 and the retry
   count is at or above ``retries`` latches instead, so ``retries`` restarts are
-  made and the next fault latches the rail. ``retries`` 0 means endless
+  made and the next fault latches the rail. The count and the active
+  ``retries`` of the cycle in which the shutdown starts decide. ``retries`` 0 means endless
   retries, and the count then stops at 15. The retry count is cleared when
   ``pgood`` of the rail rises, after its assertion delay (Power good and
   alert), and by ``fault_clear``. A ``retries`` committed below the count of a
