@@ -64,13 +64,40 @@ Tests
        its cycle while the reference ramps, and must start no hold (design
        review DR-29). Five light-load exits in regulate follow, and in the
        first three ``active`` is high for 8 cycles while the light table is
-       applied. The first must request the duty of the DAC code 19 cycles
-       after its ack, the second enters and leaves light load again with an
-       event of its own within 18 cycles and must make one request for the
-       second exit, and the third stops the rail in the cycle after the ack
-       and must make none. The fourth has no event, and in the fifth
-       ``active`` is high only up to the entry ack and from the cycle after
-       the exit ack. Neither may request. None may start a hold (DR-33). A
+       applied. Each of these must request the duty of the DAC code 19 cycles
+       after the first cycle of ``active``. The first must request it again
+       19 cycles after its exit ack, the second enters and leaves light load
+       again with an event of its own within 18 cycles and must make one
+       request for the second exit, and the third stops the rail in the cycle
+       after the ack and must make none. The fourth has no event, and in the
+       fifth ``active`` is high only up to the entry ack and from the cycle
+       after the exit ack. Neither may request. None may start a hold (DR-33).
+       Directed event cases follow (DR-40), each of which must see exactly
+       the requests given, counted in a 60-cycle window:
+
+       - an event in light load (one request 19 cycles after its first
+         cycle), a second event in the same light load (none) and the exit
+         (one);
+       - an event with the light flag clear (none);
+       - an event that is still running when the light table applies (one,
+         decided in the first cycle with the flag set), and its exit (one);
+       - an event from the ack cycle of the exit (only the exit request of
+         the next cycle, which cancels the event request);
+       - an exit request followed 6 cycles later by a new entry and a
+         one-cycle event (only the event request), then its exit (one);
+       - an event whose first cycle has the enable low or ``shutdown`` high,
+         so that the rail is in stop or fault in the next cycle (none), each
+         followed by a restart with light load still applied and its first
+         exit (one).
+
+       Then 8,000 cycles drive random table applies (light flag toggled on
+       each), ``active``, Vin results and target writes on rail 0 in
+       regulate, so that event, exit and target moves meet in every order.
+       The per-cycle model check covers the whole run, and the run must make
+       at least 20 event requests, cancel at least 5 event requests and 5
+       exit requests by a later decision, see at least 5 event requests
+       whose DAC code or Vin differs in the cycle before or after, and see
+       the 2 event starts with the rail leaving regulate. A
        register ramp and a fast-VID ramp at ``vid_taper`` 15 and a soft
        start at ``ss_taper`` 15 must take the updates of a shift of 8
        (DR-35).
@@ -318,9 +345,11 @@ Tests
      - both
      - Light-load entry at 2 A, pulse skipping at no load, exit on current and on
        an insertion. The engine is not armed before the exit on current, so
-       that exit must make no forced-CCM request and no ``rail.start`` strobe,
-       and the exit after the insertion must make exactly one of each (the
-       requests counted by the edge checker from the rule below).
+       that exit must make no forced-CCM request and no ``rail.start`` strobe.
+       The insertion must make exactly one event request and the exit after
+       it exactly one exit request, and the ``rail.start`` strobes must equal
+       the requests due (the requests counted by the edge checker from the
+       rule below).
    * - ``top_bal_target``, ``top_bal_derate``, ``top_bal_weight``
      - both
      - The balance target, the same with every weight derated above the
@@ -644,12 +673,14 @@ Tests
      - The same rail, restarts and bounds with a 250 A step 5 cycles, 1 us,
        10 us and 100 us after the light table applies, and a 60 A step 10 us
        after it (design review DR-33). A step that fires the engine while the
-       light table is applied ends light load after an event, so the reference
-       unit requests the forced-CCM duty of the DAC code 19 cycles after the ack
-       of the full-count table. For every step without a shutdown the
-       ``rail.start`` strobes in regulate must match the requests that the
-       edge checker derives from the rule. The reduced build has no light
-       load.
+       light table is applied requests the forced-CCM duty of the DAC code 19
+       cycles after the first cycle of the event (DR-40), and it ends light
+       load after an event, so the reference unit requests that duty again 19
+       cycles after the ack of the full-count table unless that request falls
+       within 18 cycles of the event request and cancels it. For every step
+       the ``rail.start`` strobes in regulate must match the requests that the
+       edge checker derives from the rule, and the log prints the event and
+       exit requests decided. The reduced build has no light load.
    * - ``top_light_step_ack``
      - default
      - The same rail, restarts and bounds with a 250 A step 3, 2 and 1 cycles
@@ -738,9 +769,11 @@ Tests
        the DUTY, so no frame takes it. These requests are counted apart from
        the KEEP requests, and both tests must see at least one taken. The KEEP
        request of the full-count table after an insertion is unchanged. Every
-       step ends light load after an event, so the edge checker also follows
+       step starts an event in light load, so the edge checker also follows
        the forced-CCM DUTY of the reference unit that comes 19 cycles after
-       the cycle in which the applied flag clears. In a
+       the first cycle of the event, which a frozen frame takes, and the one
+       that comes 19 cycles after the cycle in which the applied flag clears,
+       unless the second cancels the first. In a
        trial run outside the suite, with the bench told to expect the KEEP at
        that frame instead, the first such step gave a mismatch of 22 fine
        steps. At least one step must apply the table at the exit, and the log
@@ -1047,9 +1080,16 @@ cycle c with regulate in c + 1, the applied flag clear in c and set in c - 1,
 if it is the first such cycle after that entry or if ``atr`` ``active`` of the
 rail was high in a cycle with the flag set since the flag last rose. The
 checker keeps that event flag per rail from ``active`` and the applied flag of
-every cycle. It counts the exits that follow an event and the ``rail.start``
-strobes in regulate, so that a test can compare the two. An exit on current or
-by the host after no event gets only the KEEP of the phase manager. The first frame after a DUTY request of the
+every cycle. An exit on current or by the host after no event gets only the
+KEEP of the phase manager. A cycle c in regulate, with regulate in c + 1,
+the applied flag set, the event flag clear and ``active`` high, is the start
+of an event in light load and requests the duty of the DAC code of cycle c as
+well (design review DR-40). Every decision, a regulate entry with the flag set
+included, cancels a request decided up to 18 cycles before it. In every cycle
+in regulate the checker compares ``rail.start`` with the request due, and a
+difference is a mismatch in every top-level test. It counts the event requests, the
+exit requests after an event and the strobes in regulate, so that a test can
+check the requests that its case must make. The first frame after a DUTY request of the
 phase manager takes it only if that frame runs. A frozen one means that an event
 started in the request cycle or later, which clears the request. It holds the integrator of a sample whose frame starts with
 ``rail.hold`` high, and the reference checker asserts that signal in every

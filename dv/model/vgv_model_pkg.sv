@@ -170,6 +170,15 @@ package vgv_model_pkg;
         (entry_waiting || event_seen);
   endfunction
 
+  // Event request: the engine is active while the applied light flag is set and the event flag
+  // is still clear, which is the cycle before the event flag rises, in a cycle in which the rail
+  // is in regulate and stays there. It asks for the duty of the DAC code, so that the frozen
+  // frames of the event hand back the duty of forced CCM.
+  function automatic bit event_request(rail_state_e state, rail_state_e state_next, bit light,
+                                       bit event_seen, bit active);
+    return state == RAIL_REGULATE && state_next == RAIL_REGULATE && light && !event_seen && active;
+  endfunction
+
   // Event flag of the next cycle: set by active while the light flag is set, clear while not
   function automatic bit light_event_next(bit event_seen, bit light, bit active);
     return light && (event_seen || active);

@@ -83,7 +83,9 @@ task automatic light_step_watch(string what, string when, real amps, longint pgo
   longint insertions;
   longint unloads;
   longint exits;
+  longint events;
   longint starts;
+  longint due;
   longint down_at = -1;
   longint out_start = -1;
   longint longest_out = 0;
@@ -98,7 +100,9 @@ task automatic light_step_watch(string what, string when, real amps, longint pgo
   insertions = atr_mon.insertions[0];
   unloads = atr_mon.unloads[0];
   exits = edges.exit_requests[0];
+  events = edges.event_requests[0];
   starts = edges.regulate_starts[0];
+  due = edges.regulate_due[0];
   step_at = ended_cycle();
   plant.set_load(0, amps);
   repeat (int'(LIGHT_STEP_WATCH_US * CYCLES_PER_US)) begin
@@ -125,16 +129,18 @@ task automatic light_step_watch(string what, string when, real amps, longint pgo
   insertions = atr_mon.insertions[0] - insertions;
   unloads = atr_mon.unloads[0] - unloads;
   exits = edges.exit_requests[0] - exits;
+  events = edges.event_requests[0] - events;
   starts = edges.regulate_starts[0] - starts;
+  due = edges.regulate_due[0] - due;
   read_prot_stat(0, stat);
   read_light_stat(light, count);
 
   $display(
-      "%s: %.0f A step %s, vout - dac %.2f to %.2f mV, longest run outside %.0f mV %.2f us, %.0f to %.0f us after the step %.2f to %.2f mV, %0d insertions, %0d unloads, %0d forced-CCM requests after an event, %0d start preloads, PHM_STAT light %0b count %0d, PROT_STAT 0x%08x, pgood %s, shutdown %s",
+      "%s: %.0f A step %s, vout - dac %.2f to %.2f mV, longest run outside %.0f mV %.2f us, %.0f to %.0f us after the step %.2f to %.2f mV, %0d insertions, %0d unloads, %0d forced-CCM requests at an event start and %0d after an event, %0d start preloads (%0d due), PHM_STAT light %0b count %0d, PROT_STAT 0x%08x, pgood %s, shutdown %s",
       what, amps, when, low_mv, high_mv, LIGHT_PGOOD_BAND_MV,
       real'(longest_out) / CYCLES_PER_US, LIGHT_STEP_SETTLE_US,
       LIGHT_STEP_SETTLE_US + LIGHT_STEP_CHECK_US, settled_low_mv, settled_high_mv, insertions,
-      unloads, exits, starts, light, count, stat, (pgood_lost < 0) ? "held" : $sformatf
+      unloads, events, exits, starts, due, light, count, stat, (pgood_lost < 0) ? "held" : $sformatf
       ("lost at step + %.2f us", real'(pgood_lost - step_at) / CYCLES_PER_US),
       (down_at < 0) ? "none" : $sformatf("at step + %.2f us",
                                          real'(down_at - step_at) / CYCLES_PER_US));
@@ -158,10 +164,12 @@ task automatic light_step_watch(string what, string when, real amps, longint pgo
              LIGHT_STEP_SETTLE_US,
              LIGHT_BAND_MV
              ));
-  // A restart after a shutdown makes its own regulate request.
-  if (down_at < 0 && starts != exits)
-    tb_error($sformatf("%s: %0d start preloads in regulate, the exit rule gives %0d", what, starts,
-                       exits));
+  // The edge checker also compares every strobe in regulate with the rule. A
+  // later decision within 18 cycles cancels a request, so the strobes due can
+  // be fewer than the event and exit requests decided.
+  if (starts != due)
+    tb_error($sformatf("%s: %0d start preloads in regulate, the rule gives %0d", what, starts,
+                       due));
   if (insertions > LIGHT_STEP_INSERTIONS || unloads != 0)
     tb_error($sformatf(
              "%s: %0d insertions and %0d unloads for one step, bound %0d and 0",

@@ -477,7 +477,9 @@ task automatic test_phm_light();
   longint periods;
   longint port_cycle;
   longint exits;
+  longint events;
   longint starts;
+  longint due;
   longint current_exits;
   phm_settings[0] = default_phm_setup();
   phm_settings[0].dwell = 2;
@@ -554,20 +556,25 @@ task automatic test_phm_light();
   read_phm(0, status);
   if (LIGHT_LOAD_EN && !status.light) tb_error("light load not entered the second time");
   exits = edges.exit_requests[0];
+  events = edges.event_requests[0];
   starts = edges.regulate_starts[0];
+  due = edges.regulate_due[0];
   inject_sample(0, 70.0, port_cycle);
   cycles(2 * setup[0].period + 64);  // the flag shows with the next applied table
   read_phm(0, status);
   if (ATR_EN && status.light) tb_error("light flag still set after an insertion");
   run_us(40.0);
-  $display("forced-CCM preload requests at the exit on current %0d, after the insertion %0d",
-           current_exits, edges.exit_requests[0] - exits);
+  $display("forced-CCM preload requests at the exit on current %0d, at the insertion %0d, at the exit after it %0d",
+           current_exits, edges.event_requests[0] - events, edges.exit_requests[0] - exits);
   if (ATR_EN && LIGHT_LOAD_EN && edges.exit_requests[0] - exits != 1)
     tb_error($sformatf("%0d forced-CCM preload requests after the insertion in light load, expected one",
                        edges.exit_requests[0] - exits));
-  if (edges.regulate_starts[0] - starts != edges.exit_requests[0] - exits)
+  if (ATR_EN && LIGHT_LOAD_EN && edges.event_requests[0] - events != 1)
+    tb_error($sformatf("%0d forced-CCM preload requests at the insertion in light load, expected one",
+                       edges.event_requests[0] - events));
+  if (edges.regulate_starts[0] - starts != edges.regulate_due[0] - due)
     tb_error($sformatf("%0d start preloads after the insertion, the rule gives %0d",
-                       edges.regulate_starts[0] - starts, edges.exit_requests[0] - exits));
+                       edges.regulate_starts[0] - starts, edges.regulate_due[0] - due));
   check_regulation(2'b01, 10.0, 8.0, "after the insertion in light load");
 endtask
 

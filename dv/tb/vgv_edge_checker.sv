@@ -73,7 +73,9 @@ module vgv_edge_checker
   longint         frozen_checked  [NUM_RAILS] = '{default: 0};
   longint         start_preloads  [NUM_RAILS] = '{default: 0};
   longint         exit_requests   [NUM_RAILS] = '{default: 0};  // light-load exits after an event
+  longint         event_requests  [NUM_RAILS] = '{default: 0};  // event starts in light load
   longint         regulate_starts [NUM_RAILS] = '{default: 0};  // start strobes seen in regulate
+  longint         regulate_due    [NUM_RAILS] = '{default: 0};  // start strobes due in regulate
   longint         dropped         [NUM_RAILS] = '{default: 0};  // samples closer than 8 cycles
   longint         mismatches = 0;
   int             largest_set = 0;
@@ -213,18 +215,20 @@ module vgv_edge_checker
   // An entry into soft start that finds the output more than 16 codes below the
   // boot target, the first cycle of a soft start without such a request in
   // which the output is that low, and every entry into regulate from soft start
-  // (for the target less the droop) request a DUTY preload 18 cycles later; a
-  // later entry within those cycles cancels the request. A regulate entry while
-  // the applied table has light load set makes no request, and the first cycle
-  // in regulate in which the applied flag clears makes it instead. A later exit
-  // from light load requests the duty of forced CCM only if active was high in
-  // a cycle with the flag set, and every other exit gets the KEEP of the phase
-  // manager alone. The first frame from
-  // the request cycle on takes it, a frozen one as well. The frame of a port
-  // sample starts a cycle after the port, and a request while run is low is
-  // lost. The integrator hold after soft start comes from the reference unit,
-  // whose checker follows it. A late request takes the DAC code of its cycle,
-  // which the reference may have moved by a slew step since the entry.
+  // (for the target less the droop) request a DUTY preload 18 cycles later. A
+  // later decision within those cycles cancels the request. A regulate entry
+  // while the applied table has light load set makes no request, and the first
+  // cycle in regulate in which the applied flag clears makes it instead. A later
+  // exit from light load requests the duty of forced CCM only if active was high
+  // in a cycle with the flag set, and every other exit gets the KEEP of the phase
+  // manager alone. The first cycle of active with the flag set and the event
+  // flag clear requests the same duty, so an event in light load usually makes
+  // two requests. The first frame from the request cycle on takes a request, a
+  // frozen one as well. The frame of a port sample starts a cycle after the
+  // port, and a request while run is low is lost. The integrator hold after soft
+  // start comes from the reference unit, whose checker follows it. Late, exit
+  // and event requests take the DAC code of their cycle, which the reference may
+  // have moved by a slew step since the entry.
   bit     start_due    [NUM_RAILS] = '{default: 1'b0};  // an entry waits for its request cycle
   longint start_due_at [NUM_RAILS];
   duty_t  start_due_value[NUM_RAILS];
@@ -508,17 +512,21 @@ module vgv_edge_checker
           !start_asked[r] && low;
       automatic bit entry_late = late_request(state_seen[r], state[r], light_seen[r],
                                               light_before[r], entry_waiting[r], event_seen[r]);
+      automatic bit entry_event = event_request(state_seen[r], state[r], light_seen[r],
+                                                event_seen[r], active_seen[r]);
       automatic bit regulate_now = entry_regulate || entry_late;
+      automatic bit due_now;
       if (entry_late && !entry_waiting[r]) exit_requests[r]++;
+      if (entry_event) event_requests[r]++;
       if (start_strobe[r] && state[r] == RAIL_REGULATE) regulate_starts[r]++;
       if (entry_start) start_asked[r] = low;
       if (entry_sag) start_asked[r] = 1'b1;
-      if (entry_start || regulate_now || entry_sag) begin
-        start_due[r] = regulate_now ? (entry_late || !light_seen[r]) : low;
+      if (entry_start || regulate_now || entry_sag || entry_event) begin
+        start_due[r] = entry_regulate ? !light_seen[r] : (entry_late || entry_event) ? 1'b1 : low;
         start_due_at[r] = cycle + longint'(START_DELAY);
         start_due_value[r] = start_duty(
-            entry_late ? dac_model[r][1] :
-            regulate_now ? regulate_level(vref[r], droop_seen[r]) : measured[r][1], vin_before);
+            (entry_late || entry_event) ? dac_model[r][1] :
+            entry_regulate ? regulate_level(vref[r], droop_seen[r]) : measured[r][1], vin_before);
       end
       if (state[r] != RAIL_REGULATE || entry_late) entry_waiting[r] = 1'b0;
       else if (entry_regulate) entry_waiting[r] = light_seen[r];
@@ -527,7 +535,19 @@ module vgv_edge_checker
       light_before[r] = light_seen[r];
       light_seen[r] = light_applied[r];
       if (table_ack[r]) light_applied[r] = table_light[r];
-      if (start_due[r] && cycle == start_due_at[r]) begin
+      // Strobe cycle. A soft-start request that would come in regulate is always
+      // cancelled by the regulate entry, so every strobe in regulate is one that
+      // is decided above.
+      due_now = start_due[r] && cycle == start_due_at[r];
+      if (state[r] == RAIL_REGULATE) begin
+        if (due_now) regulate_due[r]++;
+        if (start_strobe[r] != due_now) begin
+          mismatches++;
+          tb_error($sformatf("edge check rail %0d: start strobe %0b in regulate, the rule gives %0b",
+                             r, start_strobe[r], due_now));
+        end
+      end
+      if (due_now) begin
         start_due[r] = 1'b0;
         if (run[r]) begin
           start_pending[r] = 1'b1;
@@ -626,6 +646,9 @@ module vgv_edge_checker
     if (dropped[0] + dropped[1] > 0)
       $display("edge check: close samples dropped %0d/%0d", dropped[0], dropped[1]);
     $display("edge check: start preloads %0d/%0d", start_preloads[0], start_preloads[1]);
+    $display("edge check: start strobes in regulate %0d/%0d (%0d/%0d due), event requests %0d/%0d, exit requests %0d/%0d",
+             regulate_starts[0], regulate_starts[1], regulate_due[0], regulate_due[1],
+             event_requests[0], event_requests[1], exit_requests[0], exit_requests[1]);
     if (frozen_checked[0] + frozen_checked[1] > 0)
       $display("edge check: frozen samples %0d/%0d", frozen_checked[0], frozen_checked[1]);
   endfunction

@@ -132,6 +132,10 @@ module tb_ref_smoke
   // A later exit from light load in regulate requests the duty of the DAC code
   // in the same way, and starts no hold, when the engine was active in a cycle
   // with the flag set since the flag last rose. Other exits request nothing.
+  // The first cycle of active with the flag set and the event flag clear, in
+  // regulate, requests the duty of the DAC code of its cycle as well, and
+  // leaves the hold alone. Any later decision within 18 cycles cancels a
+  // request still in division.
   dac_t               model_measured_before[NUM_RAILS];  // register of the previous cycle
   dac_t               target_before      [NUM_RAILS];
   dac_t               boot_before        [NUM_RAILS];
@@ -153,6 +157,26 @@ module tb_ref_smoke
   int                 starts_late_ramping = 0;  // late preloads below or above the target
   int                 starts_exit = 0;  // exits in regulate after an event in light load
   int                 exits_quiet = 0;  // exits in regulate without an event, no request
+
+  // Event requests in light load
+  typedef enum int {
+    REQUEST_NONE,
+    REQUEST_SOFTSTART,
+    REQUEST_REGULATE,
+    REQUEST_LATE,
+    REQUEST_EXIT,
+    REQUEST_EVENT
+  } request_e;
+  request_e           start_kind         [NUM_RAILS];  // decision of the request in division
+  bit                 active_before      [NUM_RAILS];  // active of the cycle before
+  dac_t               dac_older          [NUM_RAILS];  // DAC code two cycles before
+  logic [11:0]        vin_older = '0;
+  int                 starts_event = 0;  // event requests decided
+  int                 events_moving = 0;  // DAC code or Vin differs a cycle before or after
+  int                 events_left = 0;  // event starts with the rail leaving regulate, no request
+  int                 events_cancelled = 0;  // event requests cancelled by a later decision
+  int                 exits_cancelled = 0;  // exit and late requests cancelled by an event request
+  int                 events_made = 0;  // event requests that reached their strobe
 
   // Integrator hold after soft start, stepped a cycle late from the operands of the cycle before
   hold_state_t        model_hold         [NUM_RAILS];
@@ -212,8 +236,22 @@ module tb_ref_smoke
         event_applied[r] = 1'b0;
         event_before[r] = 1'b0;
         regulate_late[r] = 1'b0;
+        start_kind[r] = REQUEST_NONE;
+        active_before[r] = 1'b0;
+        dac_older[r] = '0;
         continue;
       end
+
+      // Cancellation of a request in division, counted by kind. A decision in the cycle of the
+      // strobe still cancels it.
+      if (start_at[r] >= cycle && start_decided(r)) begin
+        if (start_kind[r] == REQUEST_EVENT) events_cancelled++;
+        if (start_kind[r] inside {REQUEST_EXIT, REQUEST_LATE} && event_decided(r))
+          exits_cancelled++;
+      end
+      if (last_state[r] == RAIL_REGULATE && rail.state[r] != RAIL_REGULATE && light_before[r] &&
+          !event_before[r] && active_before[r])
+        events_left++;
 
       // Start request of the latest entry, and the duty it carries
       if (rail.state[r] == RAIL_SOFTSTART && last_state[r] != RAIL_SOFTSTART) begin
@@ -221,23 +259,35 @@ module tb_ref_smoke
         asked[r] = start_wanted(model_measured_before[r], boot_before[r]);
         start_at[r] = asked[r] ? cycle + START_DELAY : -1;
         start_expected[r] = start_duty(model_measured_before[r], vin_before);
+        start_kind[r] = asked[r] ? REQUEST_SOFTSTART : REQUEST_NONE;
       end else if (rail.state[r] == RAIL_SOFTSTART && last_state[r] == RAIL_SOFTSTART &&
                    !asked[r] && start_wanted(model_measured_before[r], boot_before[r])) begin
         asked[r] = 1'b1;
         start_at[r] = cycle + START_DELAY;
         start_expected[r] = start_duty(model_measured_before[r], vin_before);
+        start_kind[r] = REQUEST_SOFTSTART;
         starts_sag++;
       end else if (rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_SOFTSTART &&
                    light_before[r]) begin
         if (start_at[r] > cycle) starts_replaced++;
         start_at[r] = -1;
+        start_kind[r] = REQUEST_NONE;
         starts_withheld++;
       end else if (rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_SOFTSTART) begin
         if (start_at[r] > cycle) starts_replaced++;
         start_at[r] = cycle + START_DELAY;
         start_expected[r] = start_duty(regulate_level(target_before[r], droop_before[r]),
                                        vin_before);
+        start_kind[r] = REQUEST_REGULATE;
         if (droop_before[r] > 0) starts_droop++;
+      end else if (event_decided(r)) begin
+        start_at[r] = cycle + START_DELAY;
+        start_expected[r] = start_duty(dac_before[r], vin_before);
+        start_kind[r] = REQUEST_EVENT;
+        starts_event++;
+        if (dac_before[r] != dac_older[r] || dac_before[r] != model_dac[r] ||
+            vin_before != vin_older || vin_before != meas.vin)
+          events_moving++;
       end else if (rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_REGULATE &&
                    light_older[r] && !light_before[r] && !regulate_late[r] &&
                    !event_before[r]) begin
@@ -247,6 +297,7 @@ module tb_ref_smoke
         if (start_at[r] > cycle) starts_replaced++;
         start_at[r] = cycle + START_DELAY;
         start_expected[r] = start_duty(dac_before[r], vin_before);
+        start_kind[r] = regulate_late[r] ? REQUEST_LATE : REQUEST_EXIT;
         if (!regulate_late[r]) begin
           starts_exit++;
         end else begin
@@ -287,6 +338,7 @@ module tb_ref_smoke
         if (rail.start[r] != (cycle == start_at[r]))
           fail($sformatf("rail %0d start %0b, model %0b", r, rail.start[r], cycle == start_at[r]));
         if (cycle == start_at[r]) begin
+          if (start_kind[r] == REQUEST_EVENT) events_made++;
           start_made[r] = 1'b1;
           start_shown[r] = start_expected[r];
           start_checks++;
@@ -348,6 +400,7 @@ module tb_ref_smoke
             goal < model_vref[r])
           pause_checks++;
       end
+      dac_older[r]   = dac_before[r];
       dac_before[r]  = model_dac[r];
       model_dac[r]   = dac_from_ref(model_vref[r], model_droop[r], in.state);
       droop_before[r] = model_droop[r];
@@ -372,6 +425,7 @@ module tb_ref_smoke
       valid_before[r] = sample.valid[r];
       err_before[r] = sample.err[r];
       event_before[r] = event_applied[r];
+      active_before[r] = atr.active[r];
       event_applied[r] = light_applied[r] && (event_applied[r] || atr.active[r]);
       light_older[r] = light_before[r];
       light_before[r] = light_applied[r];
@@ -379,6 +433,7 @@ module tb_ref_smoke
     end
 
     model_divider = rst_n ? (model_divider + 1) % SAMPLE_DIV : 0;
+    vin_older  = vin_before;
     vin_before = meas.vin;
   end
 
@@ -752,11 +807,12 @@ module tb_ref_smoke
     // LIGHT-LOAD EXITS IN REGULATE
     // An exit asks for the duty of the DAC code 19 cycles after its ack, and starts no hold, only
     // when the engine was active while the light table was applied. Cases 0 to 2 raise active
-    // for 8 cycles in light load. In case 1 a second entry with its own event and an exit within
-    // 18 cycles restart the division, and in case 2 a stop in the cycle after the exit ack leaves
-    // no request. That stop runs with the error held low, so that it ends at the falling-ramp
-    // pause and makes no other request for a while. Case 3 has no event, and in case 4 active is
-    // high up to the entry ack and from the cycle after the exit ack, where it must not count.
+    // for 8 cycles in light load, and the first of those cycles asks for the same duty 19 cycles
+    // later. In case 1 a second entry with its own event and an exit within 18 cycles restart
+    // the division, and in case 2 a stop in the cycle after the exit ack leaves no request. That
+    // stop runs with the error held low, so that it ends at the falling-ramp pause and makes no
+    // other request for a while. Case 3 has no event, and in case 4 active is high up to the
+    // entry ack and from the cycle after the exit ack, where it must not count.
     for (int k = 0; k < 5; k++) begin
       int offset;
       int seen;
@@ -771,13 +827,19 @@ module tb_ref_smoke
       apply_light(0, 1'b1);
       atr.active[0] = 1'b0;
       start_offset(0, 150, offset, seen);
+      if (seen != 0)
+        fail($sformatf("light exit case %0d: preload in light load before an event", k));
       if (k < 3) begin
         atr.active[0] = 1'b1;
         step(8);
         atr.active[0] = 1'b0;
       end
       start_offset(0, 150, offset, seen);
-      if (seen != 0) fail($sformatf("light exit case %0d: preload in light load", k));
+      if (k < 3 && (seen != 1 || offset != START_DELAY + 1 - 8))
+        fail($sformatf("light exit case %0d: %0d preloads in light load, first %0d cycles after the event start",
+                       k, seen, (offset < 0) ? -1 : offset + 8));
+      if (k >= 3 && seen != 0)
+        fail($sformatf("light exit case %0d: %0d preloads in light load without an event", k, seen));
       apply_light(0, 1'b0);
       if (k == 1) begin
         step(5);
@@ -809,6 +871,9 @@ module tb_ref_smoke
       end
       step(200);
     end
+
+    light_event_cases();
+    light_event_random();
 
     // TAPER SHIFTS ABOVE 8
     // A shift of 15 ramps exactly as a shift of 8, in regulate and in soft start.
@@ -946,10 +1011,16 @@ module tb_ref_smoke
              starts_withheld, starts_late, starts_late_written, starts_late_ramping);
     $display("later exits from light load %0d after an event, %0d without", starts_exit,
              exits_quiet);
+    $display("event requests in light load %0d, %0d made, %0d cancelled, %0d exit requests cancelled by one, %0d with a moving operand, %0d event starts leaving regulate",
+             starts_event, events_made, events_cancelled, exits_cancelled, events_moving,
+             events_left);
     if (starts_full == 0 || starts_zero == 0 || starts_exact == 0 || starts_replaced == 0 ||
         starts_sag == 0 || starts_droop == 0 || starts_withheld < 4 || starts_late < 3 ||
         starts_late_written < 2 || starts_late_ramping < 2 || starts_exit < 3 || exits_quiet < 2)
       fail("a start case was not reached");
+    if (events_made < 20 || events_cancelled < 5 || exits_cancelled < 5 || events_moving < 5 ||
+        events_left < 2)
+      fail("a light-load event case was not reached");
     $display("hold checks %0d, ended by a write %0d, a droop move %0d, a settled error %0d, time %0d, leaving regulate %0d",
              hold_checks, hold_count(HOLD_WRITE), hold_count(HOLD_DROOP_MOVE),
              hold_count(HOLD_SETTLED), hold_count(HOLD_TIME), hold_count(HOLD_LEFT_REGULATE));
@@ -966,6 +1037,167 @@ module tb_ref_smoke
       $fatal(1);
     end
   end
+
+  // ---------------------------------------------------------------------
+  // EVENTS IN LIGHT LOAD
+  // ---------------------------------------------------------------------
+  localparam int EVENT_WINDOW = 60;
+  localparam int EVENT_RANDOM_CYCLES = 8000;
+  localparam int REQUEST_AT = START_DELAY + 1;  // window offset of a request decided at offset 0
+
+  // Active high in the first cycles of a window, with the start requests seen in it. Offset 0
+  // is the present cycle, so a request decided in it comes at offset 19.
+  task automatic event_window(input int r, input int high, output int offset, output int seen);
+    offset = -1;
+    seen = 0;
+    for (int k = 0; k < EVENT_WINDOW; k++) begin
+      atr.active[r] = k < high;
+      if (rail.start[r]) begin
+        if (offset < 0) offset = k;
+        seen++;
+      end
+      step(1);
+    end
+    atr.active[r] = 1'b0;
+  endtask
+
+  // Printed past the limit of fail, because a missed request floods the per-cycle duty check.
+  task automatic expect_requests(input string label, input int offset, input int seen,
+                                 input int wanted);
+    if (seen != ((wanted < 0) ? 0 : 1) || (wanted >= 0 && offset != wanted)) begin
+      $display("ERROR cycle %0d: %s: %0d start requests, first at %0d, expected %0s", cycle, label,
+               seen, offset, (wanted < 0) ? "none" : $sformatf("one at %0d", wanted));
+      errors++;
+    end
+  endtask
+
+  // Rail 0 regulates at the boot target with light load clear on entry and on return.
+  task automatic light_event_cases();
+    int offset;
+    int seen;
+    int errors_before = errors;
+
+    // Event in light load, a second one in the same stretch, and the exit
+    apply_light(0, 1'b1);
+    step(100);
+    event_window(0, 8, offset, seen);
+    expect_requests("event in light load", offset, seen, REQUEST_AT);
+    event_window(0, 3, offset, seen);
+    expect_requests("second event in the same light load", offset, seen, -1);
+    apply_light(0, 1'b0);
+    event_window(0, 0, offset, seen);
+    expect_requests("exit after the event", offset, seen, REQUEST_AT);
+
+    // Event with light load clear
+    step(100);
+    event_window(0, 8, offset, seen);
+    expect_requests("event without light load", offset, seen, -1);
+
+    // Event still running when the light table applies
+    atr.active[0] = 1'b1;
+    step(5);
+    apply_light(0, 1'b1);
+    event_window(0, 4, offset, seen);
+    expect_requests("event running when light load applies", offset, seen, REQUEST_AT);
+    step(100);
+    apply_light(0, 1'b0);
+    event_window(0, 0, offset, seen);
+    expect_requests("exit after the running event", offset, seen, REQUEST_AT);
+
+    // Event from the ack cycle of the exit, which the exit request of the next cycle cancels
+    apply_light(0, 1'b1);
+    step(100);
+    tbl.light[0] = 1'b0;
+    tbl.ack[0] = 1'b1;
+    atr.active[0] = 1'b1;
+    step(1);
+    tbl.ack[0] = 1'b0;
+    atr.active[0] = 1'b0;
+    event_window(0, 0, offset, seen);
+    expect_requests("event in the exit ack cycle", offset, seen, REQUEST_AT);
+
+    // Exit request cancelled by an event request after a new entry 6 cycles later
+    apply_light(0, 1'b1);
+    step(100);
+    event_window(0, 1, offset, seen);
+    expect_requests("one-cycle event in light load", offset, seen, REQUEST_AT);
+    apply_light(0, 1'b0);
+    step(5);
+    apply_light(0, 1'b1);
+    event_window(0, 1, offset, seen);
+    expect_requests("event 6 cycles after an exit", offset, seen, REQUEST_AT);
+    apply_light(0, 1'b0);
+    event_window(0, 0, offset, seen);
+    expect_requests("exit after the re-entry", offset, seen, REQUEST_AT);
+
+    // Stop in the cycle after the event start. The error is held low, so the stop ends at
+    // the falling-ramp pause.
+    err_forced[0]   = -200;
+    err_override[0] = 1;
+    apply_light(0, 1'b1);
+    step(100);
+    atr.active[0] = 1'b1;
+    cfg.rail_enable[0] = 1'b0;
+    event_window(0, 1, offset, seen);
+    expect_requests("event with a stop in the next cycle", offset, seen, -1);
+    if (rail.state[0] != RAIL_OFF)
+      fail($sformatf("event with a stop: state %s", rail.state[0].name()));
+    err_override[0] = 0;
+    cfg.rail_enable[0] = 1'b1;
+    wait_state(0, RAIL_REGULATE, 400_000);
+    step(100);
+    apply_light(0, 1'b0);
+    event_window(0, 0, offset, seen);
+    expect_requests("first exit after the restart", offset, seen, REQUEST_AT);
+    while (rail.hold[0]) step(1);
+
+    // Fault in the cycle after the event start
+    apply_light(0, 1'b1);
+    step(100);
+    atr.active[0] = 1'b1;
+    safe.shutdown[0] = 1'b1;
+    event_window(0, 1, offset, seen);
+    expect_requests("event with a fault in the next cycle", offset, seen, -1);
+    if (rail.state[0] != RAIL_FAULT)
+      fail($sformatf("event with a fault: state %s", rail.state[0].name()));
+    safe.shutdown[0] = 1'b0;
+    wait_state(0, RAIL_REGULATE, 400_000);
+    step(100);
+    apply_light(0, 1'b0);
+    event_window(0, 0, offset, seen);
+    expect_requests("first exit after the fault", offset, seen, REQUEST_AT);
+    while (rail.hold[0]) step(1);
+    step(200);
+    $display("light-load event cases: %0d errors", errors - errors_before);
+  endtask
+
+  // Light applies, active, Vin results and target writes at random on rail 0 in regulate, so
+  // that requests meet in every order and the operands move near their cycle.
+  task automatic light_event_random();
+    bit light = 1'b0;
+    int errors_before = errors;
+    for (int k = 0; k < EVENT_RANDOM_CYCLES; k++) begin
+      tbl.ack[0] = $urandom_range(0, 11) == 0;
+      if (tbl.ack[0]) light = !light;
+      tbl.light[0] = light;
+      if ($urandom_range(0, 5) == 0) atr.active[0] = !atr.active[0];
+      meas.vin_valid = $urandom_range(0, 39) == 0;
+      if (meas.vin_valid) meas.vin = 12'($urandom_range(1000, 1300));
+      cfg.target_valid[0] = $urandom_range(0, 399) == 0;
+      if (cfg.target_valid[0]) cfg.target[0] = 12'($urandom_range(1500, 1900));
+      step(1);
+    end
+    tbl.ack[0] = 1'b0;
+    atr.active[0] = 1'b0;
+    meas.vin_valid = 1'b0;
+    cfg.target_valid[0] = 1'b0;
+    apply_light(0, 1'b0);
+    set_vin(1200);
+    write_target(0, REF_CFG_RESET.boot_target, 0, 0);
+    wait_settled(0);
+    step(200);
+    $display("light-load random: %0d errors", errors - errors_before);
+  endtask
 
   // Cycles from now until the next start request of rail r, -1 if none comes within the limit
   task automatic start_offset(input int r, input int limit, output int offset, output int seen);
@@ -1206,6 +1438,23 @@ module tb_ref_smoke
              cycle - begin_cycle);
     if (taper_ramps != 5 * 6 + 2 * 3 + 3) fail("a taper case was not reached");
   endtask
+
+  // Decisions of the cycle before, from the registers of the model step. An exit decides only
+  // after a regulate entry with light load applied or after an event.
+  function automatic bit event_decided(int r);
+    return event_request(last_state[r], rail.state[r], light_before[r], event_before[r],
+                         active_before[r]);
+  endfunction
+
+  function automatic bit start_decided(int r);
+    bit entry = (rail.state[r] == RAIL_SOFTSTART && last_state[r] != RAIL_SOFTSTART) ||
+        (rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_SOFTSTART);
+    bit sag = rail.state[r] == RAIL_SOFTSTART && last_state[r] == RAIL_SOFTSTART && !asked[r] &&
+        start_wanted(model_measured_before[r], boot_before[r]);
+    bit exit = rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_REGULATE &&
+        light_older[r] && !light_before[r] && (regulate_late[r] || event_before[r]);
+    return entry || sag || exit || event_decided(r);
+  endfunction
 
   // A table applied at a wrap, with or without light load
   task automatic apply_light(input int r, input bit light);
