@@ -65,39 +65,46 @@ Tests
        review DR-29). Five light-load exits in regulate follow, and in the
        first three ``active`` is high for 8 cycles while the light table is
        applied. Each of these must request the duty of the DAC code 19 cycles
-       after the first cycle of ``active``. The first must request it again
-       19 cycles after its exit ack, the second enters and leaves light load
-       again with an event of its own within 18 cycles and must make one
-       request for the second exit, and the third stops the rail in the cycle
-       after the ack and must make none. The fourth has no event, and in the
-       fifth ``active`` is high only up to the entry ack and from the cycle
-       after the exit ack. Neither may request. None may start a hold (DR-33).
-       Directed event cases follow (DR-40), each of which must see exactly
-       the requests given, counted in a 60-cycle window:
+       after the first cycle of ``active``, and its exit must request nothing.
+       The second enters light load again 6 cycles after its exit with a
+       one-cycle event of its own and leaves it 4 cycles later, so the request
+       of that event must come 15 cycles after the second exit, and the third
+       stops the rail in the cycle after the exit ack. The fourth has no event,
+       and in the fifth ``active`` is high only up to the entry ack and from
+       the cycle after the exit ack. Neither may request. No exit may start a
+       hold (DR-33). Directed event cases follow (DR-40), each of which must
+       see exactly the requests given, counted in a 60-cycle window:
 
        - an event in light load (one request 19 cycles after its first
          cycle), a second event in the same light load (none) and the exit
-         (one);
+         (none);
        - an event with the light flag clear (none);
        - an event that is still running when the light table applies (one,
-         decided in the first cycle with the flag set), and its exit (one);
-       - an event from the ack cycle of the exit (only the exit request of
-         the next cycle, which cancels the event request);
-       - an exit request followed 6 cycles later by a new entry and a
-         one-cycle event (only the event request), then its exit (one);
-       - an event whose first cycle has the enable low or ``shutdown`` high,
-         so that the rail is in stop or fault in the next cycle (none), each
-         followed by a restart with light load still applied and its first
-         exit (one).
+         decided in the first cycle with the flag set), and its exit (none);
+       - an event from the ack cycle of the exit (one, 19 cycles after the ack
+         cycle, because the exit in the next cycle decides nothing);
+       - a one-cycle event whose exit comes in the next cycle and a new entry
+         with its own event 3 cycles after the first (only the second
+         request), then its exit (none);
+       - an event whose first cycle has the enable low (none), and a restart
+         with light load still applied whose first exit makes the late
+         regulate request and starts the hold, with a new entry acked in the
+         next cycle and an event in its first cycle (only the event request,
+         and the hold stays high), then its exit (none);
+       - an event whose first cycle has ``shutdown`` high (none), and the same
+         restart with its first exit (one, with the hold).
 
        Then 8,000 cycles drive random table applies (light flag toggled on
        each), ``active``, Vin results and target writes on rail 0 in
-       regulate, so that event, exit and target moves meet in every order.
-       The per-cycle model check covers the whole run, and the run must make
-       at least 20 event requests, cancel at least 5 event requests and 5
-       exit requests by a later decision, see at least 5 event requests
-       whose DAC code or Vin differs in the cycle before or after, and see
-       the 2 event starts with the rail leaving regulate. A
+       regulate, so that events, exits and target moves meet in every order.
+       The per-cycle model check covers the whole run. Over the bench, at
+       least 20 event requests must be made, 5 cancelled by a later decision
+       and 5 of them taken from a DAC code or Vin that differs in the cycle
+       before or after, one late request must be cancelled by an event
+       request, 3 exits must follow an event request, and the 2 event starts
+       with the rail leaving regulate must be seen. The bench does not yet
+       compare the event-request flag of the rail interface
+       (``rail.event_preload``). A
        register ramp and a fast-VID ramp at ``vid_taper`` 15 and a soft
        start at ``ss_taper`` 15 must take the updates of a shift of 8
        (DR-35).
@@ -347,9 +354,8 @@ Tests
        an insertion. The engine is not armed before the exit on current, so
        that exit must make no forced-CCM request and no ``rail.start`` strobe.
        The insertion must make exactly one event request and the exit after
-       it exactly one exit request, and the ``rail.start`` strobes must equal
-       the requests due (the requests counted by the edge checker from the
-       rule below).
+       it none, and the ``rail.start`` strobes must equal the requests due
+       (the requests counted by the edge checker from the rule below).
    * - ``top_bal_target``, ``top_bal_derate``, ``top_bal_weight``
      - both
      - The balance target, the same with every weight derated above the
@@ -674,13 +680,12 @@ Tests
        10 us and 100 us after the light table applies, and a 60 A step 10 us
        after it (design review DR-33). A step that fires the engine while the
        light table is applied requests the forced-CCM duty of the DAC code 19
-       cycles after the first cycle of the event (DR-40), and it ends light
-       load after an event, so the reference unit requests that duty again 19
-       cycles after the ack of the full-count table unless that request falls
-       within 18 cycles of the event request and cancels it. For every step
-       the ``rail.start`` strobes in regulate must match the requests that the
-       edge checker derives from the rule, and the log prints the event and
-       exit requests decided. The reduced build has no light load.
+       cycles after the first cycle of the event (DR-40), so the exit from
+       light load after it makes no request, and the compensator ignores the
+       KEEP of that exit. For every step the ``rail.start`` strobes in
+       regulate must match the requests that the edge checker derives from
+       the rule, and the log prints the event and exit requests decided. The
+       reduced build has no light load.
    * - ``top_light_step_ack``
      - default
      - The same rail, restarts and bounds with a 250 A step 3, 2 and 1 cycles
@@ -771,9 +776,13 @@ Tests
        request of the full-count table after an insertion is unchanged. Every
        step starts an event in light load, so the edge checker also follows
        the forced-CCM DUTY of the reference unit that comes 19 cycles after
-       the first cycle of the event, which a frozen frame takes, and the one
-       that comes 19 cycles after the cycle in which the applied flag clears,
-       unless the second cancels the first. In a
+       the first cycle of the event, which a frozen frame takes (DR-40). The
+       exit after that request makes none, and a KEEP in a cycle in which the
+       event-request flag of the model is set is ignored (the compensator
+       note, "Preload"), so the bench gives that KEEP no frame. The KEEP of
+       the full-count table comes in the cycle of the exit, where the flag is
+       still set, so every such KEEP is ignored, and the bench still places
+       and counts it by the window above. In a
        trial run outside the suite, with the bench told to expect the KEEP at
        that frame instead, the first such step gave a mismatch of 22 fine
        steps. At least one step must apply the table at the exit, and the log
@@ -1077,15 +1086,21 @@ target less the droop in the same way, with a frozen frame that takes a start
 preload. A regulate entry with the applied light flag set makes no request.
 A light-load exit in regulate requests the duty of the DAC code instead, in a
 cycle c with regulate in c + 1, the applied flag clear in c and set in c - 1,
-if it is the first such cycle after that entry or if ``atr`` ``active`` of the
-rail was high in a cycle with the flag set since the flag last rose. The
+if it is the first such cycle after that entry, or if ``atr`` ``active`` of the
+rail was high in a cycle with the flag set since the flag last rose and no
+event request was made since then. The
 checker keeps that event flag per rail from ``active`` and the applied flag of
 every cycle. An exit on current or by the host after no event gets only the
 KEEP of the phase manager. A cycle c in regulate, with regulate in c + 1,
 the applied flag set, the event flag clear and ``active`` high, is the start
-of an event in light load and requests the duty of the DAC code of cycle c as
-well (design review DR-40). Every decision, a regulate entry with the flag set
-included, cancels a request decided up to 18 cycles before it. In every cycle
+of an event in light load and requests the duty of the DAC code of cycle c
+(design review DR-40). It sets the event-request flag of the rail, which the
+checker keeps from the applied flag and its own decisions, and which clears
+with the applied flag. An exit with that flag set makes no request after an
+event, and the tests that follow KEEP requests take it from the checker,
+because the compensator ignores a KEEP in a cycle with the flag set. Every
+decision, a regulate entry with the applied flag set included, cancels a
+request decided up to 18 cycles before it. In every cycle
 in regulate the checker compares ``rail.start`` with the request due, and a
 difference is a mismatch in every top-level test. It counts the event requests, the
 exit requests after an event and the strobes in regulate, so that a test can

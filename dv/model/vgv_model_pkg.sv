@@ -161,13 +161,16 @@ package vgv_model_pkg;
 
   // Late regulate request: the applied light flag clears in a cycle in which the rail is in
   // regulate and stays there, and either a regulate entry with the flag set still waits for
-  // it or the engine fired while the flag was set. An exit on current or by the host after
-  // no event gets only the KEEP of the phase manager, because its DUTY clears the PD history
-  // and overshoots a rail that leaves light load on a slow ramp.
+  // it or the engine fired while the flag was set without an event request. An exit on
+  // current or by the host after no event gets only the KEEP of the phase manager, because
+  // its DUTY clears the PD history and overshoots a rail that leaves light load on a slow
+  // ramp. After an event request the exit makes none, because its DUTY clears the PD history
+  // of the handback as well.
   function automatic bit late_request(rail_state_e state, rail_state_e state_next, bit light,
-                                      bit light_before, bit entry_waiting, bit event_seen);
+                                      bit light_before, bit entry_waiting, bit event_seen,
+                                      bit event_preload);
     return state == RAIL_REGULATE && state_next == RAIL_REGULATE && !light && light_before &&
-        (entry_waiting || event_seen);
+        (entry_waiting || (event_seen && !event_preload));
   endfunction
 
   // Event request: the engine is active while the applied light flag is set and the event flag
@@ -182,6 +185,13 @@ package vgv_model_pkg;
   // Event flag of the next cycle: set by active while the light flag is set, clear while not
   function automatic bit light_event_next(bit event_seen, bit light, bit active);
     return light && (event_seen || active);
+  endfunction
+
+  // Event-request flag of the next cycle (rail event_preload): set by an event request while
+  // the light flag is set, clear while not. The compensator ignores a KEEP request of the
+  // phase manager in a cycle with the flag set.
+  function automatic bit event_preload_next(bit event_preload, bit light, bit requested);
+    return light && (event_preload || requested);
   endfunction
 
   // Output that the regulate preload is formed for: the target after the load line

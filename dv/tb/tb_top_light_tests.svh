@@ -21,8 +21,9 @@ localparam real KEEP_SETTLE_US = 19.0;  // 1.5 time constants of the integral co
 // light-load entry acked with active low whose requested light flag is still
 // set in the request cycle, and KEEP otherwise. With keep_follow set the edge
 // checker takes a DUTY at the next frame, frozen or not, and a KEEP at the next
-// frame unless the request cycle falls in a transient event, where the
-// compensator ignores the KEEP.
+// frame unless the request cycle falls in a transient event or has the
+// event-request flag of the edge checker's model set, where the compensator
+// ignores the KEEP.
 longint table_ack_cycle = -1;
 int table_count = 0;
 bit table_light = 1'b0;
@@ -32,13 +33,17 @@ longint keep_in_event_cycle = -1;  // last request that met an event
 
 task automatic follow_keep(longint ack, bit light, bit applied_light, bit active);
   bit first;
+  bit second;
   bit duty;
   @(posedge clk);
   first = atr_in_event[0];
   duty  = vgv_model_pkg::phm_preload_duty(light, applied_light, active, dut.u_phm.light_req[0]);
   @(posedge clk);
+  second = atr_in_event[0];
+  @(negedge clk);
+  if (!duty && edges.keep_ignored_before(0)) return;
   if (!duty) begin
-    if (first != atr_in_event[0]) begin
+    if (first != second) begin
       tb_error($sformatf("KEEP request of cycle %0d is at the edge of a transient event", ack + 1));
       return;
     end

@@ -24,13 +24,16 @@ localparam int EXIT_PASSES = 8;  // one per position of the sample grid against 
 // the start of the event clears such a DUTY. Every other request is KEEP. A
 // KEEP is ignored in an event and from the exit up to the cycle in which the
 // first frame after it starts, and otherwise the first frame that starts at
-// or after q takes it, unless that frame is frozen. The edge checker is given
-// that one frame only, so a preload frame anywhere else is a mismatch.
+// or after q takes it, unless that frame is frozen. A KEEP in a cycle in which
+// the event-request flag of the reference unit is set is ignored as well, and
+// the bench takes that flag from the edge checker's model. The edge checker is
+// given that one frame only, so a preload frame anywhere else is a mismatch.
 typedef enum int {
   KEEP_TAKEN,
   KEEP_IN_EVENT,
   KEEP_AT_EXIT,
-  KEEP_CLEARED
+  KEEP_CLEARED,
+  KEEP_EVENT_PRELOAD
 } keep_fate_e;
 
 typedef struct {
@@ -46,7 +49,7 @@ typedef struct {
 bit request_follow = 1'b0;
 int request_count = 0;
 bit request_light = 1'b0;
-longint request_fates[4] = '{default: 0};
+longint request_fates[5] = '{default: 0};
 longint request_entry_duties = 0;  // DUTY requests taken
 longint request_duties_cleared = 0;  // DUTY requests cleared by an event
 keep_record_t request_last = '{ack: -1, count: 0, light: 1'b0, duty: 1'b0, fate: KEEP_TAKEN,
@@ -83,8 +86,10 @@ task automatic judge_keep(keep_record_t record, bit light_entry);
   longint exit_cycle;
   int take;
   int after_exit;
+  bit flagged;
   while (ended_cycle() < request + 1) @(posedge clk);
   @(negedge clk);
+  flagged = edges.keep_ignored_before(0);
   entry = atr_mon.last_entry[0];
   exit_cycle = atr_mon.last_exit[0];
   record.exit_cycle = (exit_cycle > entry) ? exit_cycle : -1;
@@ -122,6 +127,7 @@ task automatic judge_keep(keep_record_t record, bit light_entry);
   else if (record.exit_cycle >= 0 && request >= record.exit_cycle &&
            (after_exit < 0 || sample_ports[after_exit] >= request - 1))
     record.fate = KEEP_AT_EXIT;
+  else if (flagged) record.fate = KEEP_EVENT_PRELOAD;
   else begin
     do begin
       take = first_port_from(request - 1);
@@ -181,6 +187,7 @@ function automatic string fate_name(keep_fate_e fate);
     KEEP_TAKEN: return "taken";
     KEEP_IN_EVENT: return "in the event";
     KEEP_AT_EXIT: return "at the exit";
+    KEEP_EVENT_PRELOAD: return "after an event request";
     default: return "cleared";
   endcase
 endfunction
@@ -463,9 +470,9 @@ task automatic test_light_target_wait();
   wait_light_stat(1'b1, 1.0, "at 6 A in light load");
   target_wait_case("fast-VID write in the wait", 1'b1);
   check_atr_counters();
-  $display("KEEP requests: %0d taken, %0d in an event, %0d at an exit, %0d cleared",
+  $display("KEEP requests: %0d taken, %0d in an event, %0d at an exit, %0d cleared, %0d after an event request",
            request_fates[KEEP_TAKEN], request_fates[KEEP_IN_EVENT], request_fates[KEEP_AT_EXIT],
-           request_fates[KEEP_CLEARED]);
+           request_fates[KEEP_CLEARED], request_fates[KEEP_EVENT_PRELOAD]);
   $display("DUTY requests at a light-load entry: %0d taken, %0d cleared by an event, duty %0d",
            request_entry_duties, request_duties_cleared,
            vgv_model_pkg::phm_entry_duty(setup[0].min_on, setup[0].dead_rise, setup[0].period));
@@ -590,9 +597,9 @@ task automatic test_light_keep_exit();
   end
   for (int p = -1; p < int'(SAMPLE_DIV) - 1; p++)
     if (hit_at.exists(p)) hit_list = {hit_list, " ", signed_text(p)};
-  $display("KEEP requests: %0d taken, %0d in an event, %0d at an exit, %0d cleared",
+  $display("KEEP requests: %0d taken, %0d in an event, %0d at an exit, %0d cleared, %0d after an event request",
            request_fates[KEEP_TAKEN], request_fates[KEEP_IN_EVENT], request_fates[KEEP_AT_EXIT],
-           request_fates[KEEP_CLEARED]);
+           request_fates[KEEP_CLEARED], request_fates[KEEP_EVENT_PRELOAD]);
   $display("DUTY requests at a light-load entry: %0d taken, %0d cleared by an event, duty %0d",
            request_entry_duties, request_duties_cleared,
            vgv_model_pkg::phm_entry_duty(setup[0].min_on, setup[0].dead_rise, setup[0].period));

@@ -552,7 +552,7 @@ task automatic test_phm_light_load();
   check_regulation(2'b01, 20.0, 30.0, "0 A");
 
   // Ramp out
-  exits = edges.exit_requests[0];
+  exits = edges.exit_requests[0] + edges.event_requests[0];
   starts = edges.regulate_starts[0];
   plant.set_load(0, 40.0, 20.0);
   limit = ended_cycle() + longint'(100.0 * CYCLES_PER_US);
@@ -563,7 +563,7 @@ task automatic test_phm_light_load();
   wait_count(0, LIGHT_LOAD_EN ? count_after_fall(40.0, 8) : count_after_rise(40.0, 8), 200.0,
              "after the light-load exit");
   run_us(100.0);
-  if (edges.exit_requests[0] != exits)
+  if (edges.exit_requests[0] + edges.event_requests[0] != exits)
     tb_error("the engine fired in light load, so the exit on current was not one");
   if (edges.regulate_starts[0] != starts)
     tb_error($sformatf("%0d start preloads at the exit on current, expected none",

@@ -531,12 +531,13 @@ task automatic test_phm_light();
 
   // exit on current
   exits = edges.exit_requests[0];
+  events = edges.event_requests[0];
   starts = edges.regulate_starts[0];
   plant.set_load(0, 40.0, 2.0);
   run_us(60.0);
   read_phm(0, status);
   if (status.light) tb_error("light flag still set at 40 A");
-  current_exits = edges.exit_requests[0] - exits;
+  current_exits = edges.exit_requests[0] - exits + edges.event_requests[0] - events;
   if (current_exits != 0)
     tb_error("the engine fired in light load, so the exit on current was not one");
   if (edges.regulate_starts[0] != starts)
@@ -566,8 +567,8 @@ task automatic test_phm_light();
   run_us(40.0);
   $display("forced-CCM preload requests at the exit on current %0d, at the insertion %0d, at the exit after it %0d",
            current_exits, edges.event_requests[0] - events, edges.exit_requests[0] - exits);
-  if (ATR_EN && LIGHT_LOAD_EN && edges.exit_requests[0] - exits != 1)
-    tb_error($sformatf("%0d forced-CCM preload requests after the insertion in light load, expected one",
+  if (edges.exit_requests[0] - exits != 0)
+    tb_error($sformatf("%0d forced-CCM preload requests at the exit after the insertion, expected none after its event request",
                        edges.exit_requests[0] - exits));
   if (ATR_EN && LIGHT_LOAD_EN && edges.event_requests[0] - events != 1)
     tb_error($sformatf("%0d forced-CCM preload requests at the insertion in light load, expected one",

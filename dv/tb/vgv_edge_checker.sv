@@ -218,17 +218,19 @@ module vgv_edge_checker
   // (for the target less the droop) request a DUTY preload 18 cycles later. A
   // later decision within those cycles cancels the request. A regulate entry
   // while the applied table has light load set makes no request, and the first
-  // cycle in regulate in which the applied flag clears makes it instead. A later
-  // exit from light load requests the duty of forced CCM only if active was high
-  // in a cycle with the flag set, and every other exit gets the KEEP of the phase
-  // manager alone. The first cycle of active with the flag set and the event
-  // flag clear requests the same duty, so an event in light load usually makes
-  // two requests. The first frame from the request cycle on takes a request, a
-  // frozen one as well. The frame of a port sample starts a cycle after the
-  // port, and a request while run is low is lost. The integrator hold after soft
-  // start comes from the reference unit, whose checker follows it. Late, exit
-  // and event requests take the DAC code of their cycle, which the reference may
-  // have moved by a slew step since the entry.
+  // cycle in regulate in which the applied flag clears makes it instead. The
+  // first cycle of active with the flag set and the event flag clear requests
+  // the duty of forced CCM, and sets the event-request flag until the applied
+  // flag clears. A later exit from light load requests the same duty only if
+  // active was high in a cycle with the flag set and no event request was made,
+  // and every other exit gets the KEEP of the phase manager alone, which the
+  // compensator ignores while the event-request flag is set. The first frame
+  // from the request cycle on takes a request, a frozen one as well. The frame
+  // of a port sample starts a cycle after the port, and a request while run is
+  // low is lost. The integrator hold after soft start comes from the reference
+  // unit, whose checker follows it. Late, exit and event requests take the DAC
+  // code of their cycle, which the reference may have moved by a slew step
+  // since the entry.
   bit     start_due    [NUM_RAILS] = '{default: 1'b0};  // an entry waits for its request cycle
   longint start_due_at [NUM_RAILS];
   duty_t  start_due_value[NUM_RAILS];
@@ -238,6 +240,8 @@ module vgv_edge_checker
   bit     light_before [NUM_RAILS] = '{default: 1'b0};  // and of the cycle before that
   bit     entry_waiting[NUM_RAILS] = '{default: 1'b0};  // regulate entry with the flag set
   bit     event_seen   [NUM_RAILS] = '{default: 1'b0};  // active while the flag was set
+  bit     preload_flag [NUM_RAILS] = '{default: 1'b0};  // event request since the flag rose
+  bit     preload_flag_before[NUM_RAILS] = '{default: 1'b0};  // the same, one cycle earlier
   bit     active_seen  [NUM_RAILS] = '{default: 1'b0};
   rail_state_e state_seen[NUM_RAILS] = '{default: RAIL_OFF};
   dac_t   boot_seen    [NUM_RAILS] = '{default: '0};
@@ -254,6 +258,12 @@ module vgv_edge_checker
     if (port_cycle + 1 >= start_until[rail]) return 1'b0;
     start_preloads[rail]++;
     return 1'b1;
+  endfunction
+
+  // Event-request flag of the cycle before the last one taken. A test that reads it at the
+  // falling edge after cycle q + 1 gets the flag of cycle q, which decides a KEEP of cycle q.
+  function automatic bit keep_ignored_before(int rail);
+    return preload_flag_before[rail];
   endfunction
 
   // MODEL STEP
@@ -511,7 +521,8 @@ module vgv_edge_checker
       automatic bit entry_sag = state[r] == RAIL_SOFTSTART && state_seen[r] == RAIL_SOFTSTART &&
           !start_asked[r] && low;
       automatic bit entry_late = late_request(state_seen[r], state[r], light_seen[r],
-                                              light_before[r], entry_waiting[r], event_seen[r]);
+                                              light_before[r], entry_waiting[r], event_seen[r],
+                                              preload_flag[r]);
       automatic bit entry_event = event_request(state_seen[r], state[r], light_seen[r],
                                                 event_seen[r], active_seen[r]);
       automatic bit regulate_now = entry_regulate || entry_late;
@@ -531,6 +542,8 @@ module vgv_edge_checker
       if (state[r] != RAIL_REGULATE || entry_late) entry_waiting[r] = 1'b0;
       else if (entry_regulate) entry_waiting[r] = light_seen[r];
       event_seen[r] = light_event_next(event_seen[r], light_seen[r], active_seen[r]);
+      preload_flag_before[r] = preload_flag[r];
+      preload_flag[r] = event_preload_next(preload_flag[r], light_seen[r], entry_event);
       active_seen[r] = active[r];
       light_before[r] = light_seen[r];
       light_seen[r] = light_applied[r];
@@ -593,6 +606,8 @@ module vgv_edge_checker
         light_before[r] = 1'b0;
         entry_waiting[r] = 1'b0;
         event_seen[r] = 1'b0;
+        preload_flag[r] = 1'b0;
+        preload_flag_before[r] = 1'b0;
         active_seen[r] = 1'b0;
         state_seen[r] = RAIL_OFF;
         boot_seen[r] = '0;

@@ -129,13 +129,14 @@ module tb_ref_smoke
   // has light load set, the regulate request waits for the first cycle in
   // regulate with the flag clear, takes the DAC code of that cycle, and the
   // hold starts with it unless a target was written since the regulate entry.
-  // A later exit from light load in regulate requests the duty of the DAC code
-  // in the same way, and starts no hold, when the engine was active in a cycle
-  // with the flag set since the flag last rose. Other exits request nothing.
   // The first cycle of active with the flag set and the event flag clear, in
-  // regulate, requests the duty of the DAC code of its cycle as well, and
-  // leaves the hold alone. Any later decision within 18 cycles cancels a
-  // request still in division.
+  // regulate, requests the duty of the DAC code of its cycle and sets the
+  // event-request flag until the applied flag clears, and it leaves the hold
+  // alone. A later exit from light load in regulate requests the duty of the
+  // DAC code in the same way, and starts no hold, when the engine was active in
+  // a cycle with the flag set since the flag last rose and the event-request
+  // flag is clear. Other exits request nothing. Any later decision within 18
+  // cycles cancels a request still in division.
   dac_t               model_measured_before[NUM_RAILS];  // register of the previous cycle
   dac_t               target_before      [NUM_RAILS];
   dac_t               boot_before        [NUM_RAILS];
@@ -156,6 +157,7 @@ module tb_ref_smoke
   int                 starts_late_written = 0;  // late preloads after a write in the wait
   int                 starts_late_ramping = 0;  // late preloads below or above the target
   int                 starts_exit = 0;  // exits in regulate after an event in light load
+  int                 exits_preloaded = 0;  // exits after an event request, no request
   int                 exits_quiet = 0;  // exits in regulate without an event, no request
 
   // Event requests in light load
@@ -169,6 +171,7 @@ module tb_ref_smoke
   } request_e;
   request_e           start_kind         [NUM_RAILS];  // decision of the request in division
   bit                 active_before      [NUM_RAILS];  // active of the cycle before
+  bit                 preload_flag       [NUM_RAILS];  // event request since the flag rose
   dac_t               dac_older          [NUM_RAILS];  // DAC code two cycles before
   logic [11:0]        vin_older = '0;
   int                 starts_event = 0;  // event requests decided
@@ -204,6 +207,7 @@ module tb_ref_smoke
       ref_t next;
       ref_t goal;
       bit late_entry;
+      bit event_now;
 
       if (!rst_n) begin
         model_vref[r] = '0;
@@ -238,16 +242,17 @@ module tb_ref_smoke
         regulate_late[r] = 1'b0;
         start_kind[r] = REQUEST_NONE;
         active_before[r] = 1'b0;
+        preload_flag[r] = 1'b0;
         dac_older[r] = '0;
         continue;
       end
 
       // Cancellation of a request in division, counted by kind. A decision in the cycle of the
       // strobe still cancels it.
+      event_now = event_decided(r);
       if (start_at[r] >= cycle && start_decided(r)) begin
         if (start_kind[r] == REQUEST_EVENT) events_cancelled++;
-        if (start_kind[r] inside {REQUEST_EXIT, REQUEST_LATE} && event_decided(r))
-          exits_cancelled++;
+        if (start_kind[r] inside {REQUEST_EXIT, REQUEST_LATE} && event_now) exits_cancelled++;
       end
       if (last_state[r] == RAIL_REGULATE && rail.state[r] != RAIL_REGULATE && light_before[r] &&
           !event_before[r] && active_before[r])
@@ -280,7 +285,7 @@ module tb_ref_smoke
                                        vin_before);
         start_kind[r] = REQUEST_REGULATE;
         if (droop_before[r] > 0) starts_droop++;
-      end else if (event_decided(r)) begin
+      end else if (event_now) begin
         start_at[r] = cycle + START_DELAY;
         start_expected[r] = start_duty(dac_before[r], vin_before);
         start_kind[r] = REQUEST_EVENT;
@@ -290,8 +295,9 @@ module tb_ref_smoke
           events_moving++;
       end else if (rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_REGULATE &&
                    light_older[r] && !light_before[r] && !regulate_late[r] &&
-                   !event_before[r]) begin
-        exits_quiet++;
+                   !(event_before[r] && !preload_flag[r])) begin
+        if (event_before[r]) exits_preloaded++;
+        else exits_quiet++;
       end else if (rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_REGULATE &&
                    light_older[r] && !light_before[r]) begin
         if (start_at[r] > cycle) starts_replaced++;
@@ -307,6 +313,8 @@ module tb_ref_smoke
             starts_late_ramping++;
         end
       end
+
+      preload_flag[r] = event_preload_next(preload_flag[r], light_before[r], event_now);
 
       // Integrator hold
       late_entry = rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_REGULATE &&
@@ -805,14 +813,14 @@ module tb_ref_smoke
     end
 
     // LIGHT-LOAD EXITS IN REGULATE
-    // An exit asks for the duty of the DAC code 19 cycles after its ack, and starts no hold, only
-    // when the engine was active while the light table was applied. Cases 0 to 2 raise active
-    // for 8 cycles in light load, and the first of those cycles asks for the same duty 19 cycles
-    // later. In case 1 a second entry with its own event and an exit within 18 cycles restart
-    // the division, and in case 2 a stop in the cycle after the exit ack leaves no request. That
-    // stop runs with the error held low, so that it ends at the falling-ramp pause and makes no
-    // other request for a while. Case 3 has no event, and in case 4 active is high up to the
-    // entry ack and from the cycle after the exit ack, where it must not count.
+    // Cases 0 to 2 raise active for 8 cycles in light load, and the first of those cycles asks
+    // for the duty of the DAC code 19 cycles later. The exit after that event request asks for
+    // nothing. In case 1 a second entry 6 cycles after the exit has its own event, whose
+    // request the exit 4 cycles later leaves in division, so it comes 15 cycles after that
+    // exit. In case 2 a stop in the cycle after the exit ack leaves no request. That stop runs
+    // with the error held low, so that it ends at the falling-ramp pause and makes no other
+    // request for a while. Case 3 has no event, and in case 4 active is high up to the entry ack
+    // and from the cycle after the exit ack, where it must not count. No exit may start a hold.
     for (int k = 0; k < 5; k++) begin
       int offset;
       int seen;
@@ -854,12 +862,11 @@ module tb_ref_smoke
       if (k == 4) atr.active[0] = 1'b1;
       start_offset(0, 40, offset, seen);
       atr.active[0] = 1'b0;
-      if (k < 2 && (seen != 1 || offset != 19))
-        fail($sformatf("light exit case %0d: %0d preloads, first %0d cycles after the exit", k,
-                       seen, offset));
-      if (k > 2 && seen != 0)
-        fail($sformatf("light exit case %0d: %0d preloads after an exit without an event", k,
-                       seen));
+      if (k == 1 && (seen != 1 || offset != START_DELAY + 1 - 4))
+        fail($sformatf("light exit case 1: %0d preloads, first %0d cycles after the exit", seen,
+                       offset));
+      if (k != 1 && k != 2 && seen != 0)
+        fail($sformatf("light exit case %0d: %0d preloads after the exit", k, seen));
       if (k == 2) begin
         if (seen != 0 || rail.state[0] != RAIL_OFF)
           fail($sformatf("light exit case 2: %0d preloads after a stop at the exit, state %s",
@@ -1009,17 +1016,17 @@ module tb_ref_smoke
              starts_droop);
     $display("regulate entries with light load applied %0d, preloads after it cleared %0d, %0d of them after a write in the wait, %0d off the target",
              starts_withheld, starts_late, starts_late_written, starts_late_ramping);
-    $display("later exits from light load %0d after an event, %0d without", starts_exit,
-             exits_quiet);
-    $display("event requests in light load %0d, %0d made, %0d cancelled, %0d exit requests cancelled by one, %0d with a moving operand, %0d event starts leaving regulate",
+    $display("later exits from light load %0d requesting after an event, %0d after an event request, %0d without an event",
+             starts_exit, exits_preloaded, exits_quiet);
+    $display("event requests in light load %0d, %0d made, %0d cancelled, %0d exit or late requests cancelled by one, %0d with a moving operand, %0d event starts leaving regulate",
              starts_event, events_made, events_cancelled, exits_cancelled, events_moving,
              events_left);
     if (starts_full == 0 || starts_zero == 0 || starts_exact == 0 || starts_replaced == 0 ||
         starts_sag == 0 || starts_droop == 0 || starts_withheld < 4 || starts_late < 3 ||
-        starts_late_written < 2 || starts_late_ramping < 2 || starts_exit < 3 || exits_quiet < 2)
+        starts_late_written < 2 || starts_late_ramping < 2 || exits_quiet < 2)
       fail("a start case was not reached");
-    if (events_made < 20 || events_cancelled < 5 || exits_cancelled < 5 || events_moving < 5 ||
-        events_left < 2)
+    if (events_made < 20 || events_cancelled < 5 || exits_cancelled < 1 || events_moving < 5 ||
+        events_left < 2 || exits_preloaded < 3)
       fail("a light-load event case was not reached");
     $display("hold checks %0d, ended by a write %0d, a droop move %0d, a settled error %0d, time %0d, leaving regulate %0d",
              hold_checks, hold_count(HOLD_WRITE), hold_count(HOLD_DROOP_MOVE),
@@ -1077,7 +1084,7 @@ module tb_ref_smoke
     int seen;
     int errors_before = errors;
 
-    // Event in light load, a second one in the same stretch, and the exit
+    // Event in light load, a second one in the same light load, and the exit
     apply_light(0, 1'b1);
     step(100);
     event_window(0, 8, offset, seen);
@@ -1086,7 +1093,7 @@ module tb_ref_smoke
     expect_requests("second event in the same light load", offset, seen, -1);
     apply_light(0, 1'b0);
     event_window(0, 0, offset, seen);
-    expect_requests("exit after the event", offset, seen, REQUEST_AT);
+    expect_requests("exit after the event request", offset, seen, -1);
 
     // Event with light load clear
     step(100);
@@ -1102,9 +1109,10 @@ module tb_ref_smoke
     step(100);
     apply_light(0, 1'b0);
     event_window(0, 0, offset, seen);
-    expect_requests("exit after the running event", offset, seen, REQUEST_AT);
+    expect_requests("exit after the running event", offset, seen, -1);
 
-    // Event from the ack cycle of the exit, which the exit request of the next cycle cancels
+    // Event from the ack cycle of the exit. The exit in the next cycle decides nothing, so the
+    // request of the ack cycle stands.
     apply_light(0, 1'b1);
     step(100);
     tbl.light[0] = 1'b0;
@@ -1114,21 +1122,22 @@ module tb_ref_smoke
     tbl.ack[0] = 1'b0;
     atr.active[0] = 1'b0;
     event_window(0, 0, offset, seen);
-    expect_requests("event in the exit ack cycle", offset, seen, REQUEST_AT);
+    expect_requests("event in the exit ack cycle", offset, seen, REQUEST_AT - 1);
 
-    // Exit request cancelled by an event request after a new entry 6 cycles later
+    // A one-cycle event, its exit in the next cycle and a new entry with its own event 3 cycles
+    // after the first. The second event request cancels the first.
     apply_light(0, 1'b1);
     step(100);
-    event_window(0, 1, offset, seen);
-    expect_requests("one-cycle event in light load", offset, seen, REQUEST_AT);
+    atr.active[0] = 1'b1;
+    step(1);
+    atr.active[0] = 1'b0;
     apply_light(0, 1'b0);
-    step(5);
     apply_light(0, 1'b1);
     event_window(0, 1, offset, seen);
-    expect_requests("event 6 cycles after an exit", offset, seen, REQUEST_AT);
+    expect_requests("event 3 cycles after another in division", offset, seen, REQUEST_AT);
     apply_light(0, 1'b0);
     event_window(0, 0, offset, seen);
-    expect_requests("exit after the re-entry", offset, seen, REQUEST_AT);
+    expect_requests("exit after the second event request", offset, seen, -1);
 
     // Stop in the cycle after the event start. The error is held low, so the stop ends at
     // the falling-ramp pause.
@@ -1142,16 +1151,25 @@ module tb_ref_smoke
     expect_requests("event with a stop in the next cycle", offset, seen, -1);
     if (rail.state[0] != RAIL_OFF)
       fail($sformatf("event with a stop: state %s", rail.state[0].name()));
+
+    // The restart enters regulate with light load still applied, and its first exit is the
+    // late regulate preload with a hold. A new entry acked in the cycle after the exit ack, with
+    // an event in its first cycle, cancels that request, and the hold stands.
     err_override[0] = 0;
     cfg.rail_enable[0] = 1'b1;
     wait_state(0, RAIL_REGULATE, 400_000);
     step(100);
     apply_light(0, 1'b0);
+    apply_light(0, 1'b1);
+    event_window(0, 1, offset, seen);
+    expect_requests("event in the cycle after the late regulate request", offset, seen, REQUEST_AT);
+    if (!rail.hold[0]) fail("event after the late regulate request: hold low");
+    apply_light(0, 1'b0);
     event_window(0, 0, offset, seen);
-    expect_requests("first exit after the restart", offset, seen, REQUEST_AT);
+    expect_requests("exit after that event request", offset, seen, -1);
     while (rail.hold[0]) step(1);
 
-    // Fault in the cycle after the event start
+    // Fault in the cycle after the event start, then the same restart and its first exit
     apply_light(0, 1'b1);
     step(100);
     atr.active[0] = 1'b1;
@@ -1166,6 +1184,7 @@ module tb_ref_smoke
     apply_light(0, 1'b0);
     event_window(0, 0, offset, seen);
     expect_requests("first exit after the fault", offset, seen, REQUEST_AT);
+    if (!rail.hold[0]) fail("first exit after the fault: hold low");
     while (rail.hold[0]) step(1);
     step(200);
     $display("light-load event cases: %0d errors", errors - errors_before);
@@ -1440,7 +1459,8 @@ module tb_ref_smoke
   endtask
 
   // Decisions of the cycle before, from the registers of the model step. An exit decides only
-  // after a regulate entry with light load applied or after an event.
+  // after a regulate entry with light load applied, or after an event that made no event
+  // request.
   function automatic bit event_decided(int r);
     return event_request(last_state[r], rail.state[r], light_before[r], event_before[r],
                          active_before[r]);
@@ -1452,7 +1472,8 @@ module tb_ref_smoke
     bit sag = rail.state[r] == RAIL_SOFTSTART && last_state[r] == RAIL_SOFTSTART && !asked[r] &&
         start_wanted(model_measured_before[r], boot_before[r]);
     bit exit = rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_REGULATE &&
-        light_older[r] && !light_before[r] && (regulate_late[r] || event_before[r]);
+        light_older[r] && !light_before[r] &&
+        (regulate_late[r] || (event_before[r] && !preload_flag[r]));
     return entry || sag || exit || event_decided(r);
   endfunction
 
