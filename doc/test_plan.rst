@@ -102,9 +102,8 @@ Tests
        and 5 of them taken from a DAC code or Vin that differs in the cycle
        before or after, one late request must be cancelled by an event
        request, 3 exits must follow an event request, and the 2 event starts
-       with the rail leaving regulate must be seen. The bench does not yet
-       compare the event-request flag of the rail interface
-       (``rail.event_preload``). A
+       with the rail leaving regulate must be seen. ``rail.event_preload``
+       is compared with the model's event-request flag in every cycle. A
        register ramp and a fast-VID ramp at ``vid_taper`` 15 and a soft
        start at ``ss_taper`` 15 must take the updates of a shift of 8
        (DR-35).
@@ -1095,8 +1094,9 @@ KEEP of the phase manager. A cycle c in regulate, with regulate in c + 1,
 the applied flag set, the event flag clear and ``active`` high, is the start
 of an event in light load and requests the duty of the DAC code of cycle c
 (design review DR-40). It sets the event-request flag of the rail, which the
-checker keeps from the applied flag and its own decisions, and which clears
-with the applied flag. An exit with that flag set makes no request after an
+checker keeps from the applied flag and its own decisions, which clears with
+the applied flag, and which ``rail.event_preload`` must equal in every cycle
+of every top-level test. An exit with that flag set makes no request after an
 event, and the tests that follow KEEP requests take it from the checker,
 because the compensator ignores a KEEP in a cycle with the flag set. Every
 decision, a regulate entry with the applied flag set included, cancels a

@@ -307,7 +307,8 @@ module tb_top
       .table_ack  (dut.table_if.ack),
       .table_light(dut.table_if.light),
       .active     (dut.atr_if.active),
-      .start_strobe(dut.rail_if.start)
+      .start_strobe(dut.rail_if.start),
+      .event_preload(dut.rail_if.event_preload)
   );
 
   // The firing order restarts one period after a transient event.

@@ -23,7 +23,8 @@ module vgv_edge_checker
     input logic  [ NUM_RAILS-1:0] table_ack,
     input logic  [ NUM_RAILS-1:0] table_light,
     input logic  [ NUM_RAILS-1:0] active,     // transient event of the engine
-    input logic  [ NUM_RAILS-1:0] start_strobe  // start preload of the reference unit
+    input logic  [ NUM_RAILS-1:0] start_strobe,  // start preload of the reference unit
+    input logic  [ NUM_RAILS-1:0] event_preload  // event request since the light flag rose
 );
 
   localparam int MAX_CANDIDATES = 24;
@@ -544,6 +545,11 @@ module vgv_edge_checker
       event_seen[r] = light_event_next(event_seen[r], light_seen[r], active_seen[r]);
       preload_flag_before[r] = preload_flag[r];
       preload_flag[r] = event_preload_next(preload_flag[r], light_seen[r], entry_event);
+      if (event_preload[r] != preload_flag[r]) begin
+        mismatches++;
+        tb_error($sformatf("edge check rail %0d: event_preload %0b, the rule gives %0b", r,
+                           event_preload[r], preload_flag[r]));
+      end
       active_seen[r] = active[r];
       light_before[r] = light_seen[r];
       light_seen[r] = light_applied[r];

@@ -315,6 +315,10 @@ module tb_ref_smoke
       end
 
       preload_flag[r] = event_preload_next(preload_flag[r], light_before[r], event_now);
+      if (model_checking && (r == 0 || RAIL1_EN) && rail.event_preload[r] != preload_flag[r])
+        fail($sformatf("rail %0d event_preload %0b, model %0b", r, rail.event_preload[r],
+                       preload_flag[r]));
+      if (r == 1 && !RAIL1_EN && rail.event_preload[1]) fail("absent rail 1 shows event_preload");
 
       // Integrator hold
       late_entry = rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_REGULATE &&
