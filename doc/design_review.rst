@@ -671,8 +671,10 @@ the reviews above had missed, because it needs a fast stop ramp and the
 forced-CCM rest of the phases that fire last in a period (DR-38). The balance
 test at ``gain_shift`` 7 had failed since it was written (DR-39). A sweep of
 every top-level test over seven other draws of the bench plant found one gap
-in the design (DR-40), which is fixed. Its other failures are bounds of the
-bench, listed in the known issues of the README.
+in the design (DR-40), which is fixed. Its other failures were bounds of the
+bench that the test plan now derives. Stating the rule of a hiccup restart
+into a short showed that a retry limit lowered below the count never latched
+(DR-41).
 
 .. list-table::
    :header-rows: 1
@@ -745,6 +747,25 @@ bench, listed in the known issues of the README.
        insertion with at most 4 mV of overshoot on all eight draws.
      - ``top_light_step_after`` on the suite's draw and on seeds 2 to 4 of
        the suite's bench and 1 to 4 of a ``COVERAGE=0`` bench (one
-       insertion per step, band held), and the reference and compensator
-       checkers, which assert the event request, ``event_preload`` and the
-       ignored KEEP in every test.
+       insertion per step, band held), ``top_light_step_after_plant1`` and
+       ``_plant2``, ``ref_smoke`` (directed cases of the event request and
+       its cancellation against the model), the edge checker, which expects
+       every start strobe of the rule in every top test, and the reference
+       and compensator checkers, which assert the event request,
+       ``event_preload`` and the ignored KEEP in every test.
+   * - DR-41
+     - medium
+     - Hiccup with ``retries`` 0 on a fault that stays, so the retry count
+       climbs, and PROT_RESP committed with ``retries`` 2 once the count has
+       reached 5. The latch compared the count with ``retries`` for
+       equality, so the count never met the new limit and the rail retried
+       without end until power good or a fault clear.
+     - Fixed. A shutdown latches when ``retries`` is not 0 and the count is
+       at or above it (Protection, Responses). The notes now also state what
+       a restart into a fault or into the current that a short left does
+       (a new counted and logged shutdown) and how to choose the off time
+       against the decay of a short.
+     - ``prot_unit_retry`` (the limit lowered in an off time, at its end and
+       after the count has stopped at 15) and ``top_prot_retry_lower``, both
+       of which fail with the equality, the retry assertions of the
+       protection checker, and ``top_prot_short`` on three plant draws.

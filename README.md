@@ -71,12 +71,15 @@ unless the known issues say otherwise:
   or the error settles. A start near its boot target takes its first preload
   only once a load pulls the output 8 mV below it, and a start that ends with
   light load still applied takes its regulate preload from the DAC code once
-  the phases leave diode emulation. A later exit from light load in regulate
-  is preloaded from the DAC code as well when a transient event ran in light
-  load, so the handback after a load step resumes from the forced-CCM duty,
-  and an exit on current keeps the present duty (`ref_smoke`, `top_restart_loaded`,
-  `top_restart_charged`, `top_prot_random`, `top_restart_near_target`,
-  `top_light_restart`, `top_light_target_wait`).
+  the phases leave diode emulation. A transient event that starts in light
+  load asks for the duty of the DAC code in its first cycle, and the frozen
+  frames of the event take it, so the handback after a load step resumes from
+  the forced-CCM duty even when the event ends before the full-count table
+  applies. The exit from light load that follows such an event runs on
+  without a preload, and an exit on current keeps the present duty
+  (`ref_smoke`, `top_restart_loaded`, `top_restart_charged`, `top_prot_random`,
+  `top_restart_near_target`, `top_light_restart`, `top_light_target_wait`,
+  `top_light_step_after` and its runs on plant draws 1 and 2).
 - Compensator (PID with two extra poles) on one fast path for both rails, bit-exact
   against the reference model, with anti-windup, integrator bounds, preload,
   freeze and handback, and a period change prepared ahead of the wrap. A KEEP
@@ -147,7 +150,12 @@ unless the known issues say otherwise:
   `top_prot_each_fault`, `top_prot_fault_each`, `top_prot_log_overflow`,
   `top_prot_during`, `top_restart_charged`, `top_ovp_high_side_short`,
   `top_vid_down_light`, `top_pgood_delay`, `top_pgood_step`, `top_pgood_filter`,
-  `top_pgood_fault`, `top_start_into_short`).
+  `top_pgood_fault`, `top_start_into_short`). A hiccup restart into a fault
+  that stays, or into the current that a short left, is a new shutdown that is
+  counted and logged, and a retry limit committed below the count of a rail
+  that hiccups latches it at its next shutdown (`prot_unit_retry`,
+  `prot_unit_slot`, `top_prot_retry_lower`, and `top_prot_short` on three plant
+  draws, which holds every retry to the protection note).
 - Telemetry: averaged Vout, Iout and Pout with programmable windows, peaks,
   valleys and a saturating energy count (`top_tlm_average`, `top_tlm_peak`,
   `top_tlm_energy`, `top_host_tlm_cfg`, `tlm_avg_unit`, `tlm_energy_unit`).
@@ -156,7 +164,10 @@ unless the known issues say otherwise:
   changes, reset in mid-traffic and random traffic (`top_closed_loop`,
   `top_load_step`, `top_vid`, `top_lost_sample`, `top_coincident`,
   `top_freq_change`, `top_reset`, `top_random_1` to `top_random_3`), with a
-  bit-exact check of every edge register against the reference model.
+  bit-exact check of every edge register against the reference model. The
+  random, protection, restart and light-load step tests also run on two fixed
+  draws of the bench plant's per-phase spread (`+plant=1` and `+plant=2`, test
+  plan, Plant draws).
 
 The build parameters `RAIL1_EN`, `ATR_EN`, `LIGHT_LOAD_EN` and `I2C_EN` (all 1 by
 default) remove the second rail, the transient engine, the light-load modes and
@@ -370,7 +381,10 @@ without failing it:
   the 10 us that the test plan derives, inside the integrator hold and after it
   alike, and in the default build the fast-VID +200 mV move at 50 mV/us fires
   the transient engine two or three times by level. This is a missed target
-  after two attempts, and it keeps the block from release 1.0:
+  after two attempts. No requirement gives a settle time, and the miss comes
+  from the coefficient set and the plant, not from data corruption or a hang,
+  so it does not hold release 1.0. No feed-forward of a reference move is
+  built. The attempts were:
   - A damped two-pole coefficient set as the bench default (closed-loop peak
     1.20 instead of 1.38) settled the later moves in 27 to 30 us.
   - A duty feed-forward of every DAC move into the integrator, also while it
@@ -394,21 +408,18 @@ without failing it:
   plan takes its 10 us as 1.5 time constants of the integral path, which
   brings an error down to 22% only, so the bound holds only for moves that
   leave less than about 27 mV.
-- `top_restart_charged_plant1` and `top_restart_charged_plant2` (default
-  build): the lowest phase current reaches -6.11 and -6.60 A against the
-  -5 A of the test. `top_light_restart_plant1` (default build): the final
-  window ends 6.8 mV above the DAC code against its 6 mV band. Both are the
-  cases of other plant draws under Weaknesses, now registered on the fixed
-  draws 1 and 2.
-
-- `top_light_restart_seed2` and `top_light_restart_seed3` (default): the
-  light-load restart on two other draws of the bench plant (simulator seeds 2
-  and 3) reaches 6.3 mV above the DAC code in its final window, against the
-  6 mV band that the test plan allows from 26 us after the drop to one phase.
-  On both draws the drop from two phases sags the output by about 4 mV, and
-  the output then rises to about 7 mV above the DAC code some 20 us after the
-  apply. The averaged loop from which the test plan derives the 26 us gives
-  neither that sag nor so late a peak, so the cause is not known yet.
+- `top_light_restart_plant1`, `top_light_restart_seed2` and
+  `top_light_restart_seed3` (default build): the light-load restart on plant
+  draw 1 and on the draws of simulator seeds 2 and 3 ends its final window
+  6.2 to 6.3 mV above the DAC code, against the 6 mV band that the test plan
+  derives from 26 us after the drop to one phase. On these draws the drop
+  from two phases sags the output by about 4 mV, and the output then rises to
+  about 7 mV above the DAC code some 20 us after the apply. The averaged loop
+  from which the test plan derives the 26 us gives neither that sag nor so
+  late a peak, and the cause is not known. The derivation also leaves out the
+  3 A that moves to the remaining phase, about 0.85 mV at 26 us in the same
+  loop. This is a regulation miss of a fraction of a millivolt at light load,
+  not data corruption or a hang, so it does not hold release 1.0.
 
 Missed targets:
 
@@ -427,41 +438,45 @@ Missed targets:
 
 Weaknesses:
 
-- Other draws of the bench plant (per-phase inductance and DCR, stage delays,
-  current-sense errors) fail two tests that pass on the draw of `make test`.
-  We ran every top-level test on seeds 1 to 4 of a `COVERAGE=0` bench, whose
-  seed 1 is another draw, 752 runs, and the failing ones again on seeds 2 to 4
-  of the suite's bench, which gives seven other draws per test. The four
-  tests below and the random tests now also run on the fixed draws 1 and 2
-  (test plan, Plant draws):
-  - `top_light_step_after` (default, four of seven draws): the engine fires
-    twice against one, and the output leaves its 6 mV band by up to 1.5 mV.
-    The first event ends about 0.4 us after the 250 A step, before the
-    full-count table applies, so the handback resumes from the
-    diode-emulation duty and the exit preload of DR-33 arrives about 2 us
-    later. On the suite's draw the sag stops 6 mV short of a second
-    insertion. This is a gap in the design, not in the bench (design review
-    DR-40, open).
-  - `top_prot_short` (default, five of seven draws, and one reduced-build
-    draw): the retry after the short trips averaged OCP on the current that
-    is still decaying, and the slew monitor of the test keeps the soft-start
-    slew for the faster fault slew that follows. The test plan states neither
-    the hiccup time against that decay nor a second shutdown.
-
-  `top_restart_charged` and `top_light_restart` failed on some of those draws
-  too, against a -5 A floor and a final window that the notes did not
-  derive. Both now check bounds that the test plan derives (Tests). On seeds
-  2 to 8 of the suite's bench `top_restart_charged` passes in both builds,
-  with a lowest phase current of -4.5 to -7.2 A in the default build, and
-  `top_light_restart` fails on seeds 2 and 3 (known issues).
+- Only the random, protection, restart and light-load step tests run on
+  more than one draw of the bench plant in `make test` (draw 0 and the fixed
+  draws 1 and 2, test plan, Plant draws). Every other test runs on draw 0
+  alone. An earlier sweep of every top-level test over seven other draws
+  found the four tests that now run on three: `top_light_step_after` (DR-40,
+  fixed), `top_prot_short` (it now holds each retry into the decaying current
+  of the short to the protection note), and `top_restart_charged` and
+  `top_light_restart`, whose bounds the test plan now derives. On seeds 2 to
+  8 of the suite's bench and on draws 1 to 7, `top_restart_charged` passed in
+  both builds, with a lowest phase current of -4.5 to -8.3 A, each phase
+  against its own derived bound (-8.1 A or lower for a phase that averaged
+  0 A). Draw 0 takes its values from the random
+  state of the test, so a seed of the random tests is also another plant.
+- The 60 A step of `top_light_step_after` rises to 25 to 26 mV after the fix
+  of DR-40 (11 to 21 mV before), and its window from 30 to 50 us after the
+  step reaches -5.9 mV on the draws run, against the 6 mV band.
+- An event in light load shorter than the 19 cycles of the divider gets its
+  forced-CCM preload after the event has ended, and the first frame after the
+  event takes it as a DUTY frame, which clears the PD history (compensator
+  note, Preload). The exit rule keeps its branch for an event in light load
+  that made no request of its own, although every such event in regulate
+  makes one, so no test reaches that branch.
+- The retry count of a rail goes up at the end of every hiccup off time,
+  also when OTP or UVLO then holds the rail, so it counts a restart that is
+  not made. `top_prot_short` did not reach a latch after the short had
+  cleared, or a CBC or total-OCP shutdown of a retry, on the draws run.
+- `top_prot_each_fault` and `top_prot_fault_each` give the protection monitor
+  a decision cycle one later than the monitor counts, so in effect they allow
+  the pins to reach the safe state one cycle after the note's bound.
+  `top_prot_stage_each`, `top_prot_ovp`, `top_prot_short` and
+  `top_cbc_force_cut` measure the 3-cycle target.
 - With the balance off, the phases of a rail at no load average between
   -7.5 and +7.1 A on the draws we ran, although their sum is zero. The trough
   bound of `top_restart_charged` follows the average of each phase, so it is
   loose for a phase that carries a negative one.
-- The exit preload of DR-33 follows an exit from light load after a
-  transient event only. An exit on current keeps the present duty, and a load
-  that rises to the exit level without an event still starts from the duty of
-  diode emulation (`top_phm_light`, `top_phm_light_load` bound that case).
+- A load that rises to the exit level of light load without a transient
+  event leaves light load on current, which keeps the present duty, so it
+  still starts from the duty of diode emulation (`top_phm_light`,
+  `top_phm_light_load` bound that case).
 - The integrator hold after soft start ends on a settled error only after 64
   samples in a row within 4 mV. A load whose missing share drives the error
   through that band in less than 1.6 us keeps the full 12.8 us hold.
