@@ -205,18 +205,21 @@ NumPy and SciPy, which the CI script installs from PyPI with pip.
 
 ## Release status
 
-This landing is not release 1.0. Every feature of the requirements is built and
-wired into `vgv_top`, and every sign-off run below passes, but three tests
-still fail and one finding of the design review (DR-40) is open (known issues),
-so the block is not released:
+This landing is release 1.0. Every feature of the requirements is built and
+wired into `vgv_top`, every finding of the design review is fixed, and every
+sign-off run below passes on the released RTL. The known issues list no data
+corruption and no hang. They keep four failing tests in the suite: a settle
+time that no requirement sets (`top_move_settle`) and the light-load restart
+on three other draws of the bench plant, each with its reason. The version
+register is not in the register map, so the release is named here only.
 
-| Item | State on this landing |
+| Item | State of release 1.0 |
 | --- | --- |
-| Lint, test, coverage, elaboration, formal and mutants, both builds | run by `.ci/run` on this landing (figures below), with the failing tests of the known issues |
-| Layout unit by unit (`make pnr`) | every unit passes at both corners (layout table under Measured results). `vgv_bal`, `vgv_dpwm`, `vgv_tlm`, `vgv_gate` and `vgv_atr` ran on this landing, and the other six on the landing before, on RTL that has not changed since |
-| Full-size synthesis (`make synth`) | run on the RTL of this landing: 214,282 cells and +405.9 ps worst setup slack at the WC corner |
+| Lint, test, coverage, elaboration, formal and mutants, both builds | run by `.ci/run` from a clean clone of this landing (figures below), with the failing tests of the known issues |
+| Layout unit by unit (`make pnr`) | every unit passes at both corners on the released RTL (layout table under Measured results). `vgv_comp`, `vgv_ref`, `vgv_prot` and `vgv_host` ran on this landing, the others on earlier landings on RTL that has not changed since |
+| Full-size synthesis (`make synth`) | run on the released RTL: 213,652 cells and +491.4 ps worst setup slack at the WC corner |
 | Gate-level run from X (`make gls`) | passed on the netlist of that synthesis: every control output known in each of 30,958 cycles after reset, and the same pin signature as the RTL run |
-| Design review of the later changes | DR-18 to DR-39 of the design review are fixed. DR-19 is fixed as written, but the settle target of its test is missed (known issues). DR-40, a handback window after an event at a light-load entry that other plant draws show, is open |
+| Design review | DR-1 to DR-41 are fixed. DR-19 is fixed as written, but the settle target of its test is missed (known issues) |
 
 ## Sign-off
 
@@ -281,29 +284,31 @@ in both builds.
 | Line coverage of the RTL, both builds merged | at least 90% | 99.8% | `make coverage` |
 | Branch coverage of the RTL, both builds merged | at least 90% | 98.1% | `make coverage` |
 | Formal proofs | every proof closes | 7 of 7 full proofs, 36 of 36 deliberate faults caught | `make formal`, `make formal-faults` |
-| Timing after synthesis, slow corner, default build | 320 MHz, no negative setup slack | +405.9 ps worst slack | `make synth` |
-| Cells after synthesis, default build | 50,000 to 70,000 expected by the architecture | 214,282 | `make synth` |
+| Timing after synthesis, slow corner, default build | 320 MHz, no negative setup slack | +491.4 ps worst slack | `make synth` |
+| Cells after synthesis, default build | 50,000 to 70,000 expected by the architecture | 213,652 | `make synth` |
 | Layout per unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | all eleven units pass, see the table below | `make pnr-UNIT` |
 | Synthesized netlist started from X in Icarus, control outputs from the first cycle after reset | every one known | every one known in each of 30,958 cycles | `make gls` |
 | Synthesized netlist in closed loop, one rail soft-started to 0.8 V | in band, safe state at n+3 | 0.7983 to 0.8009 V at no load, at most 34.7 mV above the DAC code after the enable (bound 50 mV), stage flag to tri-state at n+3, pin signature equal to the RTL run | `make gls` |
 
-Cells per unit from `make synth` on this landing: dpwm 45,165, comp 35,328,
-bal 29,442, host 22,342, afe 16,851, phm 16,761, ref 13,352, prot 12,204, tlm
-12,201, gate 7,053 and 3,583 in the top, 14,622 cells above the run before.
-The pulse deviations of the modulator (a running mean per rail and an overrun
-per phase) and the offset filter of the balance (DR-39) add about 7,600 and
-7,200 cells. The counts of units whose RTL did not change move by up to 2%
+Cells per unit from `make synth` on the released RTL: dpwm 44,681, comp
+35,328, bal 28,434, host 22,078, afe 16,981, phm 16,777, ref 14,054, tlm 12,201,
+prot 12,169, gate 7,356 and 3,593 in the top. The event preload of DR-40 adds
+about 700 cells to the reference unit. The pulse deviations of the modulator
+(a running mean per rail and an overrun per phase) and the offset filter of
+the balance (DR-39) add about 7,600 and 7,200 cells. The counts of units whose RTL did not change move by up to 2%
 between runs, because the flow flattens and maps each run anew. The worst path runs from the
 reset input to PREADY, which is gated by the reset.
 
 The synthesis figures are from the flow's synthesis and OpenSTA at the WC corner
-with an ideal clock and no wire load. `make synth JOBS=2` took 17 minutes on a
-machine shared with two layouts and the CI run. The reduced build was not synthesized.
+with an ideal clock and no wire load. `make synth JOBS=2` took 13 minutes on a
+machine shared with two layouts and the test runs. The reduced build was not synthesized.
 
-The gate-level run simulates 30,958 cycles after reset on that netlist, and
-`make gls JOBS=2` took 31 minutes on the same machine, most of it in
-Icarus. The RTL reference and the netlist passed with the same pin signature
-(6a0df40e).
+The gate-level run simulates 30,958 cycles after reset on the netlist of the
+released RTL, and `make gls JOBS=2` took 23 minutes on the same machine, most
+of it in Icarus. The RTL reference and the netlist passed with the same pin
+signature (6a0df40e) as on the landing before, because the bench runs one rail
+without light load or a fault retry, where the changes of this landing do not
+act.
 
 Layout figures per unit, from `syn/pnr_report.py` after `make pnr-UNIT`
 (slack in ps, area in um2):
@@ -311,29 +316,32 @@ Layout figures per unit, from `syn/pnr_report.py` after `make pnr-UNIT`
 | Unit | WC setup | WC hold | BC setup | BC hold | Unrouted | DRC | Cells | Area | Result | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | vgv_dpwm | +268.1 | +66.1 | +463.0 | +19.1 | 0 | 0 | 44,610 | 5442.8 | pass | `make pnr-dpwm` |
-| vgv_comp, first run | -30.4 | +46.4 | +553.4 | +9.3 | 0 | 0 | 38,247 | 4686.8 | fails WC setup | `make pnr-comp` |
-| vgv_comp, second run, after DR-37 | +109.6 | +40.6 | +571.4 | +9.5 | 0 | 0 | 36,396 | 4540.7 | pass | `make pnr-comp` |
-| vgv_host | +157.4 | +63.1 | +589.4 | +18.7 | 0 | 0 | 25,352 | 3312.5 | pass | `make pnr-host` |
+| vgv_comp | +124.8 | +64.5 | +583.7 | +17.9 | 0 | 0 | 36,621 | 4552.6 | pass | `make pnr-comp` |
+| vgv_host | +234.9 | +64.7 | +576.0 | +17.2 | 0 | 0 | 25,353 | 3306.5 | pass | `make pnr-host` |
 | vgv_bal | +525.1 | +63.4 | +609.2 | +18.1 | 0 | 0 | 30,081 | 3913.5 | pass | `make pnr-bal` |
 | vgv_afe, core utilization 35% | +482.1 | +47.6 | +590.1 | +14.2 | 0 | 0 | 19,089 | 2333.5 | pass | `make pnr-afe` |
 | vgv_phm | +444.4 | +50.1 | +573.9 | +14.8 | 0 | 0 | 18,698 | 2519.1 | pass | `make pnr-phm` |
-| vgv_ref, core utilization 30% | +376.6 | +45.4 | +564.3 | +11.5 | 0 | 0 | 13,625 | 1557.8 | pass | `make pnr-ref` |
-| vgv_prot, core utilization 33% | +49.0 | +58.1 | +393.3 | +17.1 | 0 | 0 | 13,172 | 1683.2 | pass | `make pnr-prot` |
+| vgv_ref, core utilization 30% | +323.6 | +57.3 | +572.8 | +14.4 | 0 | 0 | 13,688 | 1569.6 | pass | `make pnr-ref` |
+| vgv_prot, core utilization 33% | +51.2 | +57.0 | +396.9 | +16.8 | 0 | 0 | 13,286 | 1694.0 | pass | `make pnr-prot` |
 | vgv_tlm, core utilization 30% | +506.0 | +69.9 | +599.7 | +23.3 | 0 | 0 | 12,599 | 1605.8 | pass | `make pnr-tlm` |
 | vgv_gate, core utilization 20% | +684.4 | +49.6 | +1102.5 | +12.0 | 0 | 0 | 7,673 | 827.3 | pass | `make pnr-gate` |
 | vgv_atr, core utilization 6% | +473.0 | +56.2 | +589.3 | +14.4 | 0 | 0 | 2,242 | 223.1 | pass | `make pnr-atr` |
 
-The `vgv_bal` and `vgv_dpwm` rows are of the RTL of this landing, which
-changed both units (DR-38, DR-39). The `vgv_tlm`, `vgv_gate` and `vgv_atr`
-rows were run again on this landing with the SDC of DR-37 and the hold
-margin of 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`), on RTL unchanged
-since their earlier runs. The other rows come from the landing before, and the
+Every row is of the released RTL. The `vgv_comp`, `vgv_ref` and `vgv_prot`
+rows were run on this landing, whose RTL changed those units (DR-40, DR-41),
+and `vgv_host` was run again on it with the present SDC, on RTL unchanged
+since its earlier run. The other rows were run on earlier landings, and the
 RTL of those units has not changed since, apart from a constant that the
-shared package added for the balance, which they do not use. Of those,
-`vgv_afe`, `vgv_host`, `vgv_phm`, `vgv_prot` and the first `vgv_comp` run took the
-SDC from before the change of DR-37, which gave the rail signals that they
-receive half of the cycle instead of the quarter of a flop-driven port, so
-their figures are on the safe side for the SDC of this landing.
+shared package added for the balance, which they do not use. The rail
+interface gained `event_preload` on a modport of the compensator's own, so
+the ports of the other units that take it are unchanged. `vgv_bal`,
+`vgv_dpwm`, `vgv_tlm`, `vgv_gate` and `vgv_atr` ran with the present SDC and
+the hold margin of 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`). `vgv_afe`
+and `vgv_phm` took the SDC from before the change of DR-37, which gave the
+rail signals that they receive half of the cycle instead of the quarter of a
+flop-driven port, so their figures are on the safe side for the present SDC.
+The compensator failed its first layout by 30.4 ps at WC before DR-37 and has
+passed every run since.
 
 The front end, reference, gate, telemetry, transient and protection units have
 far more pins than their cells need die edge for at 45% utilization (2,222 to
@@ -423,7 +431,7 @@ without failing it:
 
 Missed targets:
 
-- Area: 214,282 cells against the 50,000 to 70,000 the architecture expects,
+- Area: 213,652 cells against the 50,000 to 70,000 the architecture expects,
   after two attempts (the register file, then the compensator sums, the balance
   mean and error width and the modulator's reload operands). What remains is in
   the function as specified: the compensator's 18 by 36 lanes, a diode-emulation
