@@ -370,12 +370,14 @@ tests of both builds. Verilator counts procedural statements only, so continuous
 assignments are not in the line figure, and a failing test adds no counts. The
 cover points of the test plan are listed with their counts by `make coverage`.
 
-`.ci/run` from a clean clone with an empty HOME took 19 minutes on an 8-core
-machine that was running two layouts, a synthesis and a gate-level run at the
-same time: lint 9 s, test 982 s (the two top benches take most of it to
-build), coverage 2 s, elaboration 9 s, formal 11 s and mutants 149 s. It
-passed, with 235 passing tests and the two known failing tests reported. The
-test builds keep only the bench binaries, so the clone grew to 1.6 GB.
+`make test JOBS=6` on this landing, on a machine that was also running a
+layout and the gate-level run, passed 267 tests in both builds, with the five
+known failing tests reported (the floating-point check ran again on its own
+after SciPy was installed). The `.ci/run` of the landing before took 19
+minutes from a clean clone with an empty HOME; on this landing it was started
+from a clean clone with an empty HOME and did not finish before the landing,
+so its coverage, formal and mutant figures above are those of the landing
+before. The test builds keep only the bench binaries.
 `make formal-faults`, which is outside CI, caught 36 of 36 deliberate faults
 on this RTL.
 
