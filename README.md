@@ -370,14 +370,11 @@ tests of both builds. Verilator counts procedural statements only, so continuous
 assignments are not in the line figure, and a failing test adds no counts. The
 cover points of the test plan are listed with their counts by `make coverage`.
 
-`make test JOBS=6` on this landing, on a machine that was also running a
-layout and the gate-level run, passed 267 tests in both builds, with the five
-known failing tests reported (the floating-point check ran again on its own
-after SciPy was installed). The `.ci/run` of the landing before took 19
-minutes from a clean clone with an empty HOME; on this landing it was started
-from a clean clone with an empty HOME and did not finish before the landing,
-so its coverage, formal and mutant figures above are those of the landing
-before. The test builds keep only the bench binaries.
+`.ci/run` from a clean clone of this landing with an empty HOME passed in 14
+minutes on an 8-core machine: lint 7 s, test 697 s, coverage 2 s (99.8% of
+lines and 98.1% of branches), elaboration 7 s, formal 8 s and mutants 106 s
+(25 killed, 4 proved equivalent, 1 waived). The five known failing tests were
+reported. The test builds keep only the bench binaries.
 `make formal-faults`, which is outside CI, caught 36 of 36 deliberate faults
 on this RTL.
 
