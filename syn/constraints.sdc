@@ -98,8 +98,14 @@ if {[llength $logic_out]} {
 }
 
 # EXCEPTIONS
-# The stage-fault, I2C and fast-VID pins are asynchronous and enter through two-flop synchronizers.
+# The stage-fault, I2C and fast-VID pins are asynchronous and enter through two-flop
+# synchronizers. In place of a clocked check, each pin must reach the data input of
+# its first synchronizer flop within a quarter of the cycle at every corner, which bounds
+# the skew between fvid_clk and fvid_data_in and the delay of a stage flag to its first
+# sampling edge.
 set async_pins [get_ports -quiet {stage_fault* scl sda_in fvid_clk fvid_data_in}]
 if {[llength $async_pins]} {
-  set_false_path -from $async_pins
+  set_input_delay 0 -clock clk -reference_pin $ref_pin $async_pins
+  set_max_delay -ignore_clock_latency -from $async_pins [expr {$clk_period * 0.25}]
+  set_min_delay -ignore_clock_latency -from $async_pins 0
 }

@@ -26,6 +26,23 @@ foreach net [[ord::get_db_block] getNets] {
     incr unrouted
   }
 }
+# ASYNCHRONOUS PINS
+# Each pin that enters a synchronizer has its own delay bound in the SDC.
+set async_pins [get_ports -quiet {stage_fault* scl sda_in fvid_clk fvid_data_in}]
+puts $out "async pins [llength $async_pins]"
+if {[llength $async_pins]} {
+  foreach corner $::env(CORNERS) {
+    foreach {kind delay} {setup max hold min} {
+      set paths [find_timing_paths -from $async_pins -path_delay $delay -corner $corner]
+      if {[llength $paths] == 0} {
+        puts $out "$corner async $kind none"
+      } else {
+        puts $out [format "%s async %s %.2f" $corner $kind [get_property [lindex $paths 0] slack]]
+      }
+    }
+  }
+}
+
 puts $out "unrouted nets $unrouted"
 puts $out "routed [expr {[[ord::get_db_block] designIsRouted 0] ? "yes" : "no"}]"
 close $out
@@ -37,5 +54,9 @@ foreach corner $::env(CORNERS) {
   foreach delay {max min} {
     report_checks -corner $corner -path_delay $delay -fields {slew cap fanout} \
       -format full_clock_expanded >> $paths
+    if {[llength $async_pins]} {
+      report_checks -corner $corner -path_delay $delay -from $async_pins -fields {slew cap fanout} \
+        -format full_clock_expanded >> $paths
+    }
   }
 }

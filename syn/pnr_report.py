@@ -46,9 +46,12 @@ def unit_figures(pnr_dir, unit):
     logs = pnr_dir / unit / "logs" / "asap7" / design / "base"
     figures = {}
 
-    # SLACK PER CORNER AND ROUTING
+    # SLACK PER CORNER, ASYNCHRONOUS PINS AND ROUTING
     corner_lines = [l for l in read(reports / "6_corners.rpt").splitlines() if l.strip()]
-    expected = [f"{c} {k}" for c in CORNERS for k in ("setup", "hold")] + ["unrouted nets", "routed"]
+    expected = [f"{c} {k}" for c in CORNERS for k in ("setup", "hold")] + ["async pins"]
+    if len(corner_lines) > 4 and corner_lines[4] != "async pins 0":
+        expected += [f"{c} async {k}" for c in CORNERS for k in ("setup", "hold")]
+    expected += ["unrouted nets", "routed"]
     if len(corner_lines) != len(expected):
         raise ReportError(f"{reports / '6_corners.rpt'} has {len(corner_lines)} lines, not {len(expected)}")
     for line, key in zip(corner_lines, expected):
@@ -59,10 +62,12 @@ def unit_figures(pnr_dir, unit):
             if value not in ("yes", "no"):
                 raise ReportError(f"6_corners.rpt: cannot parse {line!r}")
             figures["routed"] = value == "yes"
-        elif key == "unrouted nets":
-            figures["unrouted"] = int(number(value, r"(\d+)", line))
+        elif key in ("unrouted nets", "async pins"):
+            figures[key] = int(number(value, r"(\d+)", line))
         else:
+            # An asynchronous pin with no timed path to a flop is a fault.
             figures[key] = number(value, r"(-?\d+(?:\.\d+)?)", line)
+    figures["unrouted"] = figures.pop("unrouted nets")
 
     # The worst slack of the finish report covers every corner, so it must
     # equal the worst of the corners timed alone.
@@ -120,6 +125,9 @@ def main():
             failed = True
             continue
         faults = [c for c in columns if figures[c] < 0]
+        async_columns = [f"{c} async {k}" for c in CORNERS for k in ("setup", "hold")]
+        if figures["async pins"]:
+            faults += [c for c in async_columns if figures[c] < 0]
         if figures["unrouted"] or not figures["routed"]:
             faults.append("unrouted nets")
         if figures["drc"]:
@@ -128,6 +136,9 @@ def main():
         print(f"{unit:<6}" + "".join(f"{figures[c]:>11.1f}" for c in columns)
               + f"{figures['unrouted']:>10}{figures['drc']:>6}{figures['cells']:>9}"
               + f"{figures['area']:>10.1f}  " + (", ".join(faults) or "pass"))
+        if figures["async pins"]:
+            print(f"{'':<6}asynchronous pins ({figures['async pins']}): "
+                  + ", ".join(f"{c} {figures[c]:.1f}" for c in async_columns))
     sys.exit(1 if failed else 0)
 
 

@@ -15,6 +15,16 @@ report_checks -path_delay max -group_path_count 100000 -endpoint_path_count 1 -s
   -format end >> $report
 check_setup -verbose >> $report
 
+# ASYNCHRONOUS PINS
+set async_pins [get_ports -quiet {stage_fault* scl sda_in fvid_clk fvid_data_in}]
+report_checks -path_delay max -from $async_pins -group_path_count 5 >> $report
+set async_paths [find_timing_paths -from $async_pins -path_delay max]
+if {[llength $async_paths] == 0} {
+  puts "no path from the asynchronous pins, see $report"
+  exit 1
+}
+puts [format "asynchronous pins: worst slack %.2f" [get_property [lindex $async_paths 0] slack]]
+
 report_worst_slack -max
 report_tns
 
