@@ -343,7 +343,9 @@ is high, the compensator prepares
 
 ready[r] is a register. We call the latest on-time good when its stage B
 ran with P_alt unchanged for at least 6 cycles and with PS_alt formed at
-P_alt. A change of table period[r] makes it not good, and while run[r] is
+P_alt. Only a stage B that sends an on-time makes it good, so a frozen frame
+of a transient event does not, and a table waits through an event for the
+first on-time sent after it. A change of table period[r] makes it not good, and while run[r] is
 low it counts as good, since the state is zero. ready[r] is high in cycle
 c + 1 when, in cycle c,
 
@@ -598,9 +600,11 @@ Status
    * - Field of comp_stat_t
      - Meaning
    * - clamp_hi
-     - flag_hi of the latest sample that sent an on-time
+     - flag_hi of the latest sample that sent an on-time, written in the
+       cycle in which the on-time is sent
    * - clamp_lo
-     - flag_lo of the latest sample that sent an on-time
+     - flag_lo of the latest sample that sent an on-time, written in the
+       cycle in which the on-time is sent
    * - int_bound
      - the latest commit left I equal to HI or LO
    * - duty

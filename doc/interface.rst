@@ -359,8 +359,10 @@ stop, A an acknowledge (``sda`` low) and N a not-acknowledge (``sda`` high).
 
 The PEC is CRC-8 with polynomial x^8+x^2+x+1, initial value 0 and no reflection, as
 in SMBus. It covers every byte of the transaction in the order sent, from the first
-address byte to the last data byte, including the address + R byte of a read. For a
-write, the CRC over the whole write including the PEC byte is 0.
+address byte to the last data byte, including the address + R byte of a read. A
+repeated start does not restart the PEC, which covers every byte from the start that
+follows a stop, a bus timeout or reset. For a write, the CRC over the whole write
+including the PEC byte is 0.
 
 - The target acknowledges its own address, the two register-address bytes and the
   four data bytes of a write.
@@ -660,8 +662,12 @@ Let n be the cycle in which a rising edge of ``fvid_clk`` is at the pin.
      - n+6
    * - Target of an acknowledged SET_TARGET reaches the reference (edge 23 in n)
      - n+6
-   * - ``CTRL.ENABLE`` written by SET_POWER, alert released (edge 23 in n)
+   * - ``TARGET`` reads the target of that SET_TARGET
+     - from n+7
+   * - Alert released by READ_STATUS or CLEAR_ALERT (edge 23 in n)
      - end of n+5, seen from n+6
+   * - ``CTRL.ENABLE`` written by SET_POWER (edge 23 in n)
+     - end of n+6, seen from n+7
 
 The controller drives a response bit from 5 to 6 cycles after the edge before it
 until 5 to 6 cycles after its own edge, which is the hold time the host gets.
@@ -670,14 +676,18 @@ edge 23 is taken (n+5).
 
 A frame in progress is discarded when ``FVID_CFG.TIMEOUT`` cycles pass with no
 edge of ``fvid_clk`` at the filter output. The controller releases the data
-wire, counts an error and waits for a start bit. A timeout during the response
+wire, counts an error and waits for a start bit. With k the cycle of the last
+edge of ``fvid_clk`` at the filter output, the release and the count are at
+k + TIMEOUT + 2. A timeout during the response
 leaves any command of the frame in effect, because the command acted at edge 23.
 
 Alert
 -----
 
 ``fvid_alert_oe`` pulls the alert wire low from the cycle after a rail's ramp
-reaches its target (``vgv_rail_if.settled``) or protection writes a fault-log entry.
+reaches its target (``vgv_rail_if.settled``) or after ``stat.log_valid`` announces
+a fault-log entry. For an entry of rail 0 whose shutdown starts in cycle d, that
+is from d+4, and ``EVENT.LOG`` reads 1 from the same cycle (Protection, Fault log).
 It is released by an acknowledged READ_STATUS or CLEAR_ALERT, at the end of the
 cycle in which edge 23 of that frame is taken. A set in the same cycle as the
 release wins.
@@ -689,8 +699,13 @@ A target from fast-VID and one from the ``TARGET`` register meet at the referenc
 unit. The later one wins, and in the same cycle the fast-VID target wins. A
 ``TARGET`` write whose APB first access cycle is n+5 arrives in the same cycle as a
 SET_TARGET frame whose edge 23 is at the pin in n. ``TARGET`` reads the last target
-accepted from either source. A SET_POWER and a ``CTRL`` write in the same cycle
-follow the same rule.
+accepted from either source, a SET_TARGET from n+7 and a register write from the
+second cycle after its first access cycle.
+
+A SET_POWER whose edge 23 is at the pin in n writes ``CTRL.ENABLE`` in the same
+cycle as a ``CTRL`` write whose APB first access cycle is n+6, and the SET_POWER
+value remains. A ``CTRL`` write in n+5 or earlier is replaced by the SET_POWER, and
+one in n+7 or later replaces it.
 
 Reset
 -----

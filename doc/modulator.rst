@@ -200,11 +200,12 @@ register write updates to
 ``A = A - (A >> 5) + T``
 
 so A >> 5 follows the on-time over 32 writes (256 cycles). Every cycle the
-rail forms D = T_l - (A >> 5), registered, 17 bits signed. In the cycle after
-a cycle in which phase k was HIGH, ``trim_if.pulse[k]`` takes D + O_k, so
-after its trailing edge it holds D of the last high cycle, which is the
-deviation of the T that set the edge, including a T written in that cycle. The trim and the limits are not part of
-it.
+rail forms D = T_l - (A >> 5), registered, 17 bits signed, so D of cycle
+X + 1 is formed from T_l and A of cycle X. ``trim_if.pulse[k]`` is a register.
+After a cycle X in which phase k was HIGH it is loaded in cycle X + 1 with
+D + O_k of cycle X + 1, and it shows that value from X + 2. After the trailing
+edge it therefore holds the deviation of the T that set the edge, including a
+T written in the last HIGH cycle. The trim and the limits are not part of it.
 
 O_k is the overrun of the pulse. An edge register that an update moves below
 the local count ends the pulse at once with fine code 0 (under "Trailing edge
@@ -417,8 +418,10 @@ fine code 0, in cycle T + D, where
 - D_min = (ef + dead_fall + 63) >> 5, which leaves at least one cycle of low
   side at the pins after the dead time.
 
-A leading edge or a skipped leading edge before cycle T + D ends the low
-interval as usual. The DE mode is sampled in cycle T - 1.
+A leading edge before cycle T + D ends the low interval as usual, and so does
+a skipped leading edge in DE mode. A skipped leading edge outside DE mode
+leaves the limit in force, so the phase still goes to TRI at T + D. The DE
+mode of the limit is sampled in cycle T - 1.
 
 Only a low interval that begins in DE mode is limited in time. A phase that
 is LOW from a trailing edge in forced CCM when the rail enters DE mode stays
@@ -518,7 +521,8 @@ in Transient engine.
   fine code 0, regardless of min on, and puts every such phase in LOW if
   ``blank_low[r]`` is set and in TRI otherwise, for as long as blank stays
   high. Blank wins over force. A crossing in a cycle with blank high is
-  dropped, so that period has no pulse. When blank falls, a phase left LOW
+  dropped, so that period has no pulse, and so is a leading edge that is
+  pending (waiting for min off) when blank rises. When blank falls, a phase left LOW
   goes to TRI in the next cycle if the rail is in DE mode and stays LOW
   otherwise.
 

@@ -71,12 +71,15 @@ N - 1, the current per phase after a drop is below ``drop_level`` and the rail
 does not add back, as long as ``drop_level`` is below ``add_level``.
 
 An add is taken at the first wrap at which its condition holds and sets the
-requested count to N_add at once. A drop is taken when its condition has held
+requested count to N_add at once. An add never lowers the requested count, so
+an add at the wrap of an apply leaves an N_full set by a transient event as it
+is. A drop is taken when its condition has held
 at D consecutive wraps, where D is ``dwell`` (0 counts as 1), and sets the
 requested count to N - 1. One dwell counter per rail counts these wraps, and
 light-load entry shares it. It is cleared by a wrap at which neither the drop
-nor the entry condition holds, by a change from one to the other, by an add and
-by every table apply, and it does not count the wrap of an apply.
+nor the entry condition holds, by a change from one to the other, by an add,
+by every table apply and, outside regulate, by every wrap. It does not count
+the wrap of an apply.
 
 No decision is evaluated while the requested count differs from N or a table
 request is open. The one exception is the wrap that applies a table, at which
@@ -399,7 +402,8 @@ Scale per rail
 
 Each on-time strobe of rail r in cycle n with on-time T (``ontime_if.ontime``,
 fine steps) sets the rail's scale s_r (2^-10, at most 1024) at n+5, with the
-``recip`` of the applied table at n+3:
+``recip`` of the applied table at n+3, ``dead_rise`` of cycle n and
+``de_ratio`` of cycle n+1:
 
 - C = T + (((T - ``dead_rise``) * ``de_ratio``) >> 3), with T - ``dead_rise``
   taken as 0 when negative,
@@ -423,7 +427,9 @@ Use of the scale
 ~~~~~~~~~~~~~~~~
 
 At a ``mid_on[p]`` that the front end accepts, the phase keeps s_p = s_r if its
-rail is in light load, and 1024 otherwise. The trimmed result of that pulse is then
+rail is in light load, and 1024 otherwise. Each phase keeps one s_p, and a
+result takes the s_p of its phase in the cycle in which it is trimmed, which a
+later accepted ``mid_on[p]`` may have replaced. The trimmed result is then
 
 ``phase_cur[p] = sat12(((c - iadc_offset) * ((iadc_gain * s_p) >> 10)) >>> 10)``
 
@@ -444,7 +450,9 @@ A phase that leaves the mask of its rail at a table apply in cycle w gets
 pulse, so the rail sum no longer counts a current that has stopped. The phase
 is then parked from w+1, and a result of a parked phase, including one that
 was matched before the drop and is still in the trim pipeline, is discarded
-without being counted, until a table apply brings the phase back into a mask. Without
+without being counted. The phase leaves the parked state when a table apply
+brings it back into a mask, but a result matched while it was parked is
+discarded even when it is written after that apply. Without
 a table apply (a unit bench that never acknowledges one) no phase is ever
 parked.
 

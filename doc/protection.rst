@@ -727,7 +727,9 @@ LOG_LO        31:0   ENTRY       RO      head entry bits 31:0, captures LOG_HI
 LOG_HI        31:0   ENTRY       RO      head entry bits 63:32, as captured
 ============  =====  ==========  ======  =====================================
 
-PROT_STAT of each rail shows the status record:
+PROT_STAT of each rail shows the status record. CAUSE, FLAGS and the cause
+field of a log entry use the fault codes 1 CBC, 2 OCP, 3 TOCP, 4 OVP, 5 UVP,
+6 OTP, 7 UVLO and 8 SENSE, and 0 for none.
 
 ========  ===========  =========================================================
 Bits      Field        Content

@@ -119,12 +119,17 @@ Where requests meet
 
 - Register target and fast-VID target for one rail: the last request wins. In
   the same cycle the fast-VID request wins. TARGET reads the last target
-  accepted from either source.
+  accepted from either source, a SET_TARGET from the cycle after it reaches
+  the reference and a register write from the second cycle after its
+  first access cycle (Interface, Fast-VID port).
 - APB and I2C in the same cycle: the register file has one access port. The
   APB access goes first and the I2C access one cycle later, so the I2C value
   remains.
 - A fast-VID SET_POWER and a CTRL write for one rail in the same cycle: the
-  fast-VID value remains. CTRL.ENABLE reads the last value from either source.
+  fast-VID value remains. For a SET_POWER whose edge 23 is at the pin in cycle
+  n, that is a CTRL write whose first access cycle is n+6 (Interface, Fast-VID
+  port, Targets from two sources). CTRL.ENABLE reads the last value from either
+  source.
 - A W1C flag that is set by its event in the cycle in which it is cleared
   stays set.
 - Commit or swap against a wrap, and writes while pending, are given above.
@@ -370,7 +375,7 @@ PHM_STAT         23:16  ADD_EVENTS      RO      0
 PHM_STAT         31:24  DROP_EVENTS     RO      0
 ATR_STAT         7:0    INS_EVENTS      RO      0
 ATR_STAT         15:8   UNL_EVENTS      RO      0
-PROT_STAT        3:0    CAUSE           RO      0      fault_e
+PROT_STAT        3:0    CAUSE           RO      0      fault code (Protection, Registers)
 PROT_STAT        4      LATCHED         RO      0
 PROT_STAT        11:8   RETRY_COUNT     RO      0
 PROT_STAT        24:16  FLAGS           RO      0      cleared by FAULT_CLEAR

@@ -32,9 +32,9 @@ We form the readings of rail r as follows:
   one product every 8 cycles (25 ns).
 
 Until the first Vout or Iout reading after reset the missing value counts as 0.
-Note that the error sample saturates at -256 mV, so Vout reads at most 512 mV
-above the DAC code. While a rail is off its DAC code is 0 and Vout shows no
-more than 256 mV even when the output is higher.
+Note that the error sample saturates at -256 mV, so Vout reads at most 512 LSB
+(256 mV) above the DAC code. While a rail is off its DAC code follows pre-bias
+tracking, so Vout reads the tracked output.
 
 Averages
 --------
@@ -50,8 +50,11 @@ and every n from 0 to 15 gives the exact result. POUT is the sum of the 28-bit
 products shifted right by n + 4.
 
 A change of a shift field takes effect when the running window ends. The
-first window after reset holds one reading, and the configured window applies
-from the second.
+window that follows a window ending with a reading in cycle t has the shift in
+force in cycle t + 1 (for Pout, in the second cycle after the slot of the last
+product), so a TLM_CFG write whose first access cycle is t sets the length of
+the next window. The first window after reset holds one reading, and the
+configured window applies from the second.
 
 .. list-table::
    :header-rows: 1
@@ -87,8 +90,9 @@ are signed like their readings. Pout peak and valley keep the product shifted
 right by 4, the same as POUT.
 
 A write of 1 to TLM_CLEAR in the global CMD register clears the peaks, valleys
-and energy counts of both rails. A reading in the cycle of the clear strobe
-(``cfg.tlm_clear``) is the first one after it. The averages are not affected.
+and energy counts of both rails. A reading in the first access cycle of that
+write, or later, counts after the clear, and an earlier one is cleared. The
+averages are not affected.
 
 Energy
 ------

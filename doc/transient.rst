@@ -22,6 +22,9 @@ which ``err_valid`` is high at the port, and the sample is in
 an enabled phase of the rail is a phase k with ``cfg.phase[k].enable`` set and
 ``cfg.phase[k].rail`` equal to r, whether or not it is in the rail's active
 mask. Settings come from ``cfg.atr[r]`` of the cycle in which they are used.
+The length of an event is the exception. It is fixed by MAX_TIME of the cycle
+in which the event starts, so a commit of MAX_TIME during an event does not
+change it.
 
 Ports
 -----
@@ -197,8 +200,8 @@ cycle x, when in cycle x-1 any of these holds:
   that is e <= EXIT_BAND, and for an unload e >= -EXIT_BAND (signed compares,
   so a sample that has overshot to the other side also ends the event);
 - ``sample_if.stale[r]`` is high;
-- the event has been high for M cycles, where M is MAX_TIME, or 1 when
-  MAX_TIME is 0. An event that starts in cycle n+2 and ends by time alone is
+- the event has been high for M cycles, where M is MAX_TIME of the cycle in
+  which the event started, or 1 when that MAX_TIME is 0. An event that starts in cycle n+2 and ends by time alone is
   high in cycles n+2 to n+1+M;
 - the engine is not armed.
 
@@ -317,9 +320,11 @@ n+1), from ``active[r]`` of that cycle:
   saved at entry and the PD history of the event, so its duty is kf e + I + R,
   where R is the PD part left by the last frozen frame.
 - From the exit on, ``settle[r]`` holds the integrator of every normal frame
-  until the error is back inside both levels, for at most 4 M cycles (M is
-  MAX_TIME). ``settle[r]`` rises in cycle x unless the sample of cycle x-1 is
-  valid with -UNL_LEVEL <= e <= INS_LEVEL, or MAX_TIME is 0. It falls in the
+  until the error is back inside both levels, for at most 4 M cycles, with M
+  the MAX_TIME of cycle x-1. Every exit sets ``settle[r]`` afresh. It rises in
+  cycle x unless the sample of cycle x-1 is valid with
+  -UNL_LEVEL <= e <= INS_LEVEL, or that MAX_TIME is 0, and an exit that does
+  not raise it clears it. It falls in the
   cycle after the first later valid sample in that range, and at the latest in
   cycle x + 4 M. It is 0 while the engine is not armed. The count runs on
   through a new event, and the exit of that event starts it again.
