@@ -7,7 +7,9 @@ comes straight from a register, so an output changes only at a rising edge of
 ``clk``. A synchronous input is sampled at the rising edge that ends the cycle in
 which it is present. Five inputs are asynchronous (``stage_fault``, ``scl``,
 ``sda_in``, ``fvid_clk`` and ``fvid_data_in``) and enter through a two-flop
-synchronizer. The four serial wires then pass a glitch filter. The open-drain outputs are enables, where 1 pulls the wire low.
+synchronizer. Each of them reaches its first synchronizer flop within a quarter
+of the cycle (781 ps) at every corner, a bound that the constraints set and
+synthesis and layout check. The four serial wires then pass a glitch filter. The open-drain outputs are enables, where 1 pulls the wire low.
 
 We count cycles from the event. Cycle n is the cycle in which an input is present
 at its port, and a result "at n+k" is visible at the output of a register during
@@ -628,8 +630,10 @@ new level only after the synchronizer output has held it for 3 consecutive
 cycles, so it delays every edge of either wire by 3 cycles. At the pin, a pulse
 of up to 6.25 ns (2 cycles) is always removed and a pulse of 9.4 ns (3 cycles) or
 more always passes. A pulse between the two may pass or not, depending on where
-its edges fall against ``clk``. Both wires are delayed alike, so the setup and
-hold times at the pins are those of the synchronizer alone.
+its edges fall against ``clk``. Both wires are delayed alike by the filter, and
+inside the block they reach their synchronizer flops with a skew below 781 ps
+(a quarter of the cycle, the bound on each asynchronous input above). The setup
+and hold times of 2 cycles at the pins cover that skew and the synchronizer.
 
 The filter removes a pulse but does not join the levels on either side of it. A
 new level of ``fvid_clk`` is therefore taken only where the pin holds it for
