@@ -16,10 +16,13 @@ module vgv_host_i2c_checker (
 );
 
   localparam int unsigned TIMEOUT_UNIT = 256;
+  localparam int unsigned SDA_AFTER_SEEN = 100 - 18;  // scl fall seen to the sda_oe change
 
   longint unsigned low_cycles;  // cycles of the present scl low period
   bit              taken;  // a timeout was taken in this low period
   bit              quiet;  // from a timeout to the next start
+  int unsigned     fall_age;  // cycles since the last scl fall
+  bit              low_since_fall;
 
   always_ff @(posedge clk) begin
     if (!rst_n || scl_now) begin
@@ -31,33 +34,32 @@ module vgv_host_i2c_checker (
     end
     if (!rst_n || start) quiet <= 1'b0;
     else if (bus_timeout) quiet <= 1'b1;
+
+    if (!rst_n) begin
+      fall_age       <= 0;
+      low_since_fall <= 1'b0;
+    end else if (scl_fall) begin
+      fall_age       <= 1;
+      low_since_fall <= 1'b1;
+    end else begin
+      if (fall_age != '1) fall_age <= fall_age + 1;
+      if (scl_now) low_since_fall <= 1'b0;
+    end
   end
 
-  // The target moves sda only after scl has fallen, so it never makes a start or stop.
-  a_sda_moves_after_fall :
+  // DATA HOLD
+  a_sda_moves_after_hold :
   assert property (@(posedge clk) disable iff (!rst_n) $changed(
       sda_oe
-  ) |-> $past(
-      scl_fall
-  ) || $past(
-      start
-  ) || $past(
-      stop
-  ) || $past(
+  ) |-> (fall_age == SDA_AFTER_SEEN && low_since_fall) || $past(
       bus_timeout
   ));
 
   a_sda_stays_while_scl_high :
-  assert property (@(posedge clk) disable iff (!rst_n) scl_now && scl_prev |=> $stable(
-      sda_oe
-  ) || $past(
-      start
-  ) || $past(
-      stop
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) scl_now |=> $stable(sda_oe));
 
   a_drive_only_when_addressed :
-  assert property (@(posedge clk) disable iff (!rst_n) sda_oe |-> active || $past(active));
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(sda_oe) |-> $past(active));
 
   // BUS TIMEOUT
   a_timeout_after_low_time :

@@ -35,6 +35,10 @@ module vgv_host_i2c
   localparam int unsigned BYTE_PEC = BYTE_DATA + DATA_BYTES;
   localparam int unsigned ACK_SLOT = 8;
   localparam int unsigned LOW_COUNT_W = 16 + I2C_TIMEOUT_UNIT_W;
+  localparam int unsigned SCL_SEEN = 2 + I2C_FILTER_CYCLES;  // pin edge to scl_now
+  localparam int unsigned SDA_HOLD = 100;  // scl fall at the pin to the sda_oe change
+  localparam int unsigned HOLD_LOAD = SDA_HOLD - SCL_SEEN - 2;  // less the count and load cycles
+  localparam int unsigned HOLD_W = $clog2(HOLD_LOAD + 1);
 
   logic     [              1:0] pins_sync;
   logic     [              1:0] filtered_q;  // {scl, sda}
@@ -62,6 +66,9 @@ module vgv_host_i2c
   word_t                        data_q;
   logic     [              7:0] tx_q;
   logic                         sda_oe_q;
+  logic                         sda_next_q;  // sda_oe value after the hold
+  logic                         hold_q;  // sda_oe change waiting
+  logic     [       HOLD_W-1:0] hold_count_q;
   logic                         pending_q;
   reg_req_t                     req_q;
   logic                         pec_error_q;
@@ -73,6 +80,7 @@ module vgv_host_i2c
 
   logic     [              7:0] byte_in;
   logic                         bit_out;
+  logic                         drive_next;
   logic     [              7:0] crc_next;
   logic                         byte_done;
   logic                         repeated;
@@ -161,6 +169,12 @@ module vgv_host_i2c
   assign byte_done = scl_rise && bit_pos_q == 4'd7;
   assign repeated  = active_q && !transmit_q && byte_idx_q == 4'(BYTE_DATA) && bit_pos_q <= 4'd1;
 
+  always_comb begin
+    if (!active_q) drive_next = 1'b0;
+    else if (bit_pos_q == 4'(ACK_SLOT)) drive_next = !transmit_q && ack_q;
+    else drive_next = transmit_q && !bit_out;
+  end
+
   // TRANSACTION
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -175,7 +189,6 @@ module vgv_host_i2c
       reg_addr_q   <= '0;
       data_q       <= '0;
       tx_q         <= '0;
-      sda_oe_q     <= 1'b0;
       pending_q    <= 1'b0;
       req_q        <= '0;
       pec_error_q  <= 1'b0;
@@ -195,11 +208,9 @@ module vgv_host_i2c
         read_ready_q <= 1'b0;
         bit_pos_q    <= '0;
         byte_idx_q   <= '0;
-        sda_oe_q     <= 1'b0;
       end else if (stop) begin
         active_q     <= 1'b0;
         read_ready_q <= 1'b0;
-        sda_oe_q     <= 1'b0;
       end else if (start) begin
         // A repeated start right after the register address keeps the CRC,
         // because the PEC of a read covers the whole transaction. The rising
@@ -211,7 +222,6 @@ module vgv_host_i2c
         transmit_q <= 1'b0;
         bit_pos_q  <= '0;
         byte_idx_q <= '0;
-        sda_oe_q   <= 1'b0;
       end else if (active_q && scl_rise) begin
         if (bit_pos_q != 4'(ACK_SLOT)) begin
           bit_pos_q <= bit_pos_q + 1'b1;
@@ -268,9 +278,35 @@ module vgv_host_i2c
             default: ack_q <= 1'b0;
           endcase
         end
-      end else if (active_q && scl_fall) begin
-        if (bit_pos_q == 4'(ACK_SLOT)) sda_oe_q <= !transmit_q && ack_q;
-        else sda_oe_q <= transmit_q && !bit_out;
+      end
+    end
+  end
+
+  // DATA HOLD
+  // sda_oe changes SDA_HOLD cycles after the scl fall at the pin, for the 300 ns
+  // data hold of I2C and SMBus. A change not due before scl is seen high again
+  // is dropped, and a start or stop leaves sda_oe alone, so that sda_oe never
+  // moves while scl is high.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sda_oe_q     <= 1'b0;
+      sda_next_q   <= 1'b0;
+      hold_q       <= 1'b0;
+      hold_count_q <= '0;
+    end else if (bus_timeout) begin
+      sda_oe_q <= 1'b0;
+      hold_q   <= 1'b0;
+    end else if (scl_fall) begin
+      sda_next_q   <= drive_next;
+      hold_q       <= 1'b1;
+      hold_count_q <= HOLD_W'(HOLD_LOAD);
+    end else if (scl_now) begin
+      hold_q <= 1'b0;
+    end else if (hold_q) begin
+      hold_count_q <= hold_count_q - 1'b1;
+      if (hold_count_q == '0) begin
+        sda_oe_q <= sda_next_q;
+        hold_q   <= 1'b0;
       end
     end
   end

@@ -20,6 +20,7 @@ module tb_host_serial
   localparam int TIMEOUT_UNIT = 256;  // cycles per I2C_CFG.TIMEOUT
   localparam int TIMEOUT_RESET = 31250;
   localparam int I2C_SEEN = 18;  // scl edge at the pin to the target
+  localparam int I2C_HOLD = 100;  // scl fall at the pin to the sda_oe change
   localparam int FVID_TAKEN = 5;  // fast-VID edge at the pin to the bit taken
   localparam int UNIT = 10;  // time units per cycle
 
@@ -561,7 +562,7 @@ module tb_host_serial
     i2c_read_until_hang(REG_AFE_VT);
     n = fall_cycle;
     sda_release_cycle = 0;
-    wait_cycle(n + I2C_SEEN + 2);
+    wait_cycle(n + I2C_HOLD);
     expect_eq(sda_oe, 1, "target sends bit 7 of D0 before the hang");
     wait_cycle(n + I2C_SEEN + limit);
     expect_eq(sda_oe, 1, "sda held in the cycle of the timeout");
@@ -602,8 +603,10 @@ module tb_host_serial
     crc_byte(d0);
     n = fall_cycle;
     sda_release_cycle = 0;
-    wait_cycle(n + I2C_SEEN + 2);
-    expect_eq(sda_oe, 1, "target acknowledges D0 before the hang");
+    wait_cycle(n + I2C_HOLD - 1);
+    expect_eq(sda_oe, 0, "acknowledge of D0 in n+99");
+    tick();
+    expect_eq(sda_oe, 1, "target acknowledges D0 in n+100 before the hang");
     wait_cycle(n + I2C_SEEN + limit + 1);
     apb(1'b0, REG_EVENT, '0, value, err);
     expect_eq(apb_access_cycle, n + I2C_SEEN + limit + 2, "bench: EVENT read cycle");
