@@ -10,6 +10,8 @@ module tb_host_serial
 
   localparam int WATCHDOG = 2000000;
   localparam int SCL_LOW = 200;  // cycles, 1 MHz with SCL_HIGH
+  localparam int SCL_LOW_MIN = 108;  // shortest low time of the specification
+  localparam int SCL_LOW_SHORT = 70;  // sda_oe change not due before the target sees scl high
   localparam int SCL_HIGH = 120;
   localparam int SDA_LAG = 30;  // data change after the falling edge of scl
   localparam int I2C_ADDR = 'h60;
@@ -177,7 +179,8 @@ module tb_host_serial
   bit                glitch;  // add a 15-cycle pulse to every bit
   int unsigned       fall_cycle;  // cycle of the last falling edge of scl at the pin
   int                stretch_at = -1;  // rise_count whose low phase is longer
-  int                stretch;  // extra cycles of that low phase
+  int                stretch;  // extra cycles of that low phase, negative to shorten it
+  int                scl_low = SCL_LOW;
 
   function automatic logic [7:0] crc_bit(logic [7:0] crc, logic data);
     logic feedback = crc[7] ^ data;
@@ -203,7 +206,7 @@ module tb_host_serial
   task automatic i2c_stop();
     tick(SDA_LAG);
     sda_drive = 1'b0;
-    tick(SCL_LOW - SDA_LAG);
+    tick(scl_low - SDA_LAG);
     scl_drive = 1'b1;
     tick(SCL_HIGH / 2);
     sda_drive = 1'b1;
@@ -214,7 +217,7 @@ module tb_host_serial
   task automatic i2c_bit(input logic value, output logic seen);
     tick(SDA_LAG);
     sda_drive = value;
-    tick(SCL_LOW - SDA_LAG + (rise_count == stretch_at ? stretch : 0));
+    tick(scl_low - SDA_LAG + (rise_count == stretch_at ? stretch : 0));
     scl_drive = 1'b1;
     rise_count++;
     if (glitch) begin
@@ -376,6 +379,34 @@ module tb_host_serial
     fvid_oe_last = fvid_data_oe;
   end
 
+  // SDA HOLD
+  // Every change of sda_oe comes I2C_HOLD cycles after the last falling edge of
+  // scl at the pin, or is a release by the bus timeout, which needs scl low for
+  // more than I2C_SEEN + TIMEOUT_UNIT cycles. The timeout tests check its cycle.
+  int unsigned scl_fall_pin;
+  logic        scl_pin_last = 1'b1;
+  logic        sda_oe_seen = 1'b0;
+  int          hold_changes = 0;
+
+  always @(posedge clk) begin
+    if (scl_pin_last && !scl_drive) scl_fall_pin = cycle;
+    scl_pin_last = scl_drive;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && sda_oe != sda_oe_seen) begin
+      if (cycle == scl_fall_pin + I2C_HOLD) begin
+        hold_changes++;
+      end else if (sda_oe || scl_drive || cycle <= scl_fall_pin + I2C_SEEN + TIMEOUT_UNIT) begin
+        errors++;
+        $display(
+            "ERROR: cycle %0d: sda_oe changed to %0d, %0d cycles after the scl fall at the pin",
+            cycle, sda_oe, cycle - scl_fall_pin);
+      end
+    end
+    sda_oe_seen = sda_oe;
+  end
+
   task automatic test_i2c();
     // Reset value, write and read back
     i2c_read(REG_AFE_VT, read_value, acked);
@@ -484,6 +515,62 @@ module tb_host_serial
     fvid_frame(0, FVID_CLEAR_ALERT, 0, code, data);
     expect_eq(code, FVID_ACK, "code of the frame after a timeout");
     apb_expect(REG_FVID_STAT, {16'(RAIL1_EN ? 5 : 6), 16'(10)}, "FVID_STAT");
+  endtask
+
+  // ---------------------------------------------------------------------
+  // I2C DATA HOLD
+  // ---------------------------------------------------------------------
+
+  task automatic test_i2c_hold();
+    logic        [ 7:0] acks;
+    logic        [31:0] value;
+    bit                 err;
+    int unsigned        n;
+    logic        [31:0] stat_before;
+
+    // Shortest low time
+    scl_low = SCL_LOW_MIN;
+    i2c_write(REG_AFE_VT, 32'h0000_1357, acked);
+    expect_eq(acked, 1, "acknowledge of a write at the shortest low time");
+    i2c_read(REG_AFE_VT, read_value, acked);
+    expect_eq(acked, 1, "acknowledge of a read at the shortest low time");
+    expect_eq(read_value, 32'h0000_1357, "AFE_VT read at the shortest low time");
+    scl_low = SCL_LOW;
+
+    // The low phase before the A of the register address low byte (rise 26) ends
+    // before the A is due. The target never pulls sda for it, and the write is made.
+    stretch_at = 26;
+    stretch = SCL_LOW_SHORT - scl_low;
+    i2c_write_acks(REG_AFE_VT, 32'h0000_2468, acks);
+    expect_eq(acks, 8'b1111_1011, "acknowledges with a short low phase before an A");
+    apb_expect(REG_AFE_VT, 32'h0000_2468, "AFE_VT after an A that was not due");
+
+    // The low phase after that A (rise 27) ends before the release is due. The
+    // target holds sda through the high phase, so bit 7 of D0 arrives as 0 and
+    // the PEC fails. The next falling edge releases sda in n+100.
+    apb(1'b0, REG_I2C_STAT, '0, value, err);
+    stat_before = value;
+    stretch_at  = 27;
+    rise_count  = 0;
+    fork
+      i2c_write_acks(REG_AFE_VT, 32'h0000_00A5, acks);
+      begin
+        wait (rise_count == 28);
+        tick(SCL_HIGH / 2);
+        expect_eq(sda_oe, 1, "sda held in the high phase after a short low phase");
+        wait (!scl_drive);
+        n = cycle;
+        wait_cycle(n + I2C_HOLD - 1);
+        expect_eq(sda_oe, 1, "sda held in n+99 after the short low phase");
+        tick();
+        expect_eq(sda_oe, 0, "sda released in n+100 after the short low phase");
+      end
+    join
+    stretch_at = -1;
+    expect_eq(acks, 8'b0111_1111, "acknowledges with a short low phase after an A");
+    apb_expect(REG_AFE_VT, 32'h0000_2468, "AFE_VT after a bit held low by the target");
+    apb_expect(REG_I2C_STAT, stat_before + 1, "I2C_STAT after a bit held low by the target");
+    apb_write(REG_EVENT, 32'h400);
   endtask
 
   // ---------------------------------------------------------------------
@@ -635,12 +722,12 @@ module tb_host_serial
     // Rise 39 is bit 4 of D1.
     apb_write(REG_I2C_CFG, {16'd1, 16'(I2C_ADDR)});
     stretch_at = 39;
-    stretch = TIMEOUT_UNIT - SCL_LOW;
+    stretch = TIMEOUT_UNIT - scl_low;
     i2c_write_acks(REG_AFE_VT, 32'h0000_0088, acks);
     expect_eq(acks, 8'hFF, "acknowledges with a low phase of L cycles");
     apb_expect(REG_AFE_VT, 32'h0000_0088, "AFE_VT after a low phase of L cycles");
     expect_timeouts(timeouts, "after a low phase of L cycles");
-    stretch = TIMEOUT_UNIT - SCL_LOW + 1;
+    stretch = TIMEOUT_UNIT - scl_low + 1;
     i2c_write_acks(REG_AFE_VT, 32'h0000_0099, acks);
     expect_eq(acks, 8'h0F, "acknowledges with a low phase of L + 1 cycles");
     apb_expect(REG_AFE_VT, 32'h0000_0088, "AFE_VT after a low phase of L + 1 cycles");
@@ -875,12 +962,15 @@ module tb_host_serial
     if (I2C_EN) begin
       test_i2c();
       test_i2c_timeout();
+      test_i2c_hold();
+      expect_eq(hold_changes > 0, 1, "sda_oe changes checked against the scl fall");
     end else begin
       test_i2c_removed();
     end
     test_fvid();
     test_fvid_filter();
-    $display("MEASURE host serial: %0d checks", checks);
+    $display("MEASURE host serial: %0d checks, %0d sda_oe changes at n+%0d", checks, hold_changes,
+             I2C_HOLD);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
