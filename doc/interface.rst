@@ -417,22 +417,41 @@ above). The target sees that edge in cycle n+18.
    * - ``scl`` high time, ``sda`` high time for start and stop
      - at least 16 (50 ns)
    * - ``scl`` low time
-     - at least 32 (100 ns)
+     - at least 108 (337.5 ns)
    * - A data bit is sampled
      - n+18, n the cycle of the rising edge of ``scl``
    * - A start or stop is recognized
      - n+22, n the cycle of the ``sda`` edge
    * - ``sda_oe`` takes the next bit, an A, or is released
-     - n+19, n the cycle of the falling edge of ``scl``
+     - n+100, n the cycle of the falling edge of ``scl``
+   * - ``sda_oe`` is released by the bus timeout
+     - n+19+L, as given under Bus timeout
+   * - ``sda_oe`` is released by reset
+     - from the first rising edge of ``clk`` with ``rst_n`` low
    * - Register access for the PEC byte of a write, or the address + R byte
      - n+19, n the cycle of the rising edge of ``scl`` for the last bit of the
        byte, or n+20 if the APB access takes the port in n+19
 
-The target therefore drives ``sda_oe`` from 19 cycles (59.4 ns) after a falling
-edge of ``scl`` until 19 cycles after the next one. The low time of ``scl`` must
-cover this delay, the setup time and the filter, so that the target never sees
-its own data change while ``scl`` is high. A write made in cycle m takes
-effect at the end of m, as an APB write in its first access cycle does.
+The target counts 82 cycles from the falling edge it sees in n+18 before it changes
+``sda_oe``. The 100 cycles (312.5 ns) from the pin meet the 300 ns data hold of I2C
+and SMBus also with the one cycle of uncertainty of an asynchronous edge, and stay
+below the 0.45 us data-valid time of Fast-mode Plus (144 cycles). The low time of
+``scl`` must cover the 18 cycles of synchronizer and filter, the 82 cycles of hold
+and the 8 cycles of setup, so that the master reads the new level and the target
+never sees its own change while ``scl`` is high. These 108 cycles are below the 0.5
+us low time of Fast-mode Plus. A write made in cycle m takes effect at the end of m,
+as an APB write in its first access cycle does.
+
+``sda_oe`` never changes while the filtered ``scl`` is high. A start or stop leaves
+it as it is, because the target has released the wire before any legal start or
+stop. With a low time below the minimum:
+
+- If the target sees ``scl`` rise before the change is due (a low time under 82
+  cycles), the change is dropped. ``sda_oe`` keeps its value through the high
+  phase, so an A can be lost or a bit held low, and the next falling edge sets
+  it again. The target carries on as if the change had been made.
+- From 82 to 107 cycles the change is made with less setup than the table
+  gives, and the target can take its own change for a start or stop.
 
 The register file has one access port. An APB transfer owns it in its first access
 cycle. An I2C access that is ready in that cycle waits for the next one, so when an
