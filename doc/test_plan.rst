@@ -991,14 +991,17 @@ Tests
        value remains and from n+20 the APB value. An APB read in n+19 returns the
        old value and one in n+20 the new, and an I2C read returns an APB write made
        in n+19 but not one made in n+20. Two registers written in n+19 both land,
-       and every APB access keeps its one wait state. Everything is observed at the
-       pins and through the registers.
+       and every APB access keeps its one wait state. Every change of ``sda_oe``
+       must come 100 cycles after the SCL fall at the pin before it, with SCL low
+       in between, and a read and a write run at the minimum SCL low time, and
+       writes with shorter low phases keep ``sda_oe`` through the high phase.
+       Everything is observed at the pins and through the registers.
    * - ``top_host_i2c_timeout``
      - both
      - With ``I2C_CFG.TIMEOUT`` at 2 (L = 512 cycles), the bus hung with SCL low
        in a read while the target sends a 0 and in a write while it sends an A
-       (n the falling SCL edge at the pin). ``sda_oe`` must stay asserted up to
-       n+18+L and be released in n+19+L, ``I2C_STAT.TIMEOUTS`` and
+       (n the falling SCL edge at the pin). ``sda_oe`` must be asserted from
+       n+100, stay asserted up to n+18+L and be released in n+19+L, ``I2C_STAT.TIMEOUTS`` and
        ``EVENT.I2C_TIMEOUT`` must not have moved in n+19+L and must have in
        n+20+L. The master then carries on without a start and gets no acknowledge
        and no data, the write is dropped without a PEC error, and a correct
@@ -1061,7 +1064,7 @@ Tests
        one owning port per register, so every read has one right value. A hung write is made only when its PEC byte had come in, and a
        write with a wrong PEC or none is not. We check the acknowledges, the read
        data (bits from the hung bit on read 1), ``sda_oe`` through each hang
-       (as the hung bit demands up to n+18+L, released from n+19+L and not pulled
+       (as the hung bit demands from n+100 up to n+18+L, released from n+19+L and not pulled
        again in that transfer), I2C_STAT and both event bits after every
        transaction, a read of the register after every hang, ``TARGET`` and
        FVID_STAT after every frame, and ``DAC.VREF`` over fast-VID once a ramp

@@ -2,6 +2,7 @@
 localparam int EVENT_I2C_TIMEOUT = 11;
 localparam int I2C_TIMEOUT_UNIT = 256;  // cycles per count of I2C_CFG.TIMEOUT
 localparam int I2C_SCL_SEEN = 18;  // pin edge of SCL to the target's view of it
+localparam int I2C_SDA_HOLD = 100;  // SCL fall at the pin to the sda_oe change
 localparam int I2C_BIT_LOW = 160;  // SCL low time of the bus model at 1 MHz, cycles
 
 // Cycle of the last falling edge of SCL at the pin
@@ -153,7 +154,7 @@ task automatic test_host_i2c_timeout();
     begin
       hang_fall(hangs_before, fall);
       fork
-        expect_release(fall + I2C_SCL_SEEN + 1, fall + I2C_SCL_SEEN + length);
+        expect_release(fall + I2C_SDA_HOLD, fall + I2C_SCL_SEEN + length);
         apb_in(fall + I2C_SCL_SEEN + 1 + length, 1'b0, REG_I2C_STAT, '0, stat);
       join
       drive_before = sda_drive_cycles;
@@ -185,7 +186,7 @@ task automatic test_host_i2c_timeout();
     begin
       hang_fall(hangs_before, fall);
       fork
-        expect_release(fall + I2C_SCL_SEEN + 1, fall + I2C_SCL_SEEN + length);
+        expect_release(fall + I2C_SDA_HOLD, fall + I2C_SCL_SEEN + length);
         apb_in(fall + I2C_SCL_SEEN + 1 + length, 1'b0, REG_EVENT, '0, event_word);
       join
     end
@@ -279,7 +280,7 @@ task automatic test_host_i2c_timeout();
       hang_fall(hangs_before, fall);
       write_cycle = fall + I2C_SCL_SEEN + 2 * length;
       fork
-        expect_release(fall + I2C_SCL_SEEN + 1, write_cycle + 1);
+        expect_release(fall + I2C_SDA_HOLD, write_cycle + 1);
         begin
           apb_in(write_cycle, 1'b1, REG_I2C_CFG, (32'd2 << 16) | 32'h60, stat);
           apb_in(write_cycle + 3, 1'b0, REG_EVENT, '0, event_word);
@@ -627,11 +628,11 @@ function automatic void serial_expected_read(serial_i2c_t t, logic [31:0] value,
   pec_ok = t.with_pec && crc == bytes[8];
 endfunction
 
-// During a hang the target holds SDA as it was from n+19 to n+18+L and releases it in
+// During a hang the target holds SDA as it was from n+100 to n+18+L and releases it in
 // n+19+L, n the falling SCL edge at the pin that began the low period.
 task automatic serial_expect_hang(longint fall, bit pulls, string what);
   int wrong = 0;
-  until_cycle(fall + I2C_SCL_SEEN + 1);
+  until_cycle(fall + I2C_SDA_HOLD);
   while (ended_cycle() <= fall + I2C_SCL_SEEN + serial_timeout_length) begin
     if (sda_oe != pulls) wrong++;
     @(posedge clk);
