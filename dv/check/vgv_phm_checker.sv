@@ -62,17 +62,23 @@ module vgv_phm_checker
   end
 
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
-    coarse_t        running_period_q;
-    logic    [15:0] wait_q;  // cycles since req and ready were both high
+    coarse_t            running_period_q;
+    logic        [15:0] wait_q;  // cycles since req and ready were both high
+    phase_mask_t        offered_members_q;  // members the offered table was built from
 
     // The wait is counted from the first cycle with both high and only ends
     // at the ack, so a ready that falls back does not restart it.
+    // The builder offers only while its inputs still equal those of the
+    // build, so the members of the last cycle with req low are the members
+    // of the table on offer. Members may change after that.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        running_period_q <= PWM_CFG_RESET.period;
-        wait_q           <= '0;
+        running_period_q  <= PWM_CFG_RESET.period;
+        wait_q            <= '0;
+        offered_members_q <= '0;
       end else begin
         if (ack[r] && req[r]) running_period_q <= period[r];
+        if (!req[r]) offered_members_q <= members[r];
         if (!req[r] || ack[r]) wait_q <= '0;
         else if (wait_q != '0 || ready[r]) wait_q <= (wait_q == '1) ? wait_q : wait_q + 1'b1;
       end
@@ -106,9 +112,12 @@ module vgv_phm_checker
 
     a_lowest_members :
     assert property (@(posedge clk) disable iff (!rst_n) req[r] |-> lowest_members(
-        mask[r], members[r]
+        mask[r], offered_members_q
     ))
-    else $error("rail %0d: mask %04h is not the lowest members of %04h", r, mask[r], members[r]);
+    else
+      $error(
+          "rail %0d: mask %04h is not the lowest members of %04h", r, mask[r], offered_members_q
+      );
 
     a_preload_after_change :
     assert property (@(posedge clk) disable iff (!rst_n) preload_req[r] |-> $past(ack[r] && req[r]))
