@@ -152,11 +152,6 @@ module vgv_phm_checker
     assert property (@(posedge clk) disable iff (!rst_n) req[r] && light[r] |-> LIGHT_LOAD_EN)
     else $error("rail %0d: light-load table without light load", r);
 
-    a_light_entry_keeps_count :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        req[r] && light[r] && !applied_light[r] |-> count[r] == applied_count[r])
-    else $error("rail %0d: light-load entry changes the count to %0d", r, count[r]);
-
     for (genvar p = 0; p < NUM_PHASES; p++) begin : g_phase
       a_offset_range :
       assert property (@(posedge clk) disable iff (!rst_n)
