@@ -85,16 +85,25 @@ module vgv_phm_checker
     end
 
     a_table_applied :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        wait_q <= 16'(running_period_q) + 16'(TABLE_SETUP))
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) |-> wait_q <= 16'(running_period_q) + 16'(TABLE_SETUP))
     else $error("rail %0d: table with req and ready not applied after %0d cycles", r, wait_q);
 
     a_req_held :
-    assert property (@(posedge clk) disable iff (!rst_n) req[r] && !ack[r] |=> req[r])
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && $past(
+        req[r] && !ack[r]
+    ) |-> req[r])
     else $error("rail %0d: table request dropped before ack", r);
 
     a_table_stable :
-    assert property (@(posedge clk) disable iff (!rst_n) req[r] && !ack[r] |=> $stable(
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && $past(
+        req[r] && !ack[r]
+    ) |-> $stable(
         period[r]
     ) && $stable(
         mask[r]
@@ -111,7 +120,9 @@ module vgv_phm_checker
     else $error("rail %0d: count %0d does not match the mask", r, count[r]);
 
     a_lowest_members :
-    assert property (@(posedge clk) disable iff (!rst_n) req[r] |-> lowest_members(
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && req[r] |-> lowest_members(
         mask[r], offered_members_q
     ))
     else
@@ -120,20 +131,28 @@ module vgv_phm_checker
       );
 
     a_preload_after_change :
-    assert property (@(posedge clk) disable iff (!rst_n) preload_req[r] |-> $past(ack[r] && req[r]))
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && preload_req[r] |-> $past(
+        ack[r] && req[r]
+    ))
     else $error("rail %0d: preload without a table apply", r);
 
     a_preload_on_change :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && $past(
         ack[r] && req[r] && ss_done[r] && count[r] != '0 && applied_count[r] != '0 &&
-        (count[r] != applied_count[r] || light[r] != applied_light[r]) |=> preload_req[r])
+        (count[r] != applied_count[r] || light[r] != applied_light[r])
+    ) |-> preload_req[r])
     else $error("rail %0d: count or mode changed without a preload", r);
 
     // The request cycle is the cycle after the ack, so light_req here is the
     // requested flag after the ack.
     a_preload_kind :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        preload_req[r] |-> preload_use_duty[r] == ($past(
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && preload_req[r] |-> preload_use_duty[r] == ($past(
         light[r] && !applied_light[r] && !atr_active[r]
     ) && light_req[r]))
     else
@@ -142,8 +161,9 @@ module vgv_phm_checker
       );
 
     a_preload_duty :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        preload_req[r] |-> preload_duty[r] == (preload_use_duty[r] ? $past(
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && preload_req[r] |-> preload_duty[r] == (preload_use_duty[r] ? $past(
         entry_duty(pwm[r], period[r])
     ) : '0))
     else $error("rail %0d: preload duty %0d", r, preload_duty[r]);
@@ -160,8 +180,11 @@ module vgv_phm_checker
         $error("rail %0d phase %0d: offset %0d not below period %0d", r, p, offset[p], period[r]);
 
       a_offset_stable :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          req[r] && !ack[r] && mask[r][p] |=> $stable(
+      assert property (@(posedge clk) disable iff (!rst_n) $past(
+          rst_n
+      ) && $past(
+          req[r] && !ack[r] && mask[r][p]
+      ) |-> $stable(
           offset[p]
       ))
       else $error("rail %0d phase %0d: offset changed before ack", r, p);
