@@ -103,6 +103,54 @@ task automatic test_phm_offer_members();
 endtask
 `VGV_TEST(phm_offer_members)
 
+// Phases 0 and 1 join rail 0 after the first wrap, and phase 1 moves to rail
+// 1 while the table of {0, 1} is on offer. Rail 1 has no open request, so its
+// table of {1} is offered at once and writes offset 0 for phase 1. Both rails
+// apply at the second wrap, rail 0 still with {0, 1}, and rail 0 applies the
+// table of {0} at the wrap after it.
+task automatic test_phm_offer_moved();
+  longint first_apply;
+  longint second_apply;
+  bit seen;
+  bit seen_rail1;
+
+  if (!RAIL1_EN) return;
+  configure_plant();
+  apply_reset(20);
+  cycles(OFFER_WRITE_AT - int'(ended_cycle() - reset_end_cycle));
+  first_apply = reset_end_cycle + 2 * longint'(PWM_CFG_RESET.period) - 1;
+  second_apply = first_apply + longint'(PWM_CFG_RESET.period);
+
+  wr(phase_reg(0, P_CTRL), 32'b1);
+  wr(phase_reg(1, P_CTRL), 32'b1);
+  assigned[1:0] = 2'b11;
+  cycles(OFFER_GAP);
+  if (!dut.table_if.req[0] || dut.table_if.mask[0] != 16'h0003 ||
+      int'(dut.table_if.offset[1]) != int'(PWM_CFG_RESET.period) / 2)
+    tb_error($sformatf("table of {0, 1} not on offer (req %0b mask %04h offset %0d)",
+                       dut.table_if.req[0], dut.table_if.mask[0], dut.table_if.offset[1]));
+  wr(phase_reg(1, P_CTRL), 32'b1 | (32'b1 << 1));
+
+  fork
+    expect_apply(0, first_apply, 16'h0003, 2, 1'b0, "rail 0 table of {0, 1}", seen);
+    expect_apply(1, first_apply, 16'h0002, 1, 1'b0, "rail 1 table of {1}", seen_rail1);
+  join
+  if (dut.table_if.offset[0] != '0 || dut.table_if.offset[1] != '0)
+    tb_error($sformatf("offsets %0d and %0d at the second wrap, expected 0 and 0",
+                       dut.table_if.offset[0], dut.table_if.offset[1]));
+  expect_phm_stat(0, 2, 1'b0, "rail 0 after the table of {0, 1}");
+  expect_phm_stat(1, 1, 1'b0, "rail 1 after the table of {1}");
+
+  expect_apply(0, second_apply, 16'h0001, 1, 1'b0, "rail 0 table of {0}", seen);
+  if (seen && dut.table_if.offset[0] != '0)
+    tb_error($sformatf("table of {0}: offset %0d, expected 0", dut.table_if.offset[0]));
+  expect_phm_stat(0, 1, 1'b0, "rail 0 after the table of {0}");
+  cycles(2 * int'(PWM_CFG_RESET.period));
+  if (int'(dut.stat_if.phm[0].count) != 1 || int'(dut.stat_if.phm[1].count) != 1)
+    tb_error("a table applied after the table of {0}");
+endtask
+`VGV_TEST(phm_offer_moved)
+
 // Rail 1 holds seven phases with N_MIN at seven, so only light-load entry can
 // change its table. The commit of N_MAX 1 and N_MIN 1 is written in the
 // period whose wrap completes the entry dwell, and both reach the table
