@@ -61,24 +61,60 @@ module vgv_phm_checker
     end
   end
 
+  // OFFERED MEMBERS
+  // The builder offers only while its inputs still equal those of the
+  // build, so the members of the last cycle with req low are the members of
+  // the table on offer. Members may change after that.
+  logic        [NUM_RAILS-1:0] req_q;
+  phase_mask_t                 offered_members_q[NUM_RAILS];
+  phase_mask_t                 written          [NUM_RAILS];  // offsets of an offer seen this cycle
+  phase_mask_t                 taken            [NUM_RAILS];  // offsets rewritten by the other rail
+  phase_mask_t                 taken_q          [NUM_RAILS];
+
+  // Offsets are shared by the rails. A phase that moves to the other rail
+  // while a table holding it is on offer gets its offset from the other
+  // rail's offer, so the offset checks leave it out until the rail's next
+  // offer.
+  always_comb begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      written[r] = (req[r] && !req_q[r]) ? offered_members_q[r] : '0;
+    end
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      taken[r] = (req[r] && !req_q[r]) ? '0 : taken_q[r];
+      for (int other = 0; other < NUM_RAILS; other++) begin
+        if (other != r) taken[r] |= written[other];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_q <= '0;
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        offered_members_q[r] <= '0;
+        taken_q[r]           <= '0;
+      end
+    end else begin
+      req_q <= req;
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        if (!req[r]) offered_members_q[r] <= members[r];
+        taken_q[r] <= taken[r];
+      end
+    end
+  end
+
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
-    coarse_t            running_period_q;
-    logic        [15:0] wait_q;  // cycles since req and ready were both high
-    phase_mask_t        offered_members_q;  // members the offered table was built from
+    coarse_t        running_period_q;
+    logic    [15:0] wait_q;  // cycles since req and ready were both high
 
     // The wait is counted from the first cycle with both high and only ends
     // at the ack, so a ready that falls back does not restart it.
-    // The builder offers only while its inputs still equal those of the
-    // build, so the members of the last cycle with req low are the members
-    // of the table on offer. Members may change after that.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        running_period_q  <= PWM_CFG_RESET.period;
-        wait_q            <= '0;
-        offered_members_q <= '0;
+        running_period_q <= PWM_CFG_RESET.period;
+        wait_q           <= '0;
       end else begin
         if (ack[r] && req[r]) running_period_q <= period[r];
-        if (!req[r]) offered_members_q <= members[r];
         if (!req[r] || ack[r]) wait_q <= '0;
         else if (wait_q != '0 || ready[r]) wait_q <= (wait_q == '1) ? wait_q : wait_q + 1'b1;
       end
@@ -123,11 +159,11 @@ module vgv_phm_checker
     assert property (@(posedge clk) disable iff (!rst_n) $past(
         rst_n
     ) && req[r] |-> lowest_members(
-        mask[r], offered_members_q
+        mask[r], offered_members_q[r]
     ))
     else
       $error(
-          "rail %0d: mask %04h is not the lowest members of %04h", r, mask[r], offered_members_q
+          "rail %0d: mask %04h is not the lowest members of %04h", r, mask[r], offered_members_q[r]
       );
 
     a_preload_after_change :
@@ -174,8 +210,9 @@ module vgv_phm_checker
 
     for (genvar p = 0; p < NUM_PHASES; p++) begin : g_phase
       a_offset_range :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          req[r] && mask[r][p] |-> offset[p] < period[r])
+      assert property (@(posedge clk) disable iff (!rst_n) $past(
+          rst_n
+      ) && req[r] && mask[r][p] && !taken[r][p] |-> offset[p] < period[r])
       else
         $error("rail %0d phase %0d: offset %0d not below period %0d", r, p, offset[p], period[r]);
 
@@ -184,7 +221,7 @@ module vgv_phm_checker
           rst_n
       ) && $past(
           req[r] && !ack[r] && mask[r][p]
-      ) |-> $stable(
+      ) && !taken[r][p] |-> $stable(
           offset[p]
       ))
       else $error("rail %0d phase %0d: offset changed before ack", r, p);
