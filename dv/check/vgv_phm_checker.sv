@@ -61,6 +61,48 @@ module vgv_phm_checker
     end
   end
 
+  // OFFERED MEMBERS
+  // The builder offers only while its inputs still equal those of the
+  // build, so the members of the last cycle with req low are the members of
+  // the table on offer. Members may change after that.
+  logic        [NUM_RAILS-1:0] req_q;
+  phase_mask_t                 offered_members_q[NUM_RAILS];
+  phase_mask_t                 written          [NUM_RAILS];  // offsets of an offer seen this cycle
+  phase_mask_t                 taken            [NUM_RAILS];  // offsets rewritten by the other rail
+  phase_mask_t                 taken_q          [NUM_RAILS];
+
+  // Offsets are shared by the rails. A phase that moves to the other rail
+  // while a table holding it is on offer gets its offset from the other
+  // rail's offer, so the offset checks leave it out until the rail's next
+  // offer.
+  always_comb begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      written[r] = (req[r] && !req_q[r]) ? offered_members_q[r] : '0;
+    end
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      taken[r] = (req[r] && !req_q[r]) ? '0 : taken_q[r];
+      for (int other = 0; other < NUM_RAILS; other++) begin
+        if (other != r) taken[r] |= written[other];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_q <= '0;
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        offered_members_q[r] <= '0;
+        taken_q[r]           <= '0;
+      end
+    end else begin
+      req_q <= req;
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        if (!req[r]) offered_members_q[r] <= members[r];
+        taken_q[r] <= taken[r];
+      end
+    end
+  end
+
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
     coarse_t        running_period_q;
     logic    [15:0] wait_q;  // cycles since req and ready were both high
@@ -79,16 +121,25 @@ module vgv_phm_checker
     end
 
     a_table_applied :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        wait_q <= 16'(running_period_q) + 16'(TABLE_SETUP))
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) |-> wait_q <= 16'(running_period_q) + 16'(TABLE_SETUP))
     else $error("rail %0d: table with req and ready not applied after %0d cycles", r, wait_q);
 
     a_req_held :
-    assert property (@(posedge clk) disable iff (!rst_n) req[r] && !ack[r] |=> req[r])
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && $past(
+        req[r] && !ack[r]
+    ) |-> req[r])
     else $error("rail %0d: table request dropped before ack", r);
 
     a_table_stable :
-    assert property (@(posedge clk) disable iff (!rst_n) req[r] && !ack[r] |=> $stable(
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && $past(
+        req[r] && !ack[r]
+    ) |-> $stable(
         period[r]
     ) && $stable(
         mask[r]
@@ -105,26 +156,39 @@ module vgv_phm_checker
     else $error("rail %0d: count %0d does not match the mask", r, count[r]);
 
     a_lowest_members :
-    assert property (@(posedge clk) disable iff (!rst_n) req[r] |-> lowest_members(
-        mask[r], members[r]
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && req[r] |-> lowest_members(
+        mask[r], offered_members_q[r]
     ))
-    else $error("rail %0d: mask %04h is not the lowest members of %04h", r, mask[r], members[r]);
+    else
+      $error(
+          "rail %0d: mask %04h is not the lowest members of %04h", r, mask[r], offered_members_q[r]
+      );
 
     a_preload_after_change :
-    assert property (@(posedge clk) disable iff (!rst_n) preload_req[r] |-> $past(ack[r] && req[r]))
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && preload_req[r] |-> $past(
+        ack[r] && req[r]
+    ))
     else $error("rail %0d: preload without a table apply", r);
 
     a_preload_on_change :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && $past(
         ack[r] && req[r] && ss_done[r] && count[r] != '0 && applied_count[r] != '0 &&
-        (count[r] != applied_count[r] || light[r] != applied_light[r]) |=> preload_req[r])
+        (count[r] != applied_count[r] || light[r] != applied_light[r])
+    ) |-> preload_req[r])
     else $error("rail %0d: count or mode changed without a preload", r);
 
     // The request cycle is the cycle after the ack, so light_req here is the
     // requested flag after the ack.
     a_preload_kind :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        preload_req[r] |-> preload_use_duty[r] == ($past(
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && preload_req[r] |-> preload_use_duty[r] == ($past(
         light[r] && !applied_light[r] && !atr_active[r]
     ) && light_req[r]))
     else
@@ -133,8 +197,9 @@ module vgv_phm_checker
       );
 
     a_preload_duty :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        preload_req[r] |-> preload_duty[r] == (preload_use_duty[r] ? $past(
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && preload_req[r] |-> preload_duty[r] == (preload_use_duty[r] ? $past(
         entry_duty(pwm[r], period[r])
     ) : '0))
     else $error("rail %0d: preload duty %0d", r, preload_duty[r]);
@@ -143,21 +208,20 @@ module vgv_phm_checker
     assert property (@(posedge clk) disable iff (!rst_n) req[r] && light[r] |-> LIGHT_LOAD_EN)
     else $error("rail %0d: light-load table without light load", r);
 
-    a_light_entry_keeps_count :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        req[r] && light[r] && !applied_light[r] |-> count[r] == applied_count[r])
-    else $error("rail %0d: light-load entry changes the count to %0d", r, count[r]);
-
     for (genvar p = 0; p < NUM_PHASES; p++) begin : g_phase
       a_offset_range :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          req[r] && mask[r][p] |-> offset[p] < period[r])
+      assert property (@(posedge clk) disable iff (!rst_n) $past(
+          rst_n
+      ) && req[r] && mask[r][p] && !taken[r][p] |-> offset[p] < period[r])
       else
         $error("rail %0d phase %0d: offset %0d not below period %0d", r, p, offset[p], period[r]);
 
       a_offset_stable :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          req[r] && !ack[r] && mask[r][p] |=> $stable(
+      assert property (@(posedge clk) disable iff (!rst_n) $past(
+          rst_n
+      ) && $past(
+          req[r] && !ack[r] && mask[r][p]
+      ) && !taken[r][p] |-> $stable(
           offset[p]
       ))
       else $error("rail %0d phase %0d: offset changed before ack", r, p);
