@@ -453,14 +453,42 @@ While ``stale`` is high the tracking reference holds. Tracking moves at
 most 50 mV/us, so a rail that is enabled shortly after reset or after a
 pre-bias appears starts from the reference reached by then.
 
-In soft start and regulate, an update that would move the reference down is
-skipped while the sample register of the rail holds an error below -128 mV
+In regulate, an update that would move the reference down is skipped while
+the sample register of the rail holds an error below -128 mV
 (``err`` <= -129). The ramp resumes at the first update after the error rises
-to -128 or above. In stop the same update ends the stop instead. The rail goes
-to off with the reference where it is, and tracking continues from there.
-An unloaded output cannot follow the stop ramp, and a reference taken on to 0
-under a charged output would need tens of microseconds of tracking to return,
-during which a restart would see full-scale samples.
+to -128 or above. In soft start and in stop the same update ends the state
+instead, with the reference where it is:
+
+- A stop goes to off, and tracking continues from there. An unloaded output
+  cannot follow the stop ramp, and a reference taken on to 0 under a charged
+  output would need tens of microseconds of tracking to return, during which
+  a restart would see full-scale samples.
+- A soft start goes to regulate. Its phases run in diode emulation, which
+  cannot sink current, so an unloaded output above the boot target would
+  never fall and soft start would never end. In regulate the phases leave
+  diode emulation, forced CCM and the pause above take the output down, and
+  the reference follows it to the target at ``slew``. ``ramp_busy`` stays set
+  until the reference reaches the target, and ``settled`` pulses there. The
+  rest of the end of soft start is unchanged: ``ss_done``, the regulate
+  preload, the integrator hold, arming of the transient engine, power good
+  and the start of rail 1.
+
+A rising update is never paused, so a start below its boot target is not
+affected. A start that finds its output above the boot target ends soft start
+at the target or at the first update at which the sample register holds -129
+or below. Soft start begins from the tracked output, so by then the reference
+has fallen about 128 mV, and the sample delay adds one or two updates. The
+slowest 128 mV of a falling soft start are the last 128 mV before the target,
+where the taper acts, so such a start takes at most that long plus two
+updates:
+
+- 128 mV / ``ss_slew`` with ``ss_taper`` = 0, which is 25.6 us at the reset
+  ``ss_slew`` of 5 mV/us,
+- 43.3 us at the reset ``ss_slew`` and the reset ``ss_taper`` of 8.
+
+For example, an unloaded output at 0.95 V and the reset boot target of 0.8 V
+end soft start near code 1643 (0.8215 V), about 26 us after the enable at the
+reset settings.
 
 A ramp in soft start, regulate or stop goes on while the rail is stale,
 because it does not depend on the samples. The pause above then acts on the
@@ -503,7 +531,8 @@ Sequencing
        off
    * - soft start
      - 1
-     - reference reaches ``target``, to regulate; stop condition, to stop
+     - reference reaches ``target`` or a falling update is paused, to
+       regulate; stop condition, to stop
    * - regulate
      - 1
      - stop condition, to stop
@@ -517,8 +546,9 @@ Sequencing
 ``safe.shutdown[r]`` takes the rail to fault from any state in the next cycle.
 A rail leaves fault for off when ``shutdown`` falls, and from off starts again
 through the normal path if it is still enabled. Soft start and stop end at the
-update at which the reference reaches its target (or at which a stop pauses),
-and the new state is visible with the new reference. ``ss_done`` is high in regulate only.
+update at which the reference reaches its target or a falling update is paused
+(Reference and updates), and the new state is visible with the new reference.
+``ss_done`` is high in regulate only.
 
 Rail 1 with ``seq_after`` set waits for ``safe.pgood[0]``. If the first cycle
 of ``pgood[0]`` high in wait is c, the rail enters soft start at
@@ -553,7 +583,10 @@ as a DUTY preload (Compensator, Preload). There are five occasions:
   diode emulation is too low for forced CCM at light load. Without this preload
   the output fell by about 20 mV when soft start ended at 30 A. While the
   applied phase table still has light load set, this request waits for the
-  exit from light load (see below);
+  exit from light load (see below). A soft start that ends at a paused
+  falling update asks for the same duty, that of the target and not that of
+  the reference above it, because the integrator is held while the output
+  comes down to the target;
 - the start of a transient event of a rail in regulate while the applied
   table has light load set, with Vout the DAC code. The integrator that the
   event holds is the duty of diode emulation, which is far below the duty of
@@ -753,6 +786,12 @@ A target write in cycle c itself gives no hold. After a regulate entry with L
 set, neither does a write in any cycle from the entry to cycle c, because the
 hold counts only writes after c and would keep the integrator through the whole
 ramp.
+
+A soft start that ends at a paused falling update starts the same hold. The
+integrator then keeps the duty of the target while the PD terms take the
+output down from up to 129 mV above the reference, and the reference follows
+the output to the target. That ramp is no target write, so the hold ends by
+the band, the droop or its length as after any other soft start.
 
 64 samples is 1.6 us at the usual sample rate. On the testbench plant the
 unloaded output leaves the band about 0.4 us into regulate and comes back only

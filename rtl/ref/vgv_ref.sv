@@ -271,9 +271,11 @@ module vgv_ref
               if (!cfg.rail_enable[r]) state_next = RAIL_OFF;
               else if (wait_done) state_next = RAIL_SOFTSTART;
             end
+            // Diode emulation cannot pull an output above the boot target down, so a soft
+            // start that pauses a falling update ends there and forced CCM takes over.
             RAIL_SOFTSTART: begin
               if (stop_cond) state_next = RAIL_STOP;
-              else if (tick && reach) state_next = RAIL_REGULATE;
+              else if (tick && (reach || hold)) state_next = RAIL_REGULATE;
             end
             RAIL_REGULATE: begin
               if (stop_cond) state_next = RAIL_STOP;
