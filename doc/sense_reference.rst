@@ -978,8 +978,9 @@ belongs to the verification tests.
      - pass
    * - ``ref_smoke``
      - default, min
-     - pre-bias tracking, soft start time and its shaped end, ramp update
-       counts, shaped regulate ramps, fast-VID, a reversal with the load line, falling-ramp pause,
+     - pre-bias tracking, soft start time and its shaped end, soft start
+       into an output above the boot target, ramp update counts, shaped
+       regulate ramps, fast-VID, a reversal with the load line, falling-ramp pause,
        shutdown, rail 1 ordering, reset in soft start, and in every cycle the
        reference and DAC code against the reference model
      - pass

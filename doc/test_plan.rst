@@ -53,7 +53,13 @@ Tests
        load-line and DAC functions, and the start request and its duty with the
        model's Vout/Vin. Vin is driven so that the duty is exact, saturated and
        0, and a second entry before the request replaces it. Requests on a sag
-       in soft start and a regulate preload with droop must be seen. The
+       in soft start and a regulate preload with droop must be seen. Two
+       restarts run into an output that soft start cannot pull down, 150 and
+       100 mV above the boot target. The first must end soft start at the
+       first paused falling update, one update after a walk of the shaped
+       ramp reaches the code whose sample reads -129, with ``ramp_busy`` set
+       until the regulate ramp reaches the target. The second must end at the
+       target. Both must make the regulate preload for the target. The
        integrator hold is compared with the model in every cycle, and each way
        of ending it (write, droop move, settled error, time, leaving regulate)
        must be seen. Two restarts end soft start with a light table applied.

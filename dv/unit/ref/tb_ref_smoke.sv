@@ -61,6 +61,7 @@ module tb_ref_smoke
   real vout[NUM_RAILS];
   bit err_override[NUM_RAILS];
   int err_forced[NUM_RAILS];
+  bit no_sink[NUM_RAILS];  // soft start cannot pull the output down, as in diode emulation
   int frame = 0;
 
   always @(negedge clk) begin
@@ -68,7 +69,10 @@ module tb_ref_smoke
     frame = (frame + 1) % 8;
     for (int r = 0; r < NUM_RAILS; r++) begin
       int e;
-      if (rail.run[r]) vout[r] += (real'(rail.dac[r]) * 0.5 - vout[r]) * 0.004;
+      real move;
+      move = (real'(rail.dac[r]) * 0.5 - vout[r]) * 0.004;
+      if (no_sink[r] && rail.state[r] == RAIL_SOFTSTART && move < 0.0) move = 0.0;
+      if (rail.run[r]) vout[r] += move;
       e = int'(real'(rail.dac[r]) * 0.5 - vout[r]);
       if (e > 255) e = 255;
       if (e < -256) e = -256;
@@ -119,6 +123,7 @@ module tb_ref_smoke
   int                 dac_checks = 0;
   int                 droop_checks = 0;
   int                 pause_checks = 0;
+  int                 softstart_pauses = 0;  // paused updates that end a soft start
 
   // Start preload: a request 18 cycles after a soft-start entry that finds the
   // measured output more than 16 codes below the boot target, with the duty
@@ -387,11 +392,11 @@ module tb_ref_smoke
         dac_checks++;
         if (model_droop[r] != 0 && rail.state[r] == RAIL_REGULATE) droop_checks++;
         if (rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_SOFTSTART && !model_reached[r])
-          fail($sformatf("rail %0d left soft start before the reference reached the target", r));
+          fail($sformatf("rail %0d left soft start before the reference reached the target or paused", r));
         if (rail.state[r] == RAIL_OFF && last_state[r] == RAIL_STOP && !model_reached[r])
           fail($sformatf("rail %0d left stop before the reference reached 0 or paused", r));
         if (last_state[r] == RAIL_SOFTSTART && rail.state[r] == RAIL_SOFTSTART && model_reached[r])
-          fail($sformatf("rail %0d stayed in soft start at the target", r));
+          fail($sformatf("rail %0d stayed in soft start at the target or a paused update", r));
       end
 
       // Next values
@@ -406,11 +411,15 @@ module tb_ref_smoke
       if (tick) begin
         next = ramp_update(model_vref[r], in, model_cfg[r]);
         goal = (in.state == RAIL_STOP) ? '0 : {model_target[r], REF_FRAC_W'(0)};
+        // A paused falling update ends a stop and a soft start as landing on the goal does.
         model_reached[r] = (next == goal) ||
-            (in.state == RAIL_STOP && next == model_vref[r] && model_vref[r] != '0);
+            (in.state == RAIL_STOP && next == model_vref[r] && model_vref[r] != '0) ||
+            (in.state == RAIL_SOFTSTART && next == model_vref[r] && goal < model_vref[r]);
         if (in.state inside {RAIL_SOFTSTART, RAIL_REGULATE} && next == model_vref[r] &&
             goal < model_vref[r])
           pause_checks++;
+        if (in.state == RAIL_SOFTSTART && next == model_vref[r] && goal < model_vref[r])
+          softstart_pauses++;
       end
       dac_older[r]   = dac_before[r];
       dac_before[r]  = model_dac[r];
@@ -575,6 +584,7 @@ module tb_ref_smoke
     vout[1] = 0.0;
     err_override = '{default: 0};
     err_forced = '{default: 0};
+    no_sink = '{default: 0};
 
     step(4);
     if (rail.dac[0] != 0 || rail.run[0]) fail("DAC or run not cleared in reset");
@@ -707,6 +717,12 @@ module tb_ref_smoke
     err_override[0] = 0;
     cfg.rail_enable[0] = 1'b1;
     wait_state(0, RAIL_REGULATE, 400_000);
+
+    // SOFT START INTO AN OUTPUT ABOVE ITS BOOT TARGET
+    // From 950 mV the falling ramp pauses 128 mV below the output and ends soft start there.
+    // From 900 mV it reaches the boot target first.
+    soft_start_above(950.2);
+    soft_start_above(900.2);
 
     // INTEGRATOR HOLD AFTER SOFT START
     // Each restart runs with the error held 10 mV out, so the output reads 20 codes low, the
@@ -1013,8 +1029,8 @@ module tb_ref_smoke
     if (u_ref.vref_q[0] == 0) fail("reference did not move at the first update after reset");
     step(START_DELAY);
 
-    $display("model checks: %0d reference, %0d DAC, %0d with droop, %0d paused updates",
-             ref_checks, dac_checks, droop_checks, pause_checks);
+    $display("model checks: %0d reference, %0d DAC, %0d with droop, %0d paused updates, %0d ending soft start",
+             ref_checks, dac_checks, droop_checks, pause_checks, softstart_pauses);
     $display("start requests: %0d checked, %0d full, %0d zero, %0d exact, %0d replaced by a new entry, %0d on a sag, %0d with droop",
              start_checks, starts_full, starts_zero, starts_exact, starts_replaced, starts_sag,
              starts_droop);
@@ -1039,7 +1055,8 @@ module tb_ref_smoke
         hold_count(HOLD_SETTLED) == 0 || hold_count(HOLD_TIME) == 0 ||
         hold_count(HOLD_LEFT_REGULATE) == 0)
       fail("a hold case was not reached");
-    if (errors == 0 && dac_checks > 100_000 && droop_checks > 1000 && pause_checks >= 20) begin
+    if (errors == 0 && dac_checks > 100_000 && droop_checks > 1000 && pause_checks >= 20 &&
+        softstart_pauses >= 1) begin
       $display("TEST PASSED");
       $finish;
     end else begin
@@ -1048,6 +1065,91 @@ module tb_ref_smoke
       $fatal(1);
     end
   end
+
+  // ---------------------------------------------------------------------
+  // SOFT START ABOVE THE BOOT TARGET
+  // ---------------------------------------------------------------------
+  // Restart rail 0 from a fault into an output charged to level (mV) that soft start cannot
+  // pull down. The walk of the shaped ramp stops at the boot target or at the first DAC code
+  // whose sample reads -129 or below. The sample after each update sees its DAC code, so a
+  // paused end comes one update after the walk stops, with the reference where the walk left it.
+  task automatic soft_start_above(input real level);
+    string label;
+    dac_t pause_code;
+    ref_t walk;
+    ref_t goal;
+    wide_t size;
+    int expected;
+    int updates = 0;
+    int waited = 0;
+    bit paused;
+    duty_t duty;
+    label = $sformatf("soft start into %0.1f mV", level);
+
+    // Charged output, tracked while the rail is down
+    no_sink[0] = 1'b1;
+    safe.shutdown[0] = 1'b1;
+    step(1);
+    vout[0] = level;
+    step(3000);
+    safe.shutdown[0] = 1'b0;
+    wait_state(0, RAIL_SOFTSTART, 10);
+
+    // Expected end
+    pause_code = '0;
+    for (int code = (1 << DAC_W) - 1; code >= 0; code--) begin
+      if (int'(real'(code) * 0.5 - level) <= -129) begin
+        pause_code = dac_t'(code);
+        break;
+      end
+    end
+    walk = u_ref.vref_q[0];
+    goal = {cfg.refc[0].boot_target, REF_FRAC_W'(0)};
+    size = ramp_step_size(cfg.refc[0].ss_slew);
+    expected = 0;
+    while (walk != goal && walk[REF_W-1:REF_FRAC_W] > pause_code) begin
+      walk = ramp_toward(walk, goal, taper_step(walk, goal, size, cfg.refc[0].ss_taper));
+      expected++;
+    end
+    paused = (walk != goal);
+    if (paused) expected++;
+
+    while (rail.state[0] == RAIL_SOFTSTART && updates < 100_000) begin
+      if (!rail.ramp_busy[0]) fail($sformatf("%s: ramp_busy low in soft start", label));
+      step(1);
+      if (model_divider == 0) updates++;
+    end
+    if (rail.state[0] != RAIL_REGULATE || !rail.ss_done[0] || updates != expected ||
+        u_ref.vref_q[0] != walk)
+      fail($sformatf("%s: soft start ended in %s at %0h after %0d updates, expected regulate at %0h after %0d",
+                     label, rail.state[0].name(), u_ref.vref_q[0], updates, walk, expected));
+    if (rail.ramp_busy[0] != paused || rail.settled[0] == paused)
+      fail($sformatf("%s: ramp_busy %0b and settled %0b at the end of soft start", label,
+                     rail.ramp_busy[0], rail.settled[0]));
+    $display("%s: soft start ended %0s at DAC code %0d after %0d updates, expected %0d", label,
+             paused ? "paused" : "at the target", rail.vref[0], updates, expected);
+
+    // Regulate preload for the boot target, and the hold with it
+    duty = start_duty(cfg.refc[0].boot_target, meas.vin);
+    step(START_DELAY);
+    if (!rail.start[0] || rail.start_duty[0] != duty || !rail.hold[0])
+      fail($sformatf("%s: start %0b with duty %0d and hold %0b, expected a request for %0d",
+                     label, rail.start[0], rail.start_duty[0], rail.hold[0], duty));
+
+    // The plant follows in regulate, so the paused ramp resumes and settles at the target.
+    if (paused) begin
+      while (!rail.settled[0] && waited < 200_000) begin
+        if (!rail.ramp_busy[0]) fail($sformatf("%s: ramp_busy low before the target", label));
+        step(1);
+        waited++;
+      end
+      if (rail.vref[0] != cfg.refc[0].boot_target || rail.ramp_busy[0])
+        fail($sformatf("%s: settled at %0d with ramp_busy %0b", label, rail.vref[0],
+                       rail.ramp_busy[0]));
+    end
+    no_sink[0] = 1'b0;
+    step(3000);
+  endtask
 
   // ---------------------------------------------------------------------
   // EVENTS IN LIGHT LOAD
