@@ -2219,8 +2219,10 @@ followed by the label. The corner cases of the requirements have a point each.
        ``c_rail0_regulate_fault``, ``c_rail0_stop_fault``,
        ``c_rail0_fault_off``, the same nine for rail 1 (``c_rail1_...``),
        ``c_rail1_off_wait``, ``c_rail1_wait_softstart``, ``c_rail1_wait_off``,
-       and ``c_vid_reversal_load_line`` (a target on the far side of the
-       reference while a ramp runs with a nonzero load-line term)
+       ``c_vid_reversal_load_line`` (a target on the far side of the
+       reference while a ramp runs with a nonzero load-line term), and
+       ``c_softstart_paused`` (soft start of either rail ended by a paused
+       falling update)
    * - ``vgv_afe_err_cover``
      - ``c_stale_rise`` (a lost error sample), ``c_stale_resume``, and
        ``c_accept_age_0`` to ``c_accept_age_11``, a sample accepted in each

@@ -38,6 +38,7 @@ module vgv_ref_checker
   localparam int HOLD_DROOP = 8;
   localparam int HOLD_BAND = 4;
   localparam int HOLD_SAMPLES = 64;
+  localparam int PAUSE_ERR = -129;  // a falling update waits at or below this error
 
   // Vout / Vin from the operands, by a divide that only the checker may use
   function automatic duty_t start_duty_of(input dac_t measured, input vt_t vin_code);
@@ -372,6 +373,18 @@ module vgv_ref_checker
         rst_n
     ) |-> hold[r] == (hold_left > 0))
     else $error("rail %0d: integrator hold %0b, expected %0d cycles left", r, hold[r], hold_left);
+
+    // END OF SOFT START
+    // Soft start ends at the update that lands on the target, or at a falling update that the
+    // sample pauses, which leaves the reference where it was.
+    a_softstart_end :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && prev_state_q == RAIL_SOFTSTART && state_q[r] == RAIL_REGULATE |->
+        vref_q[r] == {target_level_q, REF_FRAC_W'(0)} || (move == 0 &&
+        prev_vref_q > {target_level_q, REF_FRAC_W'(0)} && int'(err_q) <= PAUSE_ERR))
+    else $error("rail %0d: soft start ended at %0h, target %0d, error %0d", r, vref_q[r],
+                target_level_q, err_q);
   end
 
 endmodule

@@ -86,6 +86,17 @@ module vgv_ref_cover
   c_vid_reversal_load_line :
   cover property (@(posedge clk) disable iff (!rst_n) reversal[0] || reversal[1]);
 
+  // Soft start ended by a paused falling update, above its target
+  logic paused_end[NUM_RAILS];
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_paused
+    assign paused_end[r] = previous_q[r] == RAIL_SOFTSTART && state_q[r] == RAIL_REGULATE &&
+        vref_q[r] > {target_q[r], REF_FRAC_W'(0)};
+  end
+
+  c_softstart_paused :
+  cover property (@(posedge clk) disable iff (!rst_n) paused_end[0] || paused_end[1]);
+
 endmodule
 
 bind vgv_ref vgv_ref_cover u_ref_cover (
