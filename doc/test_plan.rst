@@ -662,6 +662,19 @@ Tests
        is interpolated linearly between its loads (20, 14 and 12 mV here). The
        band of 6 mV from 20 to 30 us after regulate, power good, PROT_STAT and
        the log are checked as in ``top_restart_loaded`` (design review DR-20).
+   * - ``top_start_above_boot``
+     - both
+     - Rail 0 with eight phases and no load is enabled into an output charged
+       to 0.95 V, above its boot target of 0.8 V, once Vin is known and
+       pre-bias tracking has settled. Diode emulation cannot take the output
+       down, so soft start must end at the first falling update that the
+       error pauses (``err`` <= -129), with the reference left where it is,
+       near code 1643. This must come within the bound of the reference note
+       (Reference and updates), the last 128 mV of a soft start plus two
+       updates, which is 43.3 us at the reset ``ss_slew`` and ``ss_taper`` and
+       24.1 us at the testbench ``ss_slew`` of 20 mV/us. ``ramp_busy`` must
+       stay set until the regulate ramp reaches the target, and the rail must
+       reach power good with PROT_STAT 0.
    * - ``top_start_into_short``
      - both
      - Rail 0 alone, with ``cbc_count`` 0 and latch-off, is enabled into a short
