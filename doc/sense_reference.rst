@@ -466,12 +466,12 @@ instead, with the reference where it is:
 - A soft start goes to regulate. Its phases run in diode emulation, which
   cannot sink current, so an unloaded output above the boot target would
   never fall and soft start would never end. In regulate the phases leave
-  diode emulation, forced CCM and the pause above take the output down, and
-  the reference follows it to the target at ``slew``. ``ramp_busy`` stays set
-  until the reference reaches the target, and ``settled`` pulses there. The
-  rest of the end of soft start is unchanged: ``ss_done``, the regulate
-  preload, the integrator hold, arming of the transient engine, power good
-  and the start of rail 1.
+  diode emulation and forced CCM takes the output down. The reference goes
+  on to the target at ``slew``, paused as above while the error is -129 or
+  below. ``ramp_busy`` stays set until the reference reaches the target, and
+  ``settled`` pulses there. The rest of the end of soft start is unchanged:
+  ``ss_done``, the regulate preload, the integrator hold, arming of the
+  transient engine, power good and the start of rail 1.
 
 A rising update is never paused, so a start below its boot target is not
 affected. A start that finds its output above the boot target ends soft start
@@ -789,9 +789,9 @@ ramp.
 
 A soft start that ends at a paused falling update starts the same hold. The
 integrator then keeps the duty of the target while the PD terms take the
-output down from up to 129 mV above the reference, and the reference follows
-the output to the target. That ramp is no target write, so the hold ends by
-the band, the droop or its length as after any other soft start.
+output down from about 129 mV above the reference. The regulate ramp to the
+target is no target write, so the hold ends by the band, the droop or its
+length as after any other soft start.
 
 64 samples is 1.6 us at the usual sample rate. On the testbench plant the
 unloaded output leaves the band about 0.4 us into regulate and comes back only
