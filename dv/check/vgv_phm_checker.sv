@@ -23,6 +23,7 @@ module vgv_phm_checker
     input phase_cnt_t  [ NUM_RAILS-1:0] applied_count,
     input logic        [ NUM_RAILS-1:0] applied_light,
     input phase_cfg_t  [NUM_PHASES-1:0] phase_cfg,
+    input phm_cfg_t    [ NUM_RAILS-1:0] phm,
     input logic        [ NUM_RAILS-1:0] ss_done
 );
 
@@ -104,6 +105,49 @@ module vgv_phm_checker
   end
 
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
+    // LIGHT-LOAD COUNT
+    // The requested count of a light table lies within N_low to N_full. The
+    // count reaches the builder some cycles after the settings, so the bounds
+    // are the lowest N_low and highest N_full seen since the previous offer.
+    phase_cnt_t n_full;
+    phase_cnt_t n_low;
+    phase_cnt_t n_low_min_q;
+    phase_cnt_t n_full_max_q;
+    phase_cnt_t n_low_min;
+    phase_cnt_t n_full_max;
+
+    always_comb begin
+      n_full = PHASE_CNT_W'($countones(members[r]));
+      if (phm[r].n_max < n_full) n_full = phm[r].n_max;
+      n_low = (phm[r].n_min == '0) ? PHASE_CNT_W'(1) : phm[r].n_min;
+      if (n_low > n_full) n_low = n_full;
+      n_low_min  = (n_low < n_low_min_q) ? n_low : n_low_min_q;
+      n_full_max = (n_full > n_full_max_q) ? n_full : n_full_max_q;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || (req[r] && !req_q[r])) begin
+        n_low_min_q  <= n_low;
+        n_full_max_q <= n_full;
+      end else begin
+        n_low_min_q  <= n_low_min;
+        n_full_max_q <= n_full_max;
+      end
+    end
+
+    a_light_count :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && req[r] && !req_q[r] && light[r] |-> count[r] >= n_low_min && count[r] <= n_full_max)
+    else
+      $error(
+          "rail %0d: light table of %0d phases outside N_low %0d to N_full %0d",
+          r,
+          count[r],
+          n_low_min,
+          n_full_max
+      );
+
     coarse_t        running_period_q;
     logic    [15:0] wait_q;  // cycles since req and ready were both high
 
@@ -252,5 +296,6 @@ bind vgv_phm vgv_phm_checker #(
     .applied_count   ({stat.phm[1].count, stat.phm[0].count}),
     .applied_light   ({stat.phm[1].light, stat.phm[0].light}),
     .phase_cfg       (cfg.phase),
+    .phm             (cfg.phm),
     .ss_done         (rail.ss_done)
 );
