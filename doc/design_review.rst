@@ -769,3 +769,59 @@ into a short showed that a retry limit lowered below the count never latched
        after the count has stopped at 15) and ``top_prot_retry_lower``, both
        of which fail with the equality, the retry assertions of the
        protection checker, and ``top_prot_short`` on three plant draws.
+
+Findings of a later review of the ports and constraints
+-------------------------------------------------------
+
+A review of the start from a charged output, of the I2C timing against the
+bus specifications and of the SDC found three faults that no test had shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 32 30 24
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-42
+     - high
+     - Rail 0 with eight phases, boot target 0.8 V, no load, output charged
+       to 0.95 V, enabled once pre-bias tracking has settled. Soft start
+       ramped the reference down until the error reached -129 mV, then
+       skipped every falling update. Diode emulation cannot sink current,
+       so the rail stayed in soft start with ``pgood`` low and no fault for
+       as long as the output stayed charged, and a rail 1 sequenced after it
+       waited with it.
+     - Fixed. A falling update paused in soft start ends soft start, as the
+       same update ends a stop, so forced CCM and the falling pause of
+       regulate take the output down (Sense, reference and phase table,
+       Reference and updates, Sequencing).
+     - ``top_start_above_boot`` in both builds, which fails on the old
+       rule, ``ref_smoke`` and the reference checker.
+   * - DR-43
+     - medium
+     - Any acknowledge or changed read bit of the I2C target. ``sda_oe``
+       changed 19 cycles (59.4 ns) after the SCL fall at the pin, while the
+       I2C-bus and SMBus specifications ask for a data hold of at least
+       300 ns, so on a bus whose SCL falls slowly another device could take
+       the change for a start or stop.
+     - Fixed. ``sda_oe`` changes 100 cycles (312.5 ns) after the SCL fall at
+       the pin, below the 0.45 us data-valid time of Fast-mode Plus, and the
+       minimum SCL low time is 108 cycles (Interface, I2C target, Sampling
+       and timing).
+     - ``host_serial``, which checks every ``sda_oe`` change at the pins,
+       the I2C hold monitor of the top bench in every test with the I2C
+       target, and the I2C checker.
+   * - DR-44
+     - medium
+     - The SDC made the stage-fault, I2C and fast-VID pins false paths with
+       no bound, so synthesis and layout checked no delay from them and
+       could give ``fvid_clk`` and ``fvid_data_in`` any skew and a stage flag
+       any delay to its first flop.
+     - Fixed. Each of these pins must reach its first synchronizer flop
+       within a quarter of the cycle (781 ps) at every corner, as a
+       datapath-only maximum delay, with a minimum delay of 0 (Interface).
+     - ``make pnr-prot`` and ``make pnr-host`` (asynchronous pin slack per
+       corner) and ``make synth``.
