@@ -404,6 +404,23 @@ Tests
    * - ``top_phm_two_rails``
      - default (min returns at once)
      - Eight and eight phases across two rails ramped in opposite directions.
+   * - ``top_phm_offer_members``
+     - both
+     - Both rails off. PHASE_CTRL of phase 6 is written with ENABLE and RAIL 0,
+       and 40 cycles later, while the table of {6} is on offer, phase 1 is
+       added. The table of {6} must apply at its wrap and the table of {1, 6}
+       at the next, with offsets 0 and P/2, and PHM_STAT must follow.
+   * - ``top_phm_offer_moved``
+     - default
+     - A phase moved to rail 1 while a table of rail 0 that holds it is on
+       offer. Both tables must apply and rail 0 must drop the phase at the
+       next wrap.
+   * - ``top_light_entry_nmax``
+     - default
+     - Rail 1 at seven phases in automatic mode with light load enabled, and
+       a commit of N_MAX 1 and N_MIN 1 that applies at the wrap that
+       completes the entry dwell. The table offered after it must have one
+       phase with the light flag set, and it must apply.
    * - ``top_phm_add_period``
      - both
      - A period commit that lands on the wrap of an add decision, which must
