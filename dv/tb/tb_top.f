@@ -7,6 +7,7 @@ dv/tb/vgv_adc_model.sv
 dv/tb/vgv_stage_model.sv
 dv/tb/vgv_apb_bfm.sv
 dv/tb/vgv_i2c_bfm.sv
+dv/tb/vgv_i2c_hold_monitor.sv
 dv/tb/vgv_fvid_bfm.sv
 dv/tb/vgv_loop_monitor.sv
 dv/tb/vgv_slew_monitor.sv

@@ -207,6 +207,17 @@ module tb_top
       .sda_oe
   );
 
+  vgv_i2c_hold_monitor #(
+      .ENABLE(I2C_EN)
+  ) i2c_hold (
+      .clk,
+      .rst_n,
+      .scl,
+      .sda(sda_in),
+      .sda_oe,
+      .timeout(dut.u_host.glb_cfg.i2c_timeout)
+  );
+
   vgv_fvid_bfm fvid (
       .fvid_clk,
       .data(fvid_data_in),
@@ -977,6 +988,7 @@ module tb_top
     edges.report();
     atr_mon.report();
     protection.report();
+    i2c_hold.report();
     if (plant.queue_overflows != 0 || plant.illegal_commands != 0)
       tb_error($sformatf(
                "plant saw %0d queue overflows and %0d illegal commands",
