@@ -55,7 +55,9 @@ module vgv_slew_monitor
       end
       cycle++;
     end
-    for (int r = 0; r < NUM_RAILS; r++) previous[r] = vref_q[r];
+    // A reset edge still shows the reference from before it, so the reset
+    // value 0 stands in for it.
+    for (int r = 0; r < NUM_RAILS; r++) previous[r] = rst_n ? vref_q[r] : '0;
     reset_held = !rst_n;
   end
 
