@@ -67,7 +67,9 @@ module vgv_atr_checker
   a_blank_low :
   assert property (@(posedge clk) disable iff (!rst_n) blank_low_q |-> blank_q);
   a_same_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) active_q && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && active_q && $past(
       active_q
   ) |-> (force_q == $past(
       force_q
@@ -75,7 +77,9 @@ module vgv_atr_checker
 
   // ENTRY
   a_entry_sample :
-  assert property (@(posedge clk) disable iff (!rst_n) entry |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && entry |-> $past(
       valid
   ) && $past(
       armed
@@ -83,7 +87,9 @@ module vgv_atr_checker
       stale
   ));
   a_entry_lockout :
-  assert property (@(posedge clk) disable iff (!rst_n) entry |-> ($past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && entry |-> ($past(
       quiet_q
   ) >= CountW'($past(
       lockout_limit_q
@@ -103,7 +109,9 @@ module vgv_atr_checker
   a_rearm :
   assert property (@(posedge clk) disable iff (!rst_n) !active_q |-> (rearm_q == rearm_expect_q));
   a_level_held :
-  assert property (@(posedge clk) disable iff (!rst_n) entry && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && entry && !$past(
       rearm_q
   ) && !$past(
       in_levels
@@ -123,25 +131,33 @@ module vgv_atr_checker
 
   // COUNTERS
   a_ins_count :
-  assert property (@(posedge clk) disable iff (!rst_n) (stat_q.ins_events != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && (stat_q.ins_events != $past(
       stat_q.ins_events
   )) |-> entry && force_q && (stat_q.ins_events == $past(
       stat_q.ins_events
   ) + 8'd1));
   a_unl_count :
-  assert property (@(posedge clk) disable iff (!rst_n) (stat_q.unl_events != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && (stat_q.unl_events != $past(
       stat_q.unl_events
   )) |-> entry && blank_q && (stat_q.unl_events == $past(
       stat_q.unl_events
   ) + 8'd1));
   a_ins_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) entry && force_q && ($past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && entry && force_q && ($past(
       stat_q.ins_events
   ) != 8'hFF) |-> (stat_q.ins_events != $past(
       stat_q.ins_events
   )));
   a_unl_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) entry && blank_q && ($past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && entry && blank_q && ($past(
       stat_q.unl_events
   ) != 8'hFF) |-> (stat_q.unl_events != $past(
       stat_q.unl_events

@@ -43,9 +43,8 @@ module vgv_comp_checker
 
     // ON-TIME LIMITS
     a_ontime_max :
-    assert property (@(posedge clk) disable iff (!rst_n) valid[r] |-> ontime[r] <= $past(
-        apply[r] ? max_on_alt[r] : max_on[r]
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) && valid[r] |-> ontime[r] <= $past(apply[r] ? max_on_alt[r] : max_on[r]));
     a_ontime_off :
     assert property (@(posedge clk) disable iff (!rst_n) !run[r] |=> ontime[r] == '0);
 
@@ -65,7 +64,8 @@ module vgv_comp_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       sample_valid[0] && run[0] && !active[0] ##1 run[0] |=> valid[0]);
   a_rail0_only :
-  assert property (@(posedge clk) disable iff (!rst_n) valid[0] |-> $past(sample_valid[0], 2));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && $past(rst_n, 2) && valid[0] |-> $past(sample_valid[0], 2));
 
   if (RAILS > 1) begin : g_rail1
     a_rail1_sent :
@@ -75,13 +75,9 @@ module vgv_comp_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         collide && run[1] && !active[1] ##1 run[1] ##1 run[1] |=> valid[1]);
     a_rail1_only :
-    assert property (@(posedge clk) disable iff (!rst_n) valid[1] |-> ($past(
-        sample_valid[1], 2
-    ) && !$past(
-        sample_valid[0], 2
-    )) || $past(
-        collide, 3
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) && $past(rst_n, 2) && $past(rst_n, 3) && valid[1] |->
+        ($past(sample_valid[1], 2) && !$past(sample_valid[0], 2)) || $past(collide, 3));
   end else begin : g_no_rail1
     a_rail1_silent :
     assert property (@(posedge clk) disable iff (!rst_n) !valid[1] && !ready[1]);

@@ -17,8 +17,13 @@ module vgv_comp_fast_cover
   logic [NUM_RAILS-1:0] bank_sel_q;
 
   always_ff @(posedge clk) begin
-    frozen_q   <= frozen;
-    bank_sel_q <= bank_sel;
+    if (!rst_n) begin
+      frozen_q   <= '0;
+      bank_sel_q <= '0;
+    end else begin
+      frozen_q   <= frozen;
+      bank_sel_q <= bank_sel;
+    end
   end
 
   // SAMPLES
@@ -27,8 +32,9 @@ module vgv_comp_fast_cover
 
   // The new bank and the freeze of a transient entry are registered in the same cycle.
   c_swap_at_entry :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      |(frozen & ~frozen_q & (bank_sel ^ bank_sel_q)));
+  cover property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && |(frozen & ~frozen_q & (bank_sel ^ bank_sel_q)));
 
   // ON-TIME LIMITS
   c_ontime_clamp_high :

@@ -128,13 +128,13 @@ module vgv_comp_rail_checker
 
   a_duty_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      run && slot_q[1] && $past(
+      $past(rst_n) && run && slot_q[1] && $past(
       duty_live && !accepted
   ) |-> load_duty_q && duty_in_q == requested_q);
 
   a_entry_duty_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      run && slot_q[1] && $past(
+      $past(rst_n) && run && slot_q[1] && $past(
       !duty_live && !accepted && (dropped_q || drop_now || ignore_now)
   ) |-> !load_duty_q);
 
@@ -161,7 +161,7 @@ module vgv_comp_rail_checker
 
   a_keep_outside_event :
   assert property (@(posedge clk) disable iff (!rst_n)
-      run && slot_q[1] && (mode_q == MODE_KEEP) |-> $past(keep_live));
+      $past(rst_n) && run && slot_q[1] && (mode_q == MODE_KEEP) |-> $past(keep_live));
 
   a_handback_not_keep :
   assert property (@(posedge clk) disable iff (!rst_n)

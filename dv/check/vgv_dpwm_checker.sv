@@ -129,8 +129,9 @@ module vgv_dpwm_checker
         trail[k] |-> mid_seen_q || mid_on[k] || pulse_cut)
     else $error("phase %0d: pulse ended without its current trigger", k);
     a_lead_from_off :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        lead[k] |-> (state[k] == PWM_HIGH) && ($past(
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && lead[k] |-> (state[k] == PWM_HIGH) && ($past(
         state[k]
     ) != PWM_HIGH));
   end

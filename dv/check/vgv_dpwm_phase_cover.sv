@@ -19,16 +19,19 @@ module vgv_dpwm_phase_cover
   logic  moved;
   logic  edge_passed;
 
-  always_ff @(posedge clk) edge_q <= edge_time;
+  always_ff @(posedge clk) begin
+    if (!rst_n) edge_q <= '0;
+    else edge_q <= edge_time;
+  end
 
   assign moved = high && edge_time != edge_q;
   assign edge_passed = {1'b0, edge_time[TIME_W-1:FINE_W]} < local_inc;
 
   // EDGE UPDATE IN THE PULSE
   c_edge_move_ahead :
-  cover property (@(posedge clk) disable iff (!rst_n) moved && !edge_passed);
+  cover property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && moved && !edge_passed);
   c_edge_move_passed :
-  cover property (@(posedge clk) disable iff (!rst_n) moved && edge_passed);
+  cover property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && moved && edge_passed);
 
   // MID-ON TRIGGER
   c_mid_on_half :

@@ -14,11 +14,15 @@ module vgv_host_apb_checker (
 
   // APB REQUEST
   a_access_after_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> $past(psel));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && psel && penable |-> $past(
+      psel
+  ));
 
   // APB RESPONSE
   a_ready_after_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |-> $past(req_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && pready |-> $past(req_valid));
 
   a_ready_after_one_wait :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |=> pready);

@@ -14,11 +14,17 @@ module vgv_host_fvid_checker
 );
 
   localparam int unsigned HISTORY = FVID_FILTER_CYCLES;
+  localparam logic [1:0] IDLE_LEVELS = 2'b01;  // {clock, data}
 
   logic [HISTORY-1:0] history[2];  // synchronizer output of the last cycles, newest in bit 0
 
+  // Reset fills the history with the idle levels that the synchronizer and
+  // filter take in reset.
   always_ff @(posedge clk) begin
-    for (int w = 0; w < 2; w++) history[w] <= {history[w][HISTORY-2:0], pins_sync[w]};
+    for (int w = 0; w < 2; w++) begin
+      if (!rst_n) history[w] <= {HISTORY{IDLE_LEVELS[w]}};
+      else history[w] <= {history[w][HISTORY-2:0], pins_sync[w]};
+    end
   end
 
   // GLITCH FILTERS
@@ -26,13 +32,15 @@ module vgv_host_fvid_checker
   // a level held that long is always taken.
   for (genvar w = 0; w < 2; w++) begin : g_wire
     a_filter_change_needs_history :
-    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && $changed(
         filtered[w]
     ) |-> history[w] == {HISTORY{filtered[w]}});
 
     a_filter_takes_held_level :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
-        rst_n, HISTORY
+        rst_n
     ) && (history[w] == '0 || history[w] == '1) |-> filtered[w] == history[w][0]);
   end
 
@@ -41,7 +49,9 @@ module vgv_host_fvid_checker
   assert property (@(posedge clk) disable iff (!rst_n) data_oe |-> busy);
 
   a_drive_changes_after_edge :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $changed(
       data_oe
   ) |-> $past(
       rise

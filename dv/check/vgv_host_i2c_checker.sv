@@ -35,7 +35,9 @@ module vgv_host_i2c_checker (
 
   // The target moves sda only after scl has fallen, so it never makes a start or stop.
   a_sda_moves_after_fall :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $changed(
       sda_oe
   ) |-> $past(
       scl_fall
@@ -57,7 +59,11 @@ module vgv_host_i2c_checker (
   ));
 
   a_drive_only_when_addressed :
-  assert property (@(posedge clk) disable iff (!rst_n) sda_oe |-> active || $past(active));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && sda_oe |-> active || $past(
+      active
+  ));
 
   // BUS TIMEOUT
   a_timeout_after_low_time :
@@ -72,7 +78,11 @@ module vgv_host_i2c_checker (
   assert property (@(posedge clk) disable iff (!rst_n) bus_timeout |-> !taken);
 
   a_timeout_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n) timed_out == $past(bus_timeout));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> timed_out == $past(
+      bus_timeout
+  ));
 
   a_idle_after_timeout :
   assert property (@(posedge clk) disable iff (!rst_n) quiet |-> !active && !sda_oe && !read_ready);

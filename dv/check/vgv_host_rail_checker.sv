@@ -15,15 +15,21 @@ module vgv_host_rail_checker (
 );
 
   // COMMIT AND SWAP
+  // Every look at the cycle before starts from a cycle after reset, because a
+  // reset of one cycle leaves the values before it in $past.
   a_active_at_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $changed(
       active_q
   ) |-> $past(
       wrap && commit_pending_q
   ));
 
   a_active_is_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $changed(
       active_q
   ) |-> active_q == $past(
       shadow_q
@@ -39,23 +45,39 @@ module vgv_host_rail_checker (
 
   a_shadow_frozen_while_pending :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
       commit_pending_q
   ) |-> $stable(
       shadow_q
   ));
 
   a_bank_flips_at_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $changed(
       bank_sel_q
   ) |-> $past(
       wrap && swap_pending_q
   ));
 
   a_commit_clears_at_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(commit_pending_q) |-> $past(wrap));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $fell(
+      commit_pending_q
+  ) |-> $past(
+      wrap
+  ));
 
   a_swap_clears_at_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(swap_pending_q) |-> $past(wrap));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $fell(
+      swap_pending_q
+  ) |-> $past(
+      wrap
+  ));
 
   // STROBES
   a_target_strobe :

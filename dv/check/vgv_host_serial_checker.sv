@@ -35,7 +35,9 @@ module vgv_host_serial_checker
 
   // An I2C request never delays an APB transfer past its one wait state.
   a_apb_fixed_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && psel && penable && $past(
       psel && !penable
   ) |=> pready);
 

@@ -54,20 +54,24 @@ module vgv_prot_checker
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
     dac_t dac_q;  // DAC code and level of the cycle before the sample
     dac_t ovp_level_q;
-    logic live_q;  // that cycle was out of reset
     logic signed [DAC_W+1:0] vout;
 
     always_ff @(posedge clk) begin
-      dac_q       <= dac[r];
-      ovp_level_q <= prot_cfg[r].ovp_level;
-      live_q      <= rst_n;
+      if (!rst_n) begin
+        dac_q       <= '0;
+        ovp_level_q <= '0;
+      end else begin
+        dac_q       <= dac[r];
+        ovp_level_q <= prot_cfg[r].ovp_level;
+      end
     end
 
     assign vout = $signed({2'b00, dac_q}) - ((DAC_W + 2)'(err[r]) <<< 1);
 
     a_ovp_down :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        live_q && sample_valid[r] && run[r] && (vout > $signed(
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && sample_valid[r] && run[r] && (vout > $signed(
         {2'b00, ovp_level_q}
     )) |=> down[r]);
     a_full_scale_ovp :
@@ -77,7 +81,11 @@ module vgv_prot_checker
     a_pgood_off_when_down :
     assert property (@(posedge clk) disable iff (!rst_n) down[r] |=> !pgood[r]);
     a_pgood_after_soft_start :
-    assert property (@(posedge clk) disable iff (!rst_n) pgood[r] |-> $past(ss_done[r]));
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && pgood[r] |-> $past(
+        ss_done[r]
+    ));
     a_latched_is_down :
     assert property (@(posedge clk) disable iff (!rst_n) stat[r].latched |-> down[r]);
 
@@ -115,14 +123,25 @@ module vgv_prot_checker
     end
 
     always_ff @(posedge clk) begin
-      sense_q        <= run[r] && sense_fault[r];
-      retry_last_q   <= retry;
-      latched_last_q <= stat[r].latched;
-      rail_start_q   <= rail_start;
-      latch_expect_q <= latch_expect;
-      off_end_q      <= off_end;
-      clear_q        <= fault_clear[r];
-      pgood_last_q   <= pgood[r];
+      if (!rst_n) begin
+        sense_q        <= 1'b0;
+        retry_last_q   <= '0;
+        latched_last_q <= 1'b0;
+        rail_start_q   <= 1'b0;
+        latch_expect_q <= 1'b0;
+        off_end_q      <= 1'b0;
+        clear_q        <= 1'b0;
+        pgood_last_q   <= 1'b0;
+      end else begin
+        sense_q        <= run[r] && sense_fault[r];
+        retry_last_q   <= retry;
+        latched_last_q <= stat[r].latched;
+        rail_start_q   <= rail_start;
+        latch_expect_q <= latch_expect;
+        off_end_q      <= off_end;
+        clear_q        <= fault_clear[r];
+        pgood_last_q   <= pgood[r];
+      end
     end
 
     a_off_time_down :
@@ -131,21 +150,26 @@ module vgv_prot_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         (off_left_q != '0) && !fault_clear[r] |-> !start[r]);
     a_retry_limit :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        live_q && rail_start_q |-> stat[r].latched == latch_expect_q);
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && rail_start_q |-> stat[r].latched == latch_expect_q);
     a_latch_at_start :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        live_q && stat[r].latched && !latched_last_q |-> rail_start_q);
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && stat[r].latched && !latched_last_q |-> rail_start_q);
     a_retry_at_off_end :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        live_q && off_end_q && (retry_last_q != '1) |-> retry == retry_last_q + 1'b1);
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && off_end_q && (retry_last_q != '1) |-> retry == retry_last_q + 1'b1);
     a_retry_steps :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        live_q && (retry != retry_last_q) |-> (retry == '0) ||
-        (off_end_q && (retry == retry_last_q + 1'b1)));
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) &&
+        (retry != retry_last_q) |-> (retry == '0) || (off_end_q && (retry == retry_last_q + 1'b1)));
     a_retry_clear :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        live_q && (retry == '0) && (retry_last_q != '0) |-> clear_q || (pgood[r] && !pgood_last_q));
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && (retry == '0) && (retry_last_q != '0) |-> clear_q || (pgood[r] && !pgood_last_q));
   end
 
   // NO START ON AN UNKNOWN VIN

@@ -72,7 +72,11 @@ module vgv_prot_pgood_checker
 
   // ASSERTION DELAY
   a_pgood_rise_at_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(pgood) |-> since_q == due);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $rose(
+      pgood
+  ) |-> since_q == due);
   a_pgood_rise_zero_delay :
   assert property (@(posedge clk) disable iff (!rst_n)
       eligible && sample_valid && in_band && !qualified_q && (cfg.pgood_delay == '0) |=> pgood);

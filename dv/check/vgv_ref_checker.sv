@@ -97,7 +97,10 @@ module vgv_ref_checker
 
     ref_t prev_vref_q;
 
-    always_ff @(posedge clk) prev_vref_q <= vref_q[r];
+    always_ff @(posedge clk) begin
+      if (!rst_n) prev_vref_q <= '0;
+      else prev_vref_q <= vref_q[r];
+    end
 
     assign move = longint'(vref_q[r]) - longint'(prev_vref_q);
 
