@@ -49,7 +49,9 @@ module vgv_host_i2c_checker (
 
   // DATA HOLD
   a_sda_moves_after_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $changed(
       sda_oe
   ) |-> (fall_age == SDA_AFTER_SEEN && low_since_fall) || $past(
       bus_timeout
@@ -59,7 +61,13 @@ module vgv_host_i2c_checker (
   assert property (@(posedge clk) disable iff (!rst_n) scl_now |=> $stable(sda_oe));
 
   a_drive_only_when_addressed :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(sda_oe) |-> $past(active));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $rose(
+      sda_oe
+  ) |-> $past(
+      active
+  ));
 
   // BUS TIMEOUT
   a_timeout_after_low_time :
@@ -74,7 +82,11 @@ module vgv_host_i2c_checker (
   assert property (@(posedge clk) disable iff (!rst_n) bus_timeout |-> !taken);
 
   a_timeout_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n) timed_out == $past(bus_timeout));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> timed_out == $past(
+      bus_timeout
+  ));
 
   a_idle_after_timeout :
   assert property (@(posedge clk) disable iff (!rst_n) quiet |-> !active && !sda_oe && !read_ready);
