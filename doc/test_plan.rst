@@ -281,6 +281,14 @@ Tests
      - both
      - Reset in mid-traffic, an access in the first cycle after it, pre-bias
        tracking and a restart into the charged output.
+   * - ``top_reset_one_cycle``
+     - both
+     - Resets of exactly one rising edge: after a commit of PWM_MIN 6/6 and a
+       bank swap, and three times with both rails regulating under APB and
+       I2C traffic (in an APB write, while the target pulls SDA, in an APB
+       read). Each is followed by an access in the first cycle after it, a
+       check of every register against its reset value and a restart. No
+       bound checker may compare a value from before a reset with one after.
    * - ``top_regs``
      - both
      - The register map at the top level.
@@ -1267,6 +1275,11 @@ The serial-port tests gave, in the same runs:
 Every top-level test runs the pin checker (dead time, command encoding, off states,
 min on and min off at the stage, one current request per pulse, phase order and
 spacing), the loop monitor (linear latency) and the slew monitor (reference step).
+Where the I2C target is built, the I2C hold monitor checks every change of
+``sda_oe`` at the pins: 300 to 450 ns after the last SCL fall (the data hold of
+the I2C-bus and SMBus specifications and the data-valid time of Fast-mode Plus),
+with SCL low since that fall, except a release by reset or by the bus timeout
+in its cycle. A test with I2C traffic in which it checked no change fails.
 The phase manager tests turn the order and spacing check off at each table apply
 and on again two periods later, which is the settled rule of the phase manager
 note. The balance runs time the loop on one phase per rail, because a new trim
