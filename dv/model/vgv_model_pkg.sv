@@ -87,31 +87,26 @@ package vgv_model_pkg;
     return dac_t'(clamp_range(wide_t'(dac) - 2 * wide_t'(err), 0, (1 << DAC_W) - 1));
   endfunction
 
-  // Reference after one update (every eighth cycle), with cfg the configuration of the previous
-  // cycle
-  function automatic ref_t ramp_update(ref_t vref, ramp_in_t in, ref_cfg_t cfg);
-    ref_t        goal;
+  // Ramp target of the state of the update cycle
+  function automatic ref_t ramp_goal(ramp_in_t in);
+    case (in.state)
+      RAIL_SOFTSTART, RAIL_REGULATE: return {in.target, REF_FRAC_W'(0)};
+      RAIL_STOP: return '0;
+      default: return {in.measured, REF_FRAC_W'(0)};
+    endcase
+  endfunction
+
+  // Move of one update before the falling-ramp pause, with cfg the configuration of the
+  // previous cycle
+  function automatic ref_t ramp_move(ref_t vref, ramp_in_t in, ref_cfg_t cfg);
+    ref_t        goal = ramp_goal(in);
     int unsigned slew;
     wide_t       step;
-    ref_t        next;
 
     case (in.state)
-      RAIL_SOFTSTART: begin
-        goal = {in.target, REF_FRAC_W'(0)};
-        slew = int'(cfg.ss_slew);
-      end
-      RAIL_REGULATE: begin
-        goal = {in.target, REF_FRAC_W'(0)};
-        slew = in.fast ? SLEW_TRACK : int'(cfg.slew);
-      end
-      RAIL_STOP: begin
-        goal = '0;
-        slew = int'(cfg.ss_slew);
-      end
-      default: begin
-        goal = {in.measured, REF_FRAC_W'(0)};
-        slew = SLEW_TRACK;
-      end
+      RAIL_SOFTSTART, RAIL_STOP: slew = int'(cfg.ss_slew);
+      RAIL_REGULATE: slew = in.fast ? SLEW_TRACK : int'(cfg.slew);
+      default: slew = SLEW_TRACK;
     endcase
 
     // Pre-bias tracking stops while samples are missing
@@ -120,16 +115,42 @@ package vgv_model_pkg;
     step = ramp_step_size(slew);
     if (in.state inside {RAIL_SOFTSTART, RAIL_REGULATE})
       step = taper_step(vref, goal, step, taper_shift(in.state, cfg));
-    next = ramp_toward(vref, goal, step);
+    return ramp_toward(vref, goal, step);
+  endfunction
 
+  // Reference after one update (every eighth cycle)
+  function automatic ref_t ramp_update(ref_t vref, ramp_in_t in, ref_cfg_t cfg);
+    ref_t next = ramp_move(vref, in, cfg);
     if (ramp_paused(vref, next, in)) return vref;
     return next;
   endfunction
 
-  // Falling-ramp pause, which also ends a stop
+  // Falling-ramp pause, which ends a soft start or a stop instead
   function automatic bit ramp_paused(ref_t vref, ref_t next, ramp_in_t in);
     return in.state inside {RAIL_SOFTSTART, RAIL_REGULATE, RAIL_STOP} && next < vref &&
         wide_t'(in.err) <= wide_t'(PAUSE_ERR);
+  endfunction
+
+  // SEQUENCING AT AN UPDATE
+  // Soft start and stop end at the update at which the reference lands on its target or a
+  // falling update is paused. A paused end leaves the reference where it was.
+  function automatic bit ramp_ends(ref_t vref, ramp_in_t in, ref_cfg_t cfg);
+    ref_t next = ramp_move(vref, in, cfg);
+    if (!(in.state inside {RAIL_SOFTSTART, RAIL_STOP})) return 1'b0;
+    return ramp_paused(vref, next, in) || next == ramp_goal(in);
+  endfunction
+
+  // State after an update, before any stop condition or shutdown of the same cycle
+  function automatic rail_state_e update_state(ref_t vref, ramp_in_t in, ref_cfg_t cfg);
+    if (!ramp_ends(vref, in, cfg)) return in.state;
+    return (in.state == RAIL_SOFTSTART) ? RAIL_REGULATE : RAIL_OFF;
+  endfunction
+
+  // The update lands a ramp of soft start or regulate on its target, which ends ramp_busy and
+  // pulses settled. A soft start that ends on a pause keeps ramp_busy into regulate.
+  function automatic bit ramp_lands(ref_t vref, ramp_in_t in, ref_cfg_t cfg);
+    return in.state inside {RAIL_SOFTSTART, RAIL_REGULATE} &&
+        ramp_update(vref, in, cfg) == ramp_goal(in);
   endfunction
 
   // LOAD LINE AND DAC

@@ -212,6 +212,19 @@ module vgv_edge_checker
     preload_open[rail] = 1'b0;
   endfunction
 
+  // TARGET WRITES
+  // Writes as the reference unit receives them. The ports of the checker
+  // carry no target, so these are taken from the block in the bench.
+  logic [NUM_RAILS-1:0] target_valid;
+  dac_t [NUM_RAILS-1:0] target;
+  logic [NUM_RAILS-1:0] vid_valid;
+  dac_t [NUM_RAILS-1:0] vid_target;
+
+  assign target_valid = dut.cfg_if.target_valid;
+  assign target = dut.cfg_if.target;
+  assign vid_valid = dut.u_ref.vid.valid;
+  assign vid_target = dut.u_ref.vid.target;
+
   // START PRELOAD
   // An entry into soft start that finds the output more than 16 codes below the
   // boot target, the first cycle of a soft start without such a request in
@@ -231,7 +244,9 @@ module vgv_edge_checker
   // low is lost. The integrator hold after soft start comes from the reference
   // unit, whose checker follows it. Late, exit and event requests take the DAC
   // code of their cycle, which the reference may have moved by a slew step
-  // since the entry.
+  // since the entry. A regulate entry takes the target register, not the
+  // reference, because a soft start that ends on a paused falling update leaves
+  // the reference above its target.
   bit     start_due    [NUM_RAILS] = '{default: 1'b0};  // an entry waits for its request cycle
   longint start_due_at [NUM_RAILS];
   duty_t  start_due_value[NUM_RAILS];
@@ -246,6 +261,11 @@ module vgv_edge_checker
   bit     active_seen  [NUM_RAILS] = '{default: 1'b0};
   rail_state_e state_seen[NUM_RAILS] = '{default: RAIL_OFF};
   dac_t   boot_seen    [NUM_RAILS] = '{default: '0};
+  dac_t   target_seen  [NUM_RAILS] = '{default: '0};  // target register of the cycle before
+  bit     vid_written  [NUM_RAILS] = '{default: 1'b0};  // writes of the cycle before
+  dac_t   vid_value    [NUM_RAILS];
+  bit     reg_written  [NUM_RAILS] = '{default: 1'b0};
+  dac_t   reg_value    [NUM_RAILS];
   wide_t  droop_seen   [NUM_RAILS] = '{default: 0};
   dac_t   dac_model    [NUM_RAILS][2];  // DAC code of this cycle and the one before
   bit     start_pending[NUM_RAILS] = '{default: 1'b0};
@@ -528,6 +548,8 @@ module vgv_edge_checker
                                                 event_seen[r], active_seen[r]);
       automatic bit regulate_now = entry_regulate || entry_late;
       automatic bit due_now;
+      automatic dac_t target_now = entry_start ? boot_seen[r] :
+          vid_written[r] ? vid_value[r] : reg_written[r] ? reg_value[r] : target_seen[r];
       if (entry_late && !entry_waiting[r]) exit_requests[r]++;
       if (entry_event) event_requests[r]++;
       if (start_strobe[r] && state[r] == RAIL_REGULATE) regulate_starts[r]++;
@@ -538,7 +560,8 @@ module vgv_edge_checker
         start_due_at[r] = cycle + longint'(START_DELAY);
         start_due_value[r] = start_duty(
             (entry_late || entry_event) ? dac_model[r][1] :
-            entry_regulate ? regulate_level(vref[r], droop_seen[r]) : measured[r][1], vin_before);
+            entry_regulate ? regulate_level(target_seen[r], droop_seen[r]) : measured[r][1],
+            vin_before);
       end
       if (state[r] != RAIL_REGULATE || entry_late) entry_waiting[r] = 1'b0;
       else if (entry_regulate) entry_waiting[r] = light_seen[r];
@@ -579,6 +602,11 @@ module vgv_edge_checker
         start_until[r] = cycle;
       state_seen[r] = state[r];
       boot_seen[r] = refc[r].boot_target;
+      target_seen[r] = target_now;
+      vid_written[r] = vid_valid[r];
+      vid_value[r] = vid_target[r];
+      reg_written[r] = target_valid[r];
+      reg_value[r] = target[r];
       droop_seen[r] = wide_t'(droop[r]);
       dac_model[r][1] = dac_model[r][0];
       dac_model[r][0] = regulate_level(vref[r], wide_t'(droop[r]));
@@ -617,6 +645,9 @@ module vgv_edge_checker
         active_seen[r] = 1'b0;
         state_seen[r] = RAIL_OFF;
         boot_seen[r] = '0;
+        target_seen[r] = '0;
+        vid_written[r] = 1'b0;
+        reg_written[r] = 1'b0;
         droop_seen[r] = 0;
         dac_model[r] = '{default: '0};
       end
