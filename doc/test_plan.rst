@@ -53,7 +53,13 @@ Tests
        load-line and DAC functions, and the start request and its duty with the
        model's Vout/Vin. Vin is driven so that the duty is exact, saturated and
        0, and a second entry before the request replaces it. Requests on a sag
-       in soft start and a regulate preload with droop must be seen. The
+       in soft start and a regulate preload with droop must be seen. Two
+       restarts run into an output that soft start cannot pull down, 150 and
+       100 mV above the boot target. The first must end soft start at the
+       first paused falling update, one update after a walk of the shaped
+       ramp reaches the code whose sample reads -129, with ``ramp_busy`` set
+       until the regulate ramp reaches the target. The second must end at the
+       target. Both must make the regulate preload for the target. The
        integrator hold is compared with the model in every cycle, and each way
        of ending it (write, droop move, settled error, time, leaving regulate)
        must be seen. Two restarts end soft start with a light table applied.
@@ -656,6 +662,19 @@ Tests
        is interpolated linearly between its loads (20, 14 and 12 mV here). The
        band of 6 mV from 20 to 30 us after regulate, power good, PROT_STAT and
        the log are checked as in ``top_restart_loaded`` (design review DR-20).
+   * - ``top_start_above_boot``
+     - both
+     - Rail 0 with eight phases and no load is enabled into an output charged
+       to 0.95 V, above its boot target of 0.8 V, once Vin is known and
+       pre-bias tracking has settled. Diode emulation cannot take the output
+       down, so soft start must end at the first falling update that the
+       error pauses (``err`` <= -129), with the reference left where it is,
+       near code 1643. This must come within the bound of the reference note
+       (Reference and updates), the last 128 mV of a soft start plus two
+       updates, which is 43.3 us at the reset ``ss_slew`` and ``ss_taper`` and
+       24.1 us at the testbench ``ss_slew`` of 20 mV/us. ``ramp_busy`` must
+       stay set until the regulate ramp reaches the target, and the rail must
+       reach power good with PROT_STAT 0.
    * - ``top_start_into_short``
      - both
      - Rail 0 alone, with ``cbc_count`` 0 and latch-off, is enabled into a short
@@ -2213,8 +2232,10 @@ followed by the label. The corner cases of the requirements have a point each.
        ``c_rail0_regulate_fault``, ``c_rail0_stop_fault``,
        ``c_rail0_fault_off``, the same nine for rail 1 (``c_rail1_...``),
        ``c_rail1_off_wait``, ``c_rail1_wait_softstart``, ``c_rail1_wait_off``,
-       and ``c_vid_reversal_load_line`` (a target on the far side of the
-       reference while a ramp runs with a nonzero load-line term)
+       ``c_vid_reversal_load_line`` (a target on the far side of the
+       reference while a ramp runs with a nonzero load-line term), and
+       ``c_softstart_paused`` (soft start of either rail ended by a paused
+       falling update)
    * - ``vgv_afe_err_cover``
      - ``c_stale_rise`` (a lost error sample), ``c_stale_resume``, and
        ``c_accept_age_0`` to ``c_accept_age_11``, a sample accepted in each
