@@ -10,7 +10,10 @@ localparam real ABOVE_TRACK_MV = 4.0;  // DAC code against the output before the
 localparam int ABOVE_SEQ_DELAY = 1;  // rail 1 after power good of rail 0, 256 cycles
 localparam int ABOVE_REPORTS = 10;  // model mismatches printed
 localparam real ABOVE_SINK_AMPS = -1.0;
-localparam real ABOVE_SINK_US = 2.0;
+
+// Sag and band of a restart (Sense, reference and phase table, Restart under
+// load), with V0 the lower of the boot target and the output at the entry
+localparam real ABOVE_SAG_US = 40.0;
 localparam real ABOVE_BAND_FROM_US = 20.0;
 localparam real ABOVE_BAND_TO_US = 30.0;
 localparam real ABOVE_BAND_MV = 6.0;
@@ -20,19 +23,25 @@ localparam real ABOVE_BAND_MV = 6.0;
 // sample register shows it a cycle after the port, so the first sample of the
 // new code is in the register by u+11, which is at the latest the second
 // update after u. The rule ends soft start at the first update whose sample
-// register holds err <= -129, which the rounding converter gives once the DAC
-// code is at or below 2 Vout - 257 (Vout in mV). A load only lowers the
-// output, at I / C with no pulse in soft start, so the output of the bound
-// falls at that rate from the value at the entry.
+// register holds err <= -129, which the rounding converter gives for certain
+// once the DAC code is at or below 2 Vout - 258 (Vout in mV). One code higher
+// the error is -128.5 mV, a tie that the converter can round either way. A
+// load only lowers the output, at I / C with no pulse in soft start, so the
+// output of the bound falls at that rate from the value at the entry.
 localparam int ABOVE_SAMPLE_UPDATES = 2;
 
 // Power good after the regulate entry, at most the sum of
-// - the pause: the regulate entry meets -129 mV, whose PD answer (b0 of 32000
-//   at 2^-24 per mV, -0.25 of the period) holds every on-time at 0 against the
-//   preload of 0.067, so each phase sinks at Vout / L. Eight phases of at most
+// - the pause: the regulate entry meets -129 mV. Its PD answer starts at b0 e,
+//   -0.246 of the period at b0 = 32000 (2^-24 per mV), and decays with the
+//   pole a1 (0.976 per sample) toward its DC value of -0.033, so against the
+//   held preload of 0.067 the on-time stays below min on and dead time
+//   (0.008) for ln(0.121) / ln(0.976) = 89 samples, 2.2 us. The phases rest
+//   TRI from soft start until their first pulse (Modulator and output stage,
+//   Off states), and then sink at about Vout / L. Eight phases of at most
 //   105 nH at 0.85 V or more take 1.5 mV off 5 mF, enough for the samples to
 //   read above -129 again, in 0.5 us, and the output falls faster than
-//   10 mV/us from 0.8 us on, so no update is paused after 1 us;
+//   10 mV/us 0.8 us after the first pulses, so no update is paused after
+//   3 us;
 // - the regulate ramp from the reference at the entry to the target at the
 //   slew code, one step per update of 8 cycles;
 // - the settle time that the test plan takes for a slew-limited move into
@@ -40,7 +49,7 @@ localparam int ABOVE_SAMPLE_UPDATES = 2;
 //   power good;
 // - the assertion delay, DELAY x 256 cycles at its reset value of 4, and the
 //   sample that qualifies (8 cycles) and its n+2.
-localparam real ABOVE_PAUSE_US = 1.0;
+localparam real ABOVE_PAUSE_US = 3.0;
 localparam real ABOVE_SETTLE_US = 10.0;
 localparam int ABOVE_PGOOD_DELAY = 4;
 
@@ -78,8 +87,9 @@ ref_t above_regulate_vref;
 bit above_end_paused;  // soft start ended on a paused update
 longint above_shutdowns = 0;
 real above_lowest_soft = 0.0;  // lowest phase current in soft start
-real above_lowest_regulate = 0.0;  // the same in the first microseconds of regulate
+real above_lowest_regulate = 0.0;  // the same from regulate to power good
 longint above_sink_cycle = -1;
+real above_lowest_vout = 1.0e9;  // from the entry until the end of the sag window
 
 // Rail 1 ordering
 longint above_pgood_first = -1;
@@ -167,12 +177,14 @@ always @(posedge clk) begin
       above_regulate_vref = above_vref;
     end
     if (dut.safe_if.shutdown[0]) above_shutdowns++;
+    if (above_entry >= 0 && vout[0] < above_lowest_vout &&
+        (above_regulate < 0 || now - above_regulate <= longint'(ABOVE_SAG_US * CYCLES_PER_US)))
+      above_lowest_vout = vout[0];
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (!setup[0].phases[p]) continue;
       if (state == RAIL_SOFTSTART && phase_current[p] < above_lowest_soft)
         above_lowest_soft = phase_current[p];
-      if (above_regulate >= 0 && now - above_regulate <= longint'(ABOVE_SINK_US * CYCLES_PER_US) &&
-          phase_current[p] < above_lowest_regulate) begin
+      if (above_regulate >= 0 && !pgood[0] && phase_current[p] < above_lowest_regulate) begin
         above_lowest_regulate = phase_current[p];
         if (above_sink_cycle < 0 && phase_current[p] < ABOVE_SINK_AMPS) above_sink_cycle = now;
       end
@@ -265,7 +277,7 @@ function automatic int above_end_updates(ref_t start, dac_t target, real volts, 
     automatic real output_mv = (volts - amps * seconds / plant.capacitance[0]) * 1000.0;
     vref = vgv_model_pkg::ramp_update(vref, in, cfg);
     if (vref == goal) return updates;
-    if (real'(vref >> REF_FRAC_W) <= 2.0 * output_mv - 257.0) return updates + ABOVE_SAMPLE_UPDATES;
+    if (real'(vref >> REF_FRAC_W) <= 2.0 * output_mv - 258.0) return updates + ABOVE_SAMPLE_UPDATES;
   end
   return 1_000_000;
 endfunction
@@ -321,6 +333,8 @@ task automatic above_start(bit loaded, string what);
     int state;
     logic [31:0] status;
     protection.stopping[1] = 1'b0;
+    slew_code[1]  = (setup[1].ss_slew > setup[1].slew) ? setup[1].ss_slew : setup[1].slew;
+    rail_timed[1] = 1'b1;
     wr(rail_reg(1, R_CTRL), 32'b1);
     cycles(16);
     read_state(1, state, status);
@@ -413,13 +427,14 @@ task automatic above_case(bit loaded);
   strict_changes = 1'b1;
 
   // phases in and out of diode emulation
-  $display("%s: lowest phase current %.2f A in soft start, %.2f A in the first %.0f us of regulate",
-           what, above_lowest_soft, above_lowest_regulate, ABOVE_SINK_US);
+  $display("%s: lowest phase current %.2f A in soft start, %.2f A from regulate to power good, first sink %0d cycles after regulate",
+           what, above_lowest_soft, above_lowest_regulate,
+           (above_sink_cycle < 0) ? -1 : above_sink_cycle - above_regulate);
   if (above_lowest_soft < ABOVE_SINK_AMPS)
     tb_error($sformatf("%s: a phase sank %.2f A in soft start", what, -above_lowest_soft));
   if (above_sink_cycle < 0)
-    tb_error($sformatf("%s: no phase sank %.0f A in the first %.0f us of regulate", what,
-                       -ABOVE_SINK_AMPS, ABOVE_SINK_US));
+    tb_error($sformatf("%s: no phase sank %.0f A between regulate and power good", what,
+                       -ABOVE_SINK_AMPS));
 
   // band of a restart, from 20 to 30 us after regulate
   while (ended_cycle() < above_regulate + longint'(ABOVE_BAND_FROM_US * CYCLES_PER_US))
@@ -441,6 +456,19 @@ task automatic above_case(bit loaded);
     tb_error($sformatf("%s: output %.2f mV from the DAC code, band %.0f mV", what, band_worst,
                        ABOVE_BAND_MV));
 
+  // sag below V0 until 40 us after regulate
+  while (ended_cycle() <= above_regulate + longint'(ABOVE_SAG_US * CYCLES_PER_US)) @(posedge clk);
+  begin
+    automatic real v0 = real'(setup[0].boot_target) * 0.5e-3;
+    automatic real sag_mv = near_target_bound(amps);
+    if (entry_volts < v0) v0 = entry_volts;
+    $display("%s: lowest output %.4f V until %.0f us after regulate, V0 %.4f V, bound %.0f mV below",
+             what, above_lowest_vout, ABOVE_SAG_US, v0, sag_mv);
+    if (above_lowest_vout < v0 - sag_mv * 1.0e-3)
+      tb_error($sformatf("%s: output fell to %.4f V, more than %.0f mV below V0 %.4f V", what,
+                         above_lowest_vout, sag_mv, v0));
+  end
+
   // rail 1 leaves wait the delay after power good of rail 0
   if (rail_used[1]) begin
     automatic longint due = above_pgood_first + 256 * ABOVE_SEQ_DELAY + 1;
@@ -452,8 +480,6 @@ task automatic above_case(bit loaded);
       tb_error($sformatf("%s: rail 1 soft start in cycle %0d, expected %0d", what,
                          above_rail1_start, due));
     if (above_rail1_start >= 0) begin
-      slew_code[1]  = (setup[1].ss_slew > setup[1].slew) ? setup[1].ss_slew : setup[1].slew;
-      rail_timed[1] = 1'b1;
       wait_regulate(1, 300.0);
       wait_pgood(1, 20.0, seen);
       if (!seen) tb_error({what, ": pgood[1] did not rise"});
