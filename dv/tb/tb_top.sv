@@ -946,6 +946,7 @@ module tb_top
   `include "tb_top_light_entry_tests.svh"
   `include "tb_top_light_step_tests.svh"
   `include "tb_top_light_wait_tests.svh"
+  `include "tb_top_sample_check_tests.svh"
 
   initial begin
     for (int r = 0; r < NUM_RAILS; r++) begin
