@@ -14,6 +14,8 @@ module vgv_sample_checker
     input phase_mask_t                   trail,
     input phase_mask_t                   mid_on,
     input phase_mask_t                   safe,
+    input logic        [  NUM_RAILS-1:0] run,
+    input logic        [  NUM_RAILS-1:0] blank,
     input time_t       [ NUM_PHASES-1:0] edge_q,
     input phase_cfg_t  [ NUM_PHASES-1:0] phase_cfg,
     input pwm_cfg_t    [  NUM_RAILS-1:0] pwm_cfg
@@ -33,6 +35,8 @@ module vgv_sample_checker
   dead_t dead_before[NUM_PHASES];  // dead_rise of the previous cycle
   logic [NUM_PHASES-1:0] on_seen;  // high side on at the pins since the leading edge
   logic [NUM_PHASES-1:0] plain;  // unforced, uncut, edge unmoved, request not held
+  phase_mask_t stopping;  // blank, run low or disabled
+  phase_mask_t stopped_q;  // stopping in the previous cycle
   pwm_cmd_e last_cmd[NUM_PHASES];
   logic presented_q;
 
@@ -41,10 +45,15 @@ module vgv_sample_checker
   logic [NUM_PHASES-1:0] centred;
   longint offset[NUM_PHASES];  // twice the sample less the centre
 
+  always_comb
+    for (int p = 0; p < NUM_PHASES; p++)
+      stopping[p] = blank[phase_cfg[p].rail] || !run[phase_cfg[p].rail] || !phase_cfg[p].enable;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cycle       <= 0;
       presented_q <= 1'b0;
+      stopped_q   <= '0;
       plain       <= '0;
       on_seen     <= '0;
       checked     <= '0;
@@ -63,6 +72,7 @@ module vgv_sample_checker
     end else begin
       cycle       <= cycle + 1;
       presented_q <= iadc_req_valid && !iadc_req_ready;
+      stopped_q   <= stopping;
       checked     <= '0;
       centred     <= '0;
 
@@ -83,7 +93,10 @@ module vgv_sample_checker
           if (safe[p]) plain[p] <= 1'b0;
           if (trigger_at[p] != Never && !trail[p] && edge_q[p] != trigger_edge[p]) plain[p] <= 1'b0;
 
-          // blank, run and disable end a pulse away from its edge register
+          // Blank, run and a disable end a pulse in the cycle after they are
+          // seen, which can be the cycle of its edge register. A pulse that force
+          // holds past its edge register ends in a later cycle.
+          if (trail[p] && stopped_q[p]) plain[p] <= 1'b0;
           if (trail[p] && cycle - lead_at[p] != longint'(trigger_edge[p][TIME_W-1:FINE_W]))
             plain[p] <= 1'b0;
         end
@@ -155,6 +168,8 @@ bind vgv_top vgv_sample_checker u_sample_checker (
     .trail         (pwm_if.trail),
     .mid_on        (pwm_if.mid_on),
     .safe          (safe_if.safe),
+    .run           (rail_if.run),
+    .blank         (atr_if.blank),
     .edge_q        (u_dpwm.edge_q),
     .phase_cfg     (cfg_if.phase),
     .pwm_cfg       (cfg_if.pwm)
