@@ -112,7 +112,8 @@ module vgv_sample_checker
         // The modulator keeps the turn-on delay of a pulse once the gate has
         // turned it on, so a dead-time commit later in the pulse is judged like
         // any other. A commit between a trigger and the turn-on cannot be met.
-        if ((mid_on[p] || (trigger_at[p] != Never && !lead[p])) && !on_seen[p] &&
+        // In the leading-edge cycle on_seen still holds the previous pulse.
+        if ((mid_on[p] || (trigger_at[p] != Never && !lead[p])) && (lead[p] || !on_seen[p]) &&
             pwm_cmd[p] != PWM_HIGH && dead != dead_before[p])
           plain[p] <= 1'b0;
         dead_before[p] <= dead;
