@@ -39,6 +39,7 @@ module vgv_sample_checker
   phase_mask_t stopped_q;  // stopping in the previous cycle
   pwm_cmd_e last_cmd[NUM_PHASES];
   logic presented_q;
+  logic live_q;  // the previous cycle was out of reset
 
   // RESULT OF THE PULSE THAT ENDED AT THE PINS IN THIS CYCLE
   logic [NUM_PHASES-1:0] checked;
@@ -53,6 +54,7 @@ module vgv_sample_checker
     if (!rst_n) begin
       cycle       <= 0;
       presented_q <= 1'b0;
+      live_q      <= 1'b0;
       stopped_q   <= '0;
       plain       <= '0;
       on_seen     <= '0;
@@ -73,6 +75,7 @@ module vgv_sample_checker
       cycle       <= cycle + 1;
       presented_q <= iadc_req_valid && !iadc_req_ready;
       stopped_q   <= stopping;
+      live_q      <= 1'b1;
       checked     <= '0;
       centred     <= '0;
 
@@ -96,7 +99,7 @@ module vgv_sample_checker
           // Blank, run and a disable end a pulse in the cycle after they are
           // seen, which can be the cycle of its edge register. A pulse that force
           // holds past its edge register ends in a later cycle.
-          if (trail[p] && stopped_q[p]) plain[p] <= 1'b0;
+          if (trail[p] && live_q && stopped_q[p]) plain[p] <= 1'b0;
           if (trail[p] && cycle - lead_at[p] != longint'(trigger_edge[p][TIME_W-1:FINE_W]))
             plain[p] <= 1'b0;
         end
@@ -105,7 +108,7 @@ module vgv_sample_checker
         if (mid_on[p]) begin
           trigger_at[p]   <= cycle;
           trigger_edge[p] <= edge_q[p];
-          if (!lead[p] && edge_q[p] < edge_before[p]) plain[p] <= 1'b0;
+          if (!lead[p] && live_q && edge_q[p] < edge_before[p]) plain[p] <= 1'b0;
         end
         edge_before[p] <= edge_q[p];
 
@@ -114,20 +117,20 @@ module vgv_sample_checker
         // any other. A commit between a trigger and the turn-on cannot be met.
         // In the leading-edge cycle on_seen still holds the previous pulse.
         if ((mid_on[p] || (trigger_at[p] != Never && !lead[p])) && (lead[p] || !on_seen[p]) &&
-            pwm_cmd[p] != PWM_HIGH && dead != dead_before[p])
+            pwm_cmd[p] != PWM_HIGH && live_q && dead != dead_before[p])
           plain[p] <= 1'b0;
         dead_before[p] <= dead;
         if (pwm_cmd[p] == PWM_HIGH) on_seen[p] <= 1'b1;
 
         // request of the pulse, timed from its trigger
-        if (iadc_req_valid && !presented_q && int'(iadc_req_chan) == p && trigger_at[p] != Never)
-        begin
+        if (iadc_req_valid && !(live_q && presented_q) && int'(iadc_req_chan) == p &&
+            trigger_at[p] != Never) begin
           if (cycle == trigger_at[p] + 2 && iadc_req_ready) sample_at[p] <= (cycle + 1) * 32;
           else plain[p] <= 1'b0;
         end
 
         // pins
-        if (pwm_cmd[p] != last_cmd[p]) begin
+        if (live_q && pwm_cmd[p] != last_cmd[p]) begin
           if (pwm_cmd[p] == PWM_HIGH) on_at[p] <= pin_time;
           if (last_cmd[p] == PWM_HIGH && lead_at[p] != Never) begin
             span  = on_at[p] + pin_time - (lead_at[p] + 1) * 64;
@@ -147,7 +150,7 @@ module vgv_sample_checker
 
   for (genvar p = 0; p < NUM_PHASES; p++) begin : g_phase
     a_sample_centred :
-    assert property (@(posedge clk) disable iff (!rst_n) checked[p] |-> centred[p])
+    assert property (@(posedge clk) disable iff (!rst_n) live_q && checked[p] |-> centred[p])
     else $error("phase %0d: current sampled %0d half fine steps from the centre", p, offset[p]);
   end
 
