@@ -14,6 +14,8 @@ module vgv_sample_checker
     input phase_mask_t                   trail,
     input phase_mask_t                   mid_on,
     input phase_mask_t                   safe,
+    input logic        [  NUM_RAILS-1:0] run,
+    input logic        [  NUM_RAILS-1:0] blank,
     input time_t       [ NUM_PHASES-1:0] edge_q,
     input phase_cfg_t  [ NUM_PHASES-1:0] phase_cfg,
     input pwm_cfg_t    [  NUM_RAILS-1:0] pwm_cfg
@@ -33,18 +35,27 @@ module vgv_sample_checker
   dead_t dead_before[NUM_PHASES];  // dead_rise of the previous cycle
   logic [NUM_PHASES-1:0] on_seen;  // high side on at the pins since the leading edge
   logic [NUM_PHASES-1:0] plain;  // unforced, uncut, edge unmoved, request not held
+  phase_mask_t stopping;  // blank, run low or disabled
+  phase_mask_t stopped_q;  // stopping in the previous cycle
   pwm_cmd_e last_cmd[NUM_PHASES];
   logic presented_q;
+  logic live_q;  // the previous cycle was out of reset
 
   // RESULT OF THE PULSE THAT ENDED AT THE PINS IN THIS CYCLE
   logic [NUM_PHASES-1:0] checked;
   logic [NUM_PHASES-1:0] centred;
   longint offset[NUM_PHASES];  // twice the sample less the centre
 
+  always_comb
+    for (int p = 0; p < NUM_PHASES; p++)
+      stopping[p] = blank[phase_cfg[p].rail] || !run[phase_cfg[p].rail] || !phase_cfg[p].enable;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cycle       <= 0;
       presented_q <= 1'b0;
+      live_q      <= 1'b0;
+      stopped_q   <= '0;
       plain       <= '0;
       on_seen     <= '0;
       checked     <= '0;
@@ -63,6 +74,8 @@ module vgv_sample_checker
     end else begin
       cycle       <= cycle + 1;
       presented_q <= iadc_req_valid && !iadc_req_ready;
+      stopped_q   <= stopping;
+      live_q      <= 1'b1;
       checked     <= '0;
       centred     <= '0;
 
@@ -83,7 +96,10 @@ module vgv_sample_checker
           if (safe[p]) plain[p] <= 1'b0;
           if (trigger_at[p] != Never && !trail[p] && edge_q[p] != trigger_edge[p]) plain[p] <= 1'b0;
 
-          // blank, run and disable end a pulse away from its edge register
+          // Blank, run and a disable end a pulse in the cycle after they are
+          // seen, which can be the cycle of its edge register. A pulse that force
+          // holds past its edge register ends in a later cycle.
+          if (trail[p] && live_q && stopped_q[p]) plain[p] <= 1'b0;
           if (trail[p] && cycle - lead_at[p] != longint'(trigger_edge[p][TIME_W-1:FINE_W]))
             plain[p] <= 1'b0;
         end
@@ -92,28 +108,29 @@ module vgv_sample_checker
         if (mid_on[p]) begin
           trigger_at[p]   <= cycle;
           trigger_edge[p] <= edge_q[p];
-          if (!lead[p] && edge_q[p] < edge_before[p]) plain[p] <= 1'b0;
+          if (!lead[p] && live_q && edge_q[p] < edge_before[p]) plain[p] <= 1'b0;
         end
         edge_before[p] <= edge_q[p];
 
         // The modulator keeps the turn-on delay of a pulse once the gate has
         // turned it on, so a dead-time commit later in the pulse is judged like
         // any other. A commit between a trigger and the turn-on cannot be met.
-        if ((mid_on[p] || (trigger_at[p] != Never && !lead[p])) && !on_seen[p] &&
-            pwm_cmd[p] != PWM_HIGH && dead != dead_before[p])
+        // In the leading-edge cycle on_seen still holds the previous pulse.
+        if ((mid_on[p] || (trigger_at[p] != Never && !lead[p])) && (lead[p] || !on_seen[p]) &&
+            pwm_cmd[p] != PWM_HIGH && live_q && dead != dead_before[p])
           plain[p] <= 1'b0;
         dead_before[p] <= dead;
         if (pwm_cmd[p] == PWM_HIGH) on_seen[p] <= 1'b1;
 
         // request of the pulse, timed from its trigger
-        if (iadc_req_valid && !presented_q && int'(iadc_req_chan) == p && trigger_at[p] != Never)
-        begin
+        if (iadc_req_valid && !(live_q && presented_q) && int'(iadc_req_chan) == p &&
+            trigger_at[p] != Never) begin
           if (cycle == trigger_at[p] + 2 && iadc_req_ready) sample_at[p] <= (cycle + 1) * 32;
           else plain[p] <= 1'b0;
         end
 
         // pins
-        if (pwm_cmd[p] != last_cmd[p]) begin
+        if (live_q && pwm_cmd[p] != last_cmd[p]) begin
           if (pwm_cmd[p] == PWM_HIGH) on_at[p] <= pin_time;
           if (last_cmd[p] == PWM_HIGH && lead_at[p] != Never) begin
             span  = on_at[p] + pin_time - (lead_at[p] + 1) * 64;
@@ -133,7 +150,7 @@ module vgv_sample_checker
 
   for (genvar p = 0; p < NUM_PHASES; p++) begin : g_phase
     a_sample_centred :
-    assert property (@(posedge clk) disable iff (!rst_n) checked[p] |-> centred[p])
+    assert property (@(posedge clk) disable iff (!rst_n) live_q && checked[p] |-> centred[p])
     else $error("phase %0d: current sampled %0d half fine steps from the centre", p, offset[p]);
   end
 
@@ -155,6 +172,8 @@ bind vgv_top vgv_sample_checker u_sample_checker (
     .trail         (pwm_if.trail),
     .mid_on        (pwm_if.mid_on),
     .safe          (safe_if.safe),
+    .run           (rail_if.run),
+    .blank         (atr_if.blank),
     .edge_q        (u_dpwm.edge_q),
     .phase_cfg     (cfg_if.phase),
     .pwm_cfg       (cfg_if.pwm)
