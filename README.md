@@ -46,9 +46,11 @@ unless the known issues say otherwise:
 - APB4 register file with shadow and commit per rail, two coefficient banks per
   rail swapped at the switching-cycle boundary, and error responses
   (`host_directed`, `host_random`, `host_header`, `top_regs`).
-- I2C target at up to 1 MHz with a glitch filter, CRC-8 PEC and the SMBus bus
-  timeout on the same register map, APB first when both write in one cycle
-  (`host_serial`, `top_host_i2c`, `top_host_i2c_timeout`, `top_host_reset`).
+- I2C target at up to 1 MHz with a glitch filter, a data hold of 312.5 ns after
+  the SCL fall at the pin (the I2C-bus and SMBus specifications ask for 300 ns),
+  CRC-8 PEC and the SMBus bus timeout on the same register map, APB first when
+  both write in one cycle (`host_serial`, `top_host_i2c`, `top_host_i2c_timeout`,
+  `top_host_reset`, with the hold checked at the pins in every test).
 - Fast-VID port with a glitch filter on both wires, fast and slow targets, power
   state, status and telemetry reads, parity, reject, timeout and alert
   (`host_serial`, `top_host_fvid`, `top_host_fvid_filter`), and random traffic
@@ -64,7 +66,9 @@ unless the known issues say otherwise:
   shift above 8 acts as 8), pre-bias tracking,
   the falling-ramp pause, load line and rail ordering after power good, checked
   every cycle against the reference model (`ref_smoke`, `top_vid`,
-  `top_prot_global`). A rail that starts on a charged output is preloaded with
+  `top_prot_global`). A soft start into an output above its boot target ends
+  at the first falling update that it pauses, so forced CCM brings the output
+  down (`top_start_above_boot`). A rail that starts on a charged output is preloaded with
   Vout/Vin from a restoring divider, and again with the duty of its target less
   the load-line droop when soft start ends and the phases leave diode
   emulation. The integrator then holds for up to 12.8 us, until the target moves
@@ -205,21 +209,25 @@ NumPy and SciPy, which the CI script installs from PyPI with pip.
 
 ## Release status
 
-This landing is release 1.0. Every feature of the requirements is built and
-wired into `vgv_top`, every finding of the design review is fixed, and every
-sign-off run below passes on the released RTL. The known issues list no data
+Release 1.0 has landed, and this landing keeps its status on changed RTL. It
+fixes three faults found since (design review DR-42 to DR-44: a soft start
+that never ended above its boot target, the I2C data hold, and no bound on the
+asynchronous inputs in the SDC), five bound-checker assertions that fired on
+legal input, and gaps in the documents. Every feature of the requirements is
+built and wired into `vgv_top`, every finding of the design review is fixed,
+and every sign-off run below passes on the RTL of this landing. The known issues list no data
 corruption and no hang. They keep four failing tests in the suite: a settle
 time that no requirement sets (`top_move_settle`) and the light-load restart
 on three other draws of the bench plant, each with its reason. The version
 register is not in the register map, so the release is named here only.
 
-| Item | State of release 1.0 |
+| Item | State on this landing |
 | --- | --- |
 | Lint, test, coverage, elaboration, formal and mutants, both builds | run by `.ci/run` from a clean clone of this landing (figures below), with the failing tests of the known issues |
-| Layout unit by unit (`make pnr`) | every unit passes at both corners on the released RTL (layout table under Measured results). `vgv_comp`, `vgv_ref`, `vgv_prot` and `vgv_host` ran on this landing, the others on earlier landings on RTL that has not changed since |
-| Full-size synthesis (`make synth`) | run on the released RTL: 213,652 cells and +491.4 ps worst setup slack at the WC corner |
+| Layout unit by unit (`make pnr`) | every unit passes at both corners (layout table under Measured results). `vgv_ref`, `vgv_host` and `vgv_prot` ran on this landing with the new SDC, the others on earlier landings on RTL that has not changed since and with no asynchronous input |
+| Full-size synthesis (`make synth`) | run on the RTL of this landing: 214,110 cells and +479.9 ps worst setup slack at the WC corner, +734.2 ps on the asynchronous inputs |
 | Gate-level run from X (`make gls`) | passed on the netlist of that synthesis: every control output known in each of 30,958 cycles after reset, and the same pin signature as the RTL run |
-| Design review | DR-1 to DR-41 are fixed. DR-19 is fixed as written, but the settle target of its test is missed (known issues) |
+| Design review | DR-1 to DR-44 are fixed. DR-19 is fixed as written, but the settle target of its test is missed (known issues) |
 
 ## Sign-off
 
@@ -284,18 +292,18 @@ in both builds.
 | Line coverage of the RTL, both builds merged | at least 90% | 99.8% | `make coverage` |
 | Branch coverage of the RTL, both builds merged | at least 90% | 98.1% | `make coverage` |
 | Formal proofs | every proof closes | 7 of 7 full proofs, 36 of 36 deliberate faults caught | `make formal`, `make formal-faults` |
-| Timing after synthesis, slow corner, default build | 320 MHz, no negative setup slack | +491.4 ps worst slack | `make synth` |
-| Cells after synthesis, default build | 50,000 to 70,000 expected by the architecture | 213,652 | `make synth` |
+| Timing after synthesis, slow corner, default build | 320 MHz, no negative setup slack | +479.9 ps worst slack | `make synth` |
+| Asynchronous input to its first synchronizer flop, after synthesis and layout | at most a quarter of the cycle (781 ps), at both corners | +734.2 ps slack after synthesis, at least +492.4 ps (setup) and +104.5 ps (hold) after layout | `make synth`, `make pnr-prot`, `make pnr-host` |
+| Cells after synthesis, default build | 50,000 to 70,000 expected by the architecture | 214,110 | `make synth` |
 | Layout per unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | all eleven units pass, see the table below | `make pnr-UNIT` |
 | Synthesized netlist started from X in Icarus, control outputs from the first cycle after reset | every one known | every one known in each of 30,958 cycles | `make gls` |
 | Synthesized netlist in closed loop, one rail soft-started to 0.8 V | in band, safe state at n+3 | 0.7983 to 0.8009 V at no load, at most 34.7 mV above the DAC code after the enable (bound 50 mV), stage flag to tri-state at n+3, pin signature equal to the RTL run | `make gls` |
 
-Cells per unit from `make synth` on the released RTL: dpwm 44,681, comp
-35,328, bal 28,434, host 22,078, afe 16,981, phm 16,777, ref 14,054, tlm 12,201,
-prot 12,169, gate 7,356 and 3,593 in the top. The event preload of DR-40 adds
-about 700 cells to the reference unit. The pulse deviations of the modulator
-(a running mean per rail and an overrun per phase) and the offset filter of
-the balance (DR-39) add about 7,600 and 7,200 cells. The counts of units whose RTL did not change move by up to 2%
+Cells per unit from `make synth` on the RTL of this landing: dpwm 45,059, comp
+35,318, bal 28,818, host 22,413, afe 16,933, phm 16,847, ref 13,735, tlm 12,201,
+prot 12,082, gate 7,111 and 3,593 in the top. The pulse deviations of the
+modulator (a running mean per rail and an overrun per phase) and the offset
+filter of the balance (DR-39) add about 7,600 and 7,200 cells. The counts of units whose RTL did not change move by up to 2%
 between runs, because the flow flattens and maps each run anew. The worst path runs from the
 reset input to PREADY, which is gated by the reset.
 
@@ -317,29 +325,35 @@ Layout figures per unit, from `syn/pnr_report.py` after `make pnr-UNIT`
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | vgv_dpwm | +268.1 | +66.1 | +463.0 | +19.1 | 0 | 0 | 44,610 | 5442.8 | pass | `make pnr-dpwm` |
 | vgv_comp | +124.8 | +64.5 | +583.7 | +17.9 | 0 | 0 | 36,621 | 4552.6 | pass | `make pnr-comp` |
-| vgv_host | +234.9 | +64.7 | +576.0 | +17.2 | 0 | 0 | 25,353 | 3306.5 | pass | `make pnr-host` |
+| vgv_host | +165.0 | +63.4 | +576.4 | +14.7 | 0 | 0 | 25,267 | 3300.9 | pass | `make pnr-host` |
 | vgv_bal | +525.1 | +63.4 | +609.2 | +18.1 | 0 | 0 | 30,081 | 3913.5 | pass | `make pnr-bal` |
 | vgv_afe, core utilization 35% | +482.1 | +47.6 | +590.1 | +14.2 | 0 | 0 | 19,089 | 2333.5 | pass | `make pnr-afe` |
 | vgv_phm | +444.4 | +50.1 | +573.9 | +14.8 | 0 | 0 | 18,698 | 2519.1 | pass | `make pnr-phm` |
-| vgv_ref, core utilization 30% | +323.6 | +57.3 | +572.8 | +14.4 | 0 | 0 | 13,688 | 1569.6 | pass | `make pnr-ref` |
+| vgv_ref, core utilization 30% | +440.8 | +43.5 | +571.7 | +10.9 | 0 | 0 | 14,254 | 1633.7 | pass | `make pnr-ref` |
 | vgv_prot, core utilization 33% | +51.2 | +57.0 | +396.9 | +16.8 | 0 | 0 | 13,286 | 1694.0 | pass | `make pnr-prot` |
 | vgv_tlm, core utilization 30% | +506.0 | +69.9 | +599.7 | +23.3 | 0 | 0 | 12,599 | 1605.8 | pass | `make pnr-tlm` |
 | vgv_gate, core utilization 20% | +684.4 | +49.6 | +1102.5 | +12.0 | 0 | 0 | 7,673 | 827.3 | pass | `make pnr-gate` |
 | vgv_atr, core utilization 6% | +473.0 | +56.2 | +589.3 | +14.4 | 0 | 0 | 2,242 | 223.1 | pass | `make pnr-atr` |
 
-Every row is of the released RTL. The `vgv_comp`, `vgv_ref` and `vgv_prot`
-rows were run on this landing, whose RTL changed those units (DR-40, DR-41),
-and `vgv_host` was run again on it with the present SDC, on RTL unchanged
-since its earlier run. The other rows were run on earlier landings, and the
-RTL of those units has not changed since, apart from a constant that the
-shared package added for the balance, which they do not use. The rail
-interface gained `event_preload` on a modport of the compensator's own, so
-the ports of the other units that take it are unchanged. `vgv_bal`,
-`vgv_dpwm`, `vgv_tlm`, `vgv_gate` and `vgv_atr` ran with the present SDC and
-the hold margin of 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`). `vgv_afe`
-and `vgv_phm` took the SDC from before the change of DR-37, which gave the
-rail signals that they receive half of the cycle instead of the quarter of a
-flop-driven port, so their figures are on the safe side for the present SDC.
+Every row is of the RTL of this landing. The `vgv_ref`, `vgv_host` and
+`vgv_prot` rows were run on this landing: the RTL of the first two changed
+(DR-42, DR-43), and the SDC now bounds the asynchronous inputs that the host
+and protection units take (DR-44). `syn/pnr_report.py` prints the slack of
+those inputs per corner under each such row: `vgv_prot` (16 stage flags) +536.4
+and +186.9 ps at WC, +648.8 and +104.5 ps at BC, and `vgv_host` (4 serial
+wires) +492.4 and +222.4 ps at WC, +625.6 and +123.2 ps at BC, setup and hold.
+The arrival of these paths starts at the clock arrival of a reference flop,
+as for every port, so the check is stricter than the bound by that latency.
+The other rows were run on earlier landings, and the RTL of those units has
+not changed since, apart from a constant that the shared package added for
+the balance, which they do not use. Their units take no asynchronous input,
+so the new exception does not reach them. `vgv_comp` ran with the present SDC.
+`vgv_bal`, `vgv_dpwm`, `vgv_tlm`, `vgv_gate` and `vgv_atr` ran with the
+present SDC apart from the exception and with the hold margin of 20 ps
+(`HOLD_SLACK_MARGIN` in `syn/config.mk`). `vgv_afe` and `vgv_phm` took the
+SDC from before the change of DR-37, which gave the rail signals that they
+receive half of the cycle instead of the quarter of a flop-driven port, so
+their figures are on the safe side for the present SDC.
 The compensator failed its first layout by 30.4 ps at WC before DR-37 and has
 passed every run since.
 
@@ -430,7 +444,7 @@ without failing it:
 
 Missed targets:
 
-- Area: 213,652 cells against the 50,000 to 70,000 the architecture expects,
+- Area: 214,110 cells against the 50,000 to 70,000 the architecture expects,
   after two attempts (the register file, then the compensator sums, the balance
   mean and error width and the modulator's reload operands). What remains is in
   the function as specified: the compensator's 18 by 36 lanes, a diode-emulation
