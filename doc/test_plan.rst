@@ -265,6 +265,21 @@ Tests
    * - ``top_freq_change``
      - both
      - Period change to 160, 1067 and 640 cycles under load.
+   * - ``top_sample_blank_cut``
+     - default
+     - Phase 1 of rail 0 with its coarse edge six cycles after its leading
+       edge L and its trigger at local count 2, blanked by an unload event
+       from L + 5. Exactly one current request must come at the cycle that
+       the mid-on trigger rule gives, with no assertion of the sample checker,
+       which leaves out a pulse ended by blank, run or a disable after its
+       trigger.
+   * - ``top_sample_dead_commit``
+     - default
+     - Rail 0 in a stop with an on-time of 105 fine steps and a PWM_DEAD
+       commit that raises ``dead_rise`` to 59 at the wrap W, with phase 0
+       leading in W + 1. The request must follow the compare of the old
+       ``dead_rise`` (conversion at (W + 4) * 32) and the turn-on the new one,
+       with no assertion of the sample checker.
    * - ``top_dead_commit``
      - both
      - Both rails at 30 to 40 A and after a load step to 80 and 100 A, with 56
@@ -697,9 +712,19 @@ Tests
        near code 1643. This must come within the bound of the reference note
        (Reference and updates), the last 128 mV of a soft start plus two
        updates, which is 43.3 us at the reset ``ss_slew`` and ``ss_taper`` and
-       24.1 us at the testbench ``ss_slew`` of 20 mV/us. ``ramp_busy`` must
+       24.1 us at the testbench ``ss_slew`` of 20 mV/us, and the test derives
+       a tighter bound from its own start. ``ramp_busy`` must
        stay set until the regulate ramp reaches the target, and the rail must
-       reach power good with PROT_STAT 0.
+       reach power good with PROT_STAT 0 within its derived bound. The
+       reference, DAC code, ``ss_done``, ``ramp_busy``, ``settled`` and the
+       rail state are compared with the reference model in every cycle, and
+       the output must hold the sag and the 6 mV band of a restart (Restart
+       under load), the band from 20 to 30 us after regulate (known failures).
+   * - ``top_start_above_loaded``
+     - both
+     - As ``top_start_above_boot`` with 2 A of load from the enable and, in
+       the default build, rail 1 with ``seq_after`` set, which must enter soft
+       start 257 cycles after the first cycle of ``pgood[0]``.
    * - ``top_start_into_short``
      - both
      - Rail 0 alone, with ``cbc_count`` 0 and latch-off, is enabled into a short
