@@ -165,9 +165,10 @@ unless the known issues say otherwise:
   `top_tlm_energy`, `top_host_tlm_cfg`, `tlm_avg_unit`, `tlm_energy_unit`).
 - Both rails in closed loop against the plant model through load steps, VID
   steps and reversals with the load line, lost and coincident samples, period
-  changes, reset in mid-traffic and random traffic (`top_closed_loop`,
-  `top_load_step`, `top_vid`, `top_lost_sample`, `top_coincident`,
-  `top_freq_change`, `top_reset`, `top_random_1` to `top_random_3`), with a
+  changes, reset in mid-traffic, resets of one cycle and random traffic
+  (`top_closed_loop`, `top_load_step`, `top_vid`, `top_lost_sample`,
+  `top_coincident`, `top_freq_change`, `top_reset`, `top_reset_one_cycle`,
+  `top_random_1` to `top_random_3`), with a
   bit-exact check of every edge register against the reference model. The
   random, protection, restart and light-load step tests also run on two fixed
   draws of the bench plant's per-phase spread (`+plant=1` and `+plant=2`, test
@@ -216,9 +217,11 @@ asynchronous inputs in the SDC), five bound-checker assertions that fired on
 legal input, and gaps in the documents. Every feature of the requirements is
 built and wired into `vgv_top`, every finding of the design review is fixed,
 and every sign-off run below passes on the RTL of this landing. The known issues list no data
-corruption and no hang. They keep four failing tests in the suite: a settle
-time that no requirement sets (`top_move_settle`) and the light-load restart
-on three other draws of the bench plant, each with its reason. The version
+corruption and no hang. They keep six failing tests in the suite, each with
+its reason: a settle time that no requirement sets (`top_move_settle`), the
+light-load restart on three other draws of the bench plant, and the 6 mV band
+after a soft start above the boot target (`top_start_above_boot`,
+`top_start_above_loaded`). The version
 register is not in the register map, so the release is named here only.
 
 | Item | State on this landing |
@@ -308,15 +311,15 @@ between runs, because the flow flattens and maps each run anew. The worst path r
 reset input to PREADY, which is gated by the reset.
 
 The synthesis figures are from the flow's synthesis and OpenSTA at the WC corner
-with an ideal clock and no wire load. `make synth JOBS=2` took 13 minutes on a
+with an ideal clock and no wire load. `make synth JOBS=4` took 24 minutes on a
 machine shared with two layouts and the test runs. The reduced build was not synthesized.
 
 The gate-level run simulates 30,958 cycles after reset on the netlist of the
-released RTL, and `make gls JOBS=2` took 23 minutes on the same machine, most
-of it in Icarus. The RTL reference and the netlist passed with the same pin
-signature (6a0df40e) as on the landing before, because the bench runs one rail
-without light load or a fault retry, where the changes of this landing do not
-act.
+RTL of this landing, and `make gls JOBS=4` took 24 minutes on the same
+machine, most of it in Icarus. The RTL reference and the netlist passed with
+the same pin signature (6a0df40e) as on the landing before, because the bench
+runs one rail from an uncharged output without I2C traffic, where the changes
+of this landing do not act.
 
 Layout figures per unit, from `syn/pnr_report.py` after `make pnr-UNIT`
 (slack in ps, area in um2):
@@ -441,6 +444,16 @@ without failing it:
   3 A that moves to the remaining phase, about 0.85 mV at 26 us in the same
   loop. This is a regulation miss of a fraction of a millivolt at light load,
   not data corruption or a hang, so it does not hold release 1.0.
+- `top_start_above_boot` and `top_start_above_loaded` (both builds): soft
+  start ends at its paused update within the bound that the test derives
+  (3,996 cycles against 4,008 at no load), power good comes within its bound
+  with PROT_STAT 0, and the reference matches the model in every cycle. The
+  output then falls to about 0.793 V some 20 us after regulate and rises to
+  about 0.802 V, so the window from 20 to 30 us after regulate reaches 7.2 mV
+  (7.4 and 7.5 mV with 2 A) against the 6 mV band of a restart (Sense,
+  reference and phase table, Restart under load). This is the slow settling
+  of the eight-phase set that `top_move_settle` shows, not data corruption or
+  a hang.
 
 Missed targets:
 
@@ -458,6 +471,24 @@ Missed targets:
   in the layout table under Measured results.
 
 Weaknesses:
+
+- The bound checkers now skip the first cycle after a reset in every property
+  that looks back a cycle, and `top_reset_one_cycle` makes resets of one
+  cycle. The phase manager checker's count rule for a light table (between
+  the lowest N_low and the highest N_full since the previous offer) was not
+  seen to fire on a planted fault, and its exclusion of a phase that moves to
+  the other rail while its table is on offer is reached for the offset
+  stability check only (`top_phm_offer_moved`), not for the offset range.
+  The notes do not say that a rail's applied mask keeps such a phase for one
+  period.
+- A master whose SCL low time is 82 to 103 cycles, below the 108 cycles that
+  the interface note asks, can make the I2C target take its own SDA change
+  for a start or stop. `host_serial` runs the minimum, which passes, but
+  would also pass a little below it.
+- The delay bound of the asynchronous inputs is checked with the clock
+  arrival of a reference flop in the arrival time, as every port delay is, so
+  the check is stricter than the bound by that latency. The edge checker
+  reads target writes through hierarchical names of the top.
 
 - Only the random, protection, restart and light-load step tests run on
   more than one draw of the bench plant in `make test` (draw 0 and the fixed
