@@ -388,7 +388,7 @@ assignments are not in the line figure, and a failing test adds no counts. The
 cover points of the test plan are listed with their counts by `make coverage`.
 
 `.ci/run` from a clean clone of this landing with an empty HOME passed in 15
-minutes on an 8-core machine shared with a helper's simulations: lint 7 s,
+minutes on an 8-core machine shared with other simulations: lint 7 s,
 test 744 s (275 passed, and the nine known failing runs reported), coverage
 2 s (99.8% of lines and 98.1% of branches), elaboration 6 s, formal 6 s (7 of
 7 proofs) and mutants 79 s (25 killed, 4 proved equivalent, 1 waived). The
