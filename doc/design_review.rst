@@ -798,8 +798,10 @@ bus specifications and of the SDC found three faults that no test had shown.
        same update ends a stop, so forced CCM and the falling pause of
        regulate take the output down (Sense, reference and phase table,
        Reference and updates, Sequencing).
-     - ``top_start_above_boot`` in both builds, which fails on the old
-       rule, ``ref_smoke`` and the reference checker.
+     - ``top_start_above_boot`` and ``top_start_above_loaded`` in both
+       builds, which fail on the old rule at the end of soft start (their
+       6 mV band after regulate is missed, known issues), ``ref_smoke`` and
+       the reference checker.
    * - DR-43
      - medium
      - Any acknowledge or changed read bit of the I2C target. ``sda_oe``
