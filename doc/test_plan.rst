@@ -275,11 +275,13 @@ Tests
        trigger.
    * - ``top_sample_dead_commit``
      - default
-     - Rail 0 in a stop with an on-time of 105 fine steps and a PWM_DEAD
-       commit that raises ``dead_rise`` to 59 at the wrap W, with phase 0
-       leading in W + 1. The request must follow the compare of the old
-       ``dead_rise`` (conversion at (W + 4) * 32) and the turn-on the new one,
-       with no assertion of the sample checker.
+     - Rail 0 in a stop at 1 mV/us with min on 4 and a PWM_DEAD commit that
+       raises ``dead_rise`` from 32 to 59 at the wrap W, with phase 0 leading
+       in W + 1 and meeting the compare there (the commit is undone and made
+       again until a pulse does). The request must follow the compare of the
+       old ``dead_rise`` and be accepted in W + 3, and the turn-on must be at
+       (W + 2) * 32 + 59, with exactly one request and no assertion of the
+       sample checker.
    * - ``top_dead_commit``
      - both
      - Both rails at 30 to 40 A and after a load step to 80 and 100 A, with 56

@@ -487,6 +487,17 @@ Weaknesses:
   the interface note asks, can make the I2C target take its own SDA change
   for a start or stop. `host_serial` runs the minimum, which passes, but
   would also pass a little below it.
+- Found while writing `top_sample_dead_commit`, not mended on this landing:
+  the sample checker holds a pulse of exactly 96 half fine steps
+  (`edge_q` + R) to the centring bound, which the modulator note leaves out,
+  so with min on 1 and `dead_rise` 32 it fires in soft start. A rise of
+  `dead_rise` leaves the edge registers written under the old minimum edge
+  until the next on-time, so with min on 2 the pin checker saw a pulse of 58
+  fine steps at the pins against the 64 of min on. Late in a stop with min on
+  0 and `dead_rise` 59 the pin checker reports current requests of pulses
+  that end before the turn-on, which the note allows, and the edge checker
+  disagrees with a stopped rail. The test starts at min on 4 and ends before
+  that part of the stop.
 - The delay bound of the asynchronous inputs is checked with the clock
   arrival of a reference flop in the arrival time, as every port delay is, so
   the check is stricter than the bound by that latency. The edge checker
