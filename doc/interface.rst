@@ -361,10 +361,10 @@ stop, A an acknowledge (``sda`` low) and N a not-acknowledge (``sda`` high).
 
 The PEC is CRC-8 with polynomial x^8+x^2+x+1, initial value 0 and no reflection, as
 in SMBus. It covers every byte of the transaction in the order sent, from the first
-address byte to the last data byte, including the address + R byte of a read. A
-repeated start does not restart the PEC, which covers every byte from the start that
-follows a stop, a bus timeout or reset. For a write, the CRC over the whole write
-including the PEC byte is 0.
+address byte to the last data byte, including the address + R byte of a read. Every
+start restarts the PEC except a repeated start right after the two register-address
+bytes, which keeps it, so the PEC of a read covers its address + W byte and register
+address. For a write, the CRC over the whole write including the PEC byte is 0.
 
 - The target acknowledges its own address, the two register-address bytes and the
   four data bytes of a write.

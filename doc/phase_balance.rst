@@ -24,6 +24,9 @@ Every cycle the phase manager forms, per rail:
 - N_full = min(``n_max``, number of ``members``),
 - N_low = min(max(``n_min``, 1), N_full).
 
+N_full and N_low of cycle c take ``n_max`` and ``n_min`` of cycle c and the
+members of cycle c - 1, and set the requested count of cycle c + 1.
+
 While ``auto_en`` is 0, or the rail is not in regulate (``rail_if.ss_done[r]``
 low, which covers soft start, stop and off), or ``atr_if.full_phases[r]`` is
 high, the requested count is N_full. Otherwise it

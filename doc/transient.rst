@@ -23,8 +23,8 @@ an enabled phase of the rail is a phase k with ``cfg.phase[k].enable`` set and
 ``cfg.phase[k].rail`` equal to r, whether or not it is in the rail's active
 mask. Settings come from ``cfg.atr[r]`` of the cycle in which they are used.
 The length of an event is the exception. It is fixed by MAX_TIME of the cycle
-in which the event starts, so a commit of MAX_TIME during an event does not
-change it.
+before the event starts (n+1 for an event that starts in n+2), so a commit of
+MAX_TIME that first shows in the start cycle or later does not change it.
 
 Ports
 -----
@@ -200,9 +200,10 @@ cycle x, when in cycle x-1 any of these holds:
   that is e <= EXIT_BAND, and for an unload e >= -EXIT_BAND (signed compares,
   so a sample that has overshot to the other side also ends the event);
 - ``sample_if.stale[r]`` is high;
-- the event has been high for M cycles, where M is MAX_TIME of the cycle in
-  which the event started, or 1 when that MAX_TIME is 0. An event that starts in cycle n+2 and ends by time alone is
-  high in cycles n+2 to n+1+M;
+- the event has been high for M cycles, where M is MAX_TIME of the cycle
+  before the event started (n+1 for an event that starts in n+2), or 1 when
+  that MAX_TIME is 0. An event that starts in cycle n+2 and ends by time alone
+  is high in cycles n+2 to n+1+M;
 - the engine is not armed.
 
 The sample that starts an event is not tested against the exit band. A
