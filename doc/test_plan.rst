@@ -727,6 +727,31 @@ Tests
      - As ``top_start_above_boot`` with 2 A of load from the enable and, in
        the default build, rail 1 with ``seq_after`` set, which must enter soft
        start 257 cycles after the first cycle of ``pgood[0]``.
+   * - ``top_restart_above``
+     - both
+     - Rail 0 alone at no load, with PROT_RESP set for hiccup with ``ovp_low``
+       clear, 15 retries and ``hiccup_time`` 4, regulates at a TARGET of 0.95 V,
+       above its boot target of 0.8 V. One error sample of -256 mV starts a
+       hiccup, and the restart finds the output near 0.95 V, so soft start runs
+       down to the boot target and V0 is the boot target. With the sample at the
+       port in cycle n and d = n + 2, ``pgood`` must fall at n + 3, ``run`` must
+       fall at d + 1 and rise at d + T + 3 with soft start (Protection, Retry
+       into a fault), and every phase of the rail must stay TRI in between. From
+       the first cycle of run until 40 us after regulate the output must stay
+       above V0 less 10 mV, and from 20 to 30 us after regulate it must be
+       within 6 mV of the DAC code (the reference note, "Restart under load",
+       known failures), with the DAC code at the boot target. Soft start must
+       end within the bound of the reference note (Reference and updates), the
+       last 128 mV of a soft start plus two updates, and within the tighter
+       bound that ``top_start_above_boot`` derives from the output at the entry.
+       Power good must follow within the bound derived there. PROT_STAT must
+       show cause OVP, the OVP flag alone and a retry count of 1 in soft start
+       and 0 after power good, the log must hold one OVP entry of rail 0 stamped
+       with cycle d, and ``run`` must rise exactly once.
+   * - ``top_restart_above_loaded``
+     - both
+     - As ``top_restart_above`` at 60 A, held through the off time and the
+       restart, so S is 40 mV.
    * - ``top_start_into_short``
      - both
      - Rail 0 alone, with ``cbc_count`` 0 and latch-off, is enabled into a short

@@ -960,6 +960,7 @@ module tb_top
   `include "tb_top_phm_check_tests.svh"
   `include "tb_top_reset_check_tests.svh"
   `include "tb_top_start_above_tests.svh"
+  `include "tb_top_restart_above_tests.svh"
   `include "tb_top_sample_check_tests.svh"
 
   initial begin

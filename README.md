@@ -68,7 +68,7 @@ unless the known issues say otherwise:
   every cycle against the reference model (`ref_smoke`, `top_vid`,
   `top_prot_global`). A soft start into an output above its boot target ends
   at the first falling update that it pauses, so forced CCM brings the output
-  down (`top_start_above_boot`). A rail that starts on a charged output is preloaded with
+  down (`top_start_above_boot`, `top_restart_above`). A rail that starts on a charged output is preloaded with
   Vout/Vin from a restoring divider, and again with the duty of its target less
   the load-line droop when soft start ends and the phases leave diode
   emulation. The integrator then holds for up to 12.8 us, until the target moves
@@ -217,11 +217,11 @@ asynchronous inputs in the SDC), five bound-checker assertions that fired on
 legal input, and gaps in the documents. Every feature of the requirements is
 built and wired into `vgv_top`, every finding of the design review is fixed,
 and every sign-off run below passes on the RTL of this landing. The known issues list no data
-corruption and no hang. They keep six failing tests in the suite, each with
+corruption and no hang. They keep seven failing tests in the suite, each with
 its reason: a settle time that no requirement sets (`top_move_settle`), the
 light-load restart on three other draws of the bench plant, and the 6 mV band
 after a soft start above the boot target (`top_start_above_boot`,
-`top_start_above_loaded`). The version
+`top_start_above_loaded`, `top_restart_above`). The version
 register is not in the register map, so the release is named here only.
 
 | Item | State on this landing |
@@ -456,6 +456,16 @@ without failing it:
   reference and phase table, Restart under load). This is the slow settling
   of the eight-phase set that `top_move_settle` shows, not data corruption or
   a hang.
+- `top_restart_above` (both builds): rail 0 regulates at 0.95 V, and one
+  over-voltage sample starts a hiccup of 3.2 us. The restart finds the output
+  at 0.951 V, soft start ends at its paused update after 12.30 us (bound
+  12.45 us), the output stays above 0.7931 V against the bound of 0.790 V,
+  and power good comes 12.62 us after regulate (bound 18.48 us) with one
+  retry and one log entry. The output then falls to about 0.793 V some 21 us
+  after regulate and rises to about 0.802 V, so the window from 20 to 30 us
+  after regulate reaches 6.94 mV against the 6 mV band, as in
+  `top_start_above_boot`. At 60 A (`top_restart_above_loaded`) soft start ends
+  at the target and the same window stays within 2.12 mV.
 
 Missed targets:
 
