@@ -961,6 +961,7 @@ module tb_top
   `include "tb_top_reset_check_tests.svh"
   `include "tb_top_start_above_tests.svh"
   `include "tb_top_sample_check_tests.svh"
+  `include "tb_top_light_fall_tests.svh"
 
   initial begin
     for (int r = 0; r < NUM_RAILS; r++) begin
