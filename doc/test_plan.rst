@@ -1029,9 +1029,12 @@ Tests
      - default
      - Rail 0 alone on phases 0 and 1 at a fixed count of 2, with the set for
        one to eight phases, a period of 640, boot target 0.8 V and a slew of
-       20 mV/us. Light load (DWELL 1, DE_RATIO 112, entry 10 A, exit 25 A), the
-       engine off and UVP at 0.4 V are committed before the enable, and the
-       rail runs with no load. Once it regulates with PHM_STAT.LIGHT set, the
+       20 mV/us. Soft start runs at the reset SS_SLEW of 5 mV/us, because at
+       20 mV/us the two phases carry 50 A each into the 5 mF of the plant and
+       a first run tripped averaged OCP 7 us into soft start. Light load
+       (DWELL 1, DE_RATIO 112, entry 10 A, exit 25 A), the engine off and
+       UVP at 0.4 V are committed before the enable, and the rail runs with
+       no load. Once it regulates with PHM_STAT.LIGHT set, the
        fast-VID alert is released, EVENT.SETTLED is cleared and 0.55 V is
        written to TARGET. Diode emulation cannot pull the unloaded output
        down, so the falling ramp must pause (the sample register at -129 mV or

@@ -3,6 +3,7 @@
 localparam phase_mask_t FALL_PHASES = 16'h0003;
 localparam int FALL_COUNT = 2;
 localparam int FALL_SLEW = 20;  // mV/us
+localparam int FALL_SS_SLEW = 5;  // reset SS_SLEW
 localparam int FALL_TARGET = 1100;  // 0.55 V
 localparam int FALL_DE_RATIO = 112;
 localparam int FALL_LIGHT_ENTRY = 80;  // 10 A
@@ -116,7 +117,9 @@ endfunction
 
 // COMMON START
 // Rail 0 on phases 0 and 1 with the range set of the light-load restart test,
-// light load and the engine committed before the enable, no load.
+// light load and the engine committed before the enable, no load. Soft start
+// runs at the reset SS_SLEW, because at the bench's 20 mV/us the two phases
+// carry 50 A each into the 5 mF and reach the OCP level.
 task automatic light_fall_start(string what, bit armed, output bit ready);
   longint entry;
   bit seen;
@@ -124,6 +127,7 @@ task automatic light_fall_start(string what, bit armed, output bit ready);
   setup[0].phases = FALL_PHASES;
   setup[0].n_max = FALL_COUNT;
   setup[0].slew = FALL_SLEW;
+  setup[0].ss_slew = FALL_SS_SLEW;
   prot_setup[0].uvp_level = FALL_UVP_LEVEL;
   coefficients = range_coefficients(0, 8);
   entry_program(armed);
@@ -243,11 +247,13 @@ task automatic light_fall_case(string what, bit armed);
            what, fall_time(fall.pause), fall_time(fall.exit_apply), fall_time(light_zero_start),
            fall_time(fall.settled), fall_time(fall.write + bound), fall_time(busy_zero_start),
            fall.settled_dac);
-  $display("%s: vout %.4f to %.4f V after the write, lowest error %0d mV, %0d paused updates, pgood fell %s, requalified %s, rose %s, offset %.2f mV at settled + %.0f us, %.2f to %.2f mV over the next %.0f us, %0d engine events",
+  $display("%s: vout %.4f to %.4f V after the write, lowest error %0d mV, %0d paused updates, pgood fell %s, requalified %s, rose %s, %0d engine events",
            what, fall.lowest, fall.highest, fall.lowest_error, fall.paused_updates,
            fall_time(fall.pgood_fall), fall_time(fall.pgood_qualify), fall_time(fall.pgood_rise),
-           offset_mv, FALL_OFFSET_AT_US, window_low_mv, window_high_mv, FALL_WINDOW_US,
            atr_events() - events_before);
+  if (fall.settled >= 0)
+    $display("%s: offset %.2f mV at settled + %.0f us, %.2f to %.2f mV over the next %.0f us",
+             what, offset_mv, FALL_OFFSET_AT_US, window_low_mv, window_high_mv, FALL_WINDOW_US);
   $display("MEASURE light fall %s: write to settled %s (bound %.1f us), light exit %s, vout %.4f to %.4f V, offset %.2f mV at settled + %.0f us",
            armed ? string'("armed") : string'("idle"), fall_time(fall.settled),
            real'(bound) / CYCLES_PER_US, fall_time(fall.exit_apply), fall.lowest, fall.highest,

@@ -217,11 +217,12 @@ asynchronous inputs in the SDC), five bound-checker assertions that fired on
 legal input, and gaps in the documents. Every feature of the requirements is
 built and wired into `vgv_top`, every finding of the design review is fixed,
 and every sign-off run below passes on the RTL of this landing. The known issues list no data
-corruption and no hang. They keep six failing tests in the suite, each with
-its reason: a settle time that no requirement sets (`top_move_settle`), the
-light-load restart on three other draws of the bench plant, and the 6 mV band
-after a soft start above the boot target (`top_start_above_boot`,
-`top_start_above_loaded`). The version
+corruption. They keep eight failing tests in the suite, each with its reason:
+a settle time that no requirement sets (`top_move_settle`), the light-load
+restart on three other draws of the bench plant, the 6 mV band after a soft
+start above the boot target (`top_start_above_boot`,
+`top_start_above_loaded`), and one hang, a falling ramp in light load with no
+load that never settles (`top_light_fall_idle`, `top_light_fall_armed`). The version
 register is not in the register map, so the release is named here only.
 
 | Item | State on this landing |
@@ -456,6 +457,16 @@ without failing it:
   reference and phase table, Restart under load). This is the slow settling
   of the eight-phase set that `top_move_settle` shows, not data corruption or
   a hang.
+- `top_light_fall_idle` and `top_light_fall_armed` (default build): a TARGET
+  write from 0.8 V to 0.55 V on two phases in light load with no load never
+  settles. The falling ramp pauses 6.34 us after the write at an error of
+  -129 mV, but the paused update does not end light load, so diode emulation
+  holds the output at 0.802 V and the reference at code 1346 for the 65 us
+  watched, against a bound of 32.5 us. RAMP_BUSY stays set, no table without
+  light load applies and power good falls 12.43 us after the write. With the
+  engine armed and UNL_LEVEL at 200 mV the run is the same and fires no
+  event. This is a hang of the ramp, so it holds a release until a paused
+  falling update in regulate also ends light load.
 
 Missed targets:
 
