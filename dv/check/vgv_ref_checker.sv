@@ -35,6 +35,7 @@ module vgv_ref_checker
   localparam int TAPER_MAX = 8;
   localparam int START_MARGIN = 16;
   localparam int HOLD_CYCLES = 4096;
+  localparam int HOLD_ABOVE_CYCLES = 8192;
   localparam int HOLD_DROOP = 8;
   localparam int HOLD_BAND = 4;
   localparam int HOLD_SAMPLES = 64;
@@ -330,16 +331,22 @@ module vgv_ref_checker
     logic   in_band;
     logic   moved;
     logic   settled;
+    logic   above;  // the hold of this entry starts above the band
+    logic   above_q;
+    logic   came_down;
 
     assign in_band = int'(err_q) >= -HOLD_BAND && int'(err_q) <= HOLD_BAND;
     assign moved = droop_level_q - droop_entry_q > HOLD_DROOP ||
         droop_entry_q - droop_level_q > HOLD_DROOP;
     assign settled = valid_q && in_band && band_count_q == HOLD_SAMPLES - 1;
+    assign above = hold_starts ? int'(err_q) < -HOLD_BAND : above_q;
+    assign came_down = above_q && valid_q && int'(err_q) >= 0;
 
     always_comb begin
       if (state_q[r] != RAIL_REGULATE) hold_left = 0;
-      else if (hold_starts) hold_left = (write_q || (entry_late && late_write_q)) ? 0 : HOLD_CYCLES;
-      else if (write_q || moved || settled) hold_left = 0;
+      else if (hold_starts && (write_q || (entry_late && late_write_q))) hold_left = 0;
+      else if (hold_starts) hold_left = above ? HOLD_ABOVE_CYCLES : HOLD_CYCLES;
+      else if (write_q || moved || settled || came_down) hold_left = 0;
       else if (hold_left_q > 0) hold_left = hold_left_q - 1;
       else hold_left = 0;
 
@@ -354,6 +361,7 @@ module vgv_ref_checker
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         hold_left_q   <= 0;
+        above_q       <= 1'b0;
         band_count_q  <= 0;
         droop_entry_q <= 0;
         write_q       <= 1'b0;
@@ -362,6 +370,7 @@ module vgv_ref_checker
         err_q         <= '0;
       end else begin
         hold_left_q   <= hold_left;
+        above_q       <= above;
         band_count_q  <= band_count;
         droop_entry_q <= droop_entry;
         write_q       <= target_valid[r] || vid_valid[r];

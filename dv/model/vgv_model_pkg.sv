@@ -232,6 +232,7 @@ package vgv_model_pkg;
 
   // INTEGRATOR HOLD AFTER SOFT START
   localparam int HOLD_CYCLES = 4096;
+  localparam int HOLD_ABOVE_CYCLES = 8192;  // a hold that starts with the output above the band
   localparam int HOLD_DROOP = 8;  // droop codes
   localparam int HOLD_BAND = 4;  // mV
   localparam int HOLD_SAMPLES = 64;
@@ -241,6 +242,7 @@ package vgv_model_pkg;
     HOLD_WRITE,
     HOLD_DROOP_MOVE,
     HOLD_SETTLED,
+    HOLD_CAME_DOWN,
     HOLD_TIME,
     HOLD_LEFT_REGULATE
   } hold_end_e;
@@ -249,29 +251,33 @@ package vgv_model_pkg;
     int        left;   // hold counter, the hold is on while it is above 0
     int        band;   // samples inside the band in a row, at most HOLD_SAMPLES - 1
     wide_t     droop;  // droop code of the regulate preload
+    bit        above;  // the hold started with err below -HOLD_BAND
     hold_end_e ended;  // why the latest step ended a hold
   } hold_state_t;
 
   // One cycle of the hold. entry marks the cycle in which the regulate preload is decided,
   // which is the last cycle before regulate unless light load was still applied then, and
-  // regulate_next that the rail is in regulate in the following cycle.
+  // regulate_next that the rail is in regulate in the following cycle. err is the sample
+  // register of the cycle, so at the entry it decides whether the output is above the band.
   function automatic hold_state_t hold_step(hold_state_t h, bit entry, bit regulate_next,
                                             bit write, wide_t droop, bit valid, err_t err);
     hold_state_t next = h;
     bit in_band = int'(err) >= -HOLD_BAND && int'(err) <= HOLD_BAND;
     bit settled = valid && in_band && h.band == HOLD_SAMPLES - 1;
     bit moved = droop - h.droop > HOLD_DROOP || h.droop - droop > HOLD_DROOP;
+    bit came_down = h.above && valid && int'(err) >= 0;
 
     if (entry) begin
       next.band  = 0;
       next.droop = droop;
+      next.above = int'(err) < -HOLD_BAND;
     end else if (valid) begin
       next.band = in_band ? ((h.band < HOLD_SAMPLES - 1) ? h.band + 1 : h.band) : 0;
     end
 
     if (!regulate_next) next.left = 0;
-    else if (entry) next.left = write ? 0 : HOLD_CYCLES;
-    else if (write || moved || settled) next.left = 0;
+    else if (entry) next.left = write ? 0 : next.above ? HOLD_ABOVE_CYCLES : HOLD_CYCLES;
+    else if (write || moved || settled || came_down) next.left = 0;
     else if (h.left > 0) next.left = h.left - 1;
 
     next.ended = HOLD_RUNS;
@@ -280,6 +286,7 @@ package vgv_model_pkg;
       else if (write) next.ended = HOLD_WRITE;
       else if (moved) next.ended = HOLD_DROOP_MOVE;
       else if (settled) next.ended = HOLD_SETTLED;
+      else if (came_down) next.ended = HOLD_CAME_DOWN;
       else next.ended = HOLD_TIME;
     end
     return next;

@@ -28,7 +28,8 @@ module vgv_ref
   localparam int unsigned FLOOR_SHIFT = 4;  // last stretch of soft start at s / 16
   localparam int unsigned START_MARGIN = 16;  // codes below the boot target for a start preload
   localparam int unsigned HOLD_CYCLES = 4096;  // integrator hold after soft start, 12.8 us
-  localparam int unsigned HOLD_W = 13;
+  localparam int unsigned HOLD_ABOVE_CYCLES = 8192;  // the same after a start above the band, 25.6 us
+  localparam int unsigned HOLD_W = 14;
   localparam int unsigned HOLD_DROOP = 8;  // droop codes that end the hold
   localparam int unsigned HOLD_BAND = 4;  // mV, error band that ends the hold
   localparam int unsigned HOLD_SAMPLES = 64;  // consecutive samples inside the band
@@ -89,6 +90,7 @@ module vgv_ref
   duty_t                       start_duty_q  [NUM_RAILS];
   logic                        asked_q       [NUM_RAILS];  // soft-start preload requested
   hold_t                       hold_q        [NUM_RAILS];
+  logic                        above_q       [NUM_RAILS];  // hold began above the band
   band_t                       band_q        [NUM_RAILS];  // samples inside the band in a row
   droop_t                      droop_entry_q [NUM_RAILS];
   logic                        light_q       [NUM_RAILS];  // applied table in light load
@@ -157,6 +159,8 @@ module vgv_ref
       logic                         droop_moved;
       logic                         in_band;
       logic                         band_done;
+      logic                         above;
+      logic                         came_down;
       logic signed [    MEAS_W-1:0] measured;
       logic signed [   DROOP_W+1:0] dac_diff;
       logic signed [CUR_SUM_W+10:0] droop_product;
@@ -433,13 +437,17 @@ module vgv_ref
       // INTEGRATOR HOLD AFTER SOFT START
       // The hold starts with the regulate preload and ends early on a new target, a load-line
       // move or an error that has settled, because the PD terms alone leave a large error after
-      // a step.
+      // a step. A start that leaves the output above the band holds until the output first
+      // comes down to the DAC code, because an integrator released on the way down winds below
+      // the duty of the target and the output undershoots.
       assign droop_move = move_t'(droop_q[r]) - move_t'(droop_entry_q[r]);
       assign droop_moved = (droop_move > move_t'(HOLD_DROOP)) ||
           (droop_move < -move_t'(HOLD_DROOP));
       assign in_band = ($signed(sample.err[r]) <= err_t'(HOLD_BAND)) &&
           ($signed(sample.err[r]) >= -err_t'(HOLD_BAND));
       assign band_done = sample.valid[r] && in_band && (band_q[r] == band_t'(HOLD_SAMPLES - 1));
+      assign above = ($signed(sample.err[r]) < -err_t'(HOLD_BAND));
+      assign came_down = above_q[r] && sample.valid[r] && ($signed(sample.err[r]) >= 0);
 
       always_ff @(posedge clk) begin
         if (!rst_n) late_write_q[r] <= 1'b0;
@@ -452,19 +460,21 @@ module vgv_ref
           hold_q[r]        <= '0;
           band_q[r]        <= '0;
           droop_entry_q[r] <= '0;
+          above_q[r]       <= 1'b0;
         end else begin
           if (hold_start) begin
             band_q[r]        <= '0;
             droop_entry_q[r] <= droop_q[r];
+            above_q[r]       <= above;
           end else if (sample.valid[r]) begin
             if (!in_band) band_q[r] <= '0;
             else if (band_q[r] != band_t'(HOLD_SAMPLES - 1)) band_q[r] <= band_q[r] + 1'b1;
           end
 
           if (state_next != RAIL_REGULATE) hold_q[r] <= '0;
-          else if (hold_start)
-            hold_q[r] <= (write || (entry_late && late_write_q[r])) ? '0 : hold_t'(HOLD_CYCLES);
-          else if (write || droop_moved || band_done) hold_q[r] <= '0;
+          else if (hold_start && (write || (entry_late && late_write_q[r]))) hold_q[r] <= '0;
+          else if (hold_start) hold_q[r] <= hold_t'(above ? HOLD_ABOVE_CYCLES : HOLD_CYCLES);
+          else if (write || droop_moved || band_done || came_down) hold_q[r] <= '0;
           else if (hold_q[r] != '0) hold_q[r] <= hold_q[r] - 1'b1;
         end
       end
@@ -516,6 +526,7 @@ module vgv_ref
         hold_q[r]       <= '0;
         band_q[r]       <= '0;
         droop_entry_q[r] <= '0;
+        above_q[r]       <= 1'b0;
         light_q[r]       <= 1'b0;
         light_last_q[r]  <= 1'b0;
         event_q[r]       <= 1'b0;

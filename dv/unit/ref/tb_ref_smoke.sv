@@ -236,7 +236,7 @@ module tb_ref_smoke
         dac_before[r] = '0;
         late_written[r] = 1'b0;
         asked[r] = 1'b0;
-        model_hold[r] = '{left: 0, band: 0, droop: 0, ended: HOLD_RUNS};
+        model_hold[r] = '{left: 0, band: 0, droop: 0, above: 0, ended: HOLD_RUNS};
         valid_before[r] = 1'b0;
         err_before[r] = '0;
         light_applied[r] = 1'b0;
@@ -766,6 +766,48 @@ module tb_ref_smoke
       step(200);
     end
 
+    // HOLD AFTER A START ABOVE THE DAC CODE
+    // Each restart reads the output 20 mV above the DAC code, so its hold takes the longer
+    // length. In the first pass the output stays up past the ordinary length, reads 1 mV above
+    // for a few samples and then comes down, and the hold ends at the first sample at the code.
+    // In the second it stays up and the hold ends at its length.
+    for (int k = 0; k < 2; k++) begin
+      longint entered;
+      int came_down;
+      int timed_out;
+      came_down = hold_count(HOLD_CAME_DOWN);
+      timed_out = hold_count(HOLD_TIME);
+      err_forced[0]   = -20;
+      err_override[0] = 1;
+      safe.shutdown[0] = 1'b1;
+      step(1);
+      safe.shutdown[0] = 1'b0;
+      wait_state(0, RAIL_REGULATE, 400_000);
+      entered = cycle;
+      step(HOLD_CYCLES + 100);
+      if (!rail.hold[0])
+        fail($sformatf("above case %0d: hold ended %0d cycles into regulate", k, cycle - entered));
+      if (k == 0) begin
+        err_forced[0] = -1;
+        step(10 * SAMPLE_DIV);
+        if (!rail.hold[0]) fail("above case 0: hold ended with the output still above the code");
+        err_forced[0] = 0;
+        step(SAMPLE_DIV + 1);
+        if (rail.hold[0]) fail("above case 0: hold still on a sample after the output came down");
+      end else begin
+        while (rail.hold[0] && cycle < entered + 2 * HOLD_ABOVE_CYCLES) step(1);
+        if (cycle - entered != HOLD_ABOVE_CYCLES)
+          fail($sformatf("above case 1: hold ended %0d cycles into regulate, expected %0d",
+                         cycle - entered, HOLD_ABOVE_CYCLES));
+      end
+      err_override[0] = 0;
+      step(200);
+      if (hold_count(HOLD_CAME_DOWN) != came_down + (k == 0) ||
+          hold_count(HOLD_TIME) != timed_out + (k == 1))
+        fail($sformatf("above case %0d: %0d holds ended on the way down and %0d by time", k,
+                       hold_count(HOLD_CAME_DOWN) - came_down, hold_count(HOLD_TIME) - timed_out));
+    end
+
     // LIGHT LOAD STILL APPLIED WHEN SOFT START ENDS
     // A restart at the boot target ends soft start at the first update. In the first pass the
     // light table is replaced 300 cycles into regulate, which is when the preload and the hold
@@ -1048,12 +1090,13 @@ module tb_ref_smoke
     if (events_made < 20 || events_cancelled < 5 || exits_cancelled < 1 || events_moving < 5 ||
         events_left < 2 || exits_preloaded < 3)
       fail("a light-load event case was not reached");
-    $display("hold checks %0d, ended by a write %0d, a droop move %0d, a settled error %0d, time %0d, leaving regulate %0d",
+    $display("hold checks %0d, ended by a write %0d, a droop move %0d, a settled error %0d, the output coming down %0d, time %0d, leaving regulate %0d",
              hold_checks, hold_count(HOLD_WRITE), hold_count(HOLD_DROOP_MOVE),
-             hold_count(HOLD_SETTLED), hold_count(HOLD_TIME), hold_count(HOLD_LEFT_REGULATE));
+             hold_count(HOLD_SETTLED), hold_count(HOLD_CAME_DOWN), hold_count(HOLD_TIME),
+             hold_count(HOLD_LEFT_REGULATE));
     if (hold_count(HOLD_WRITE) == 0 || hold_count(HOLD_DROOP_MOVE) == 0 ||
-        hold_count(HOLD_SETTLED) == 0 || hold_count(HOLD_TIME) == 0 ||
-        hold_count(HOLD_LEFT_REGULATE) == 0)
+        hold_count(HOLD_SETTLED) == 0 || hold_count(HOLD_CAME_DOWN) == 0 ||
+        hold_count(HOLD_TIME) == 0 || hold_count(HOLD_LEFT_REGULATE) == 0)
       fail("a hold case was not reached");
     if (errors == 0 && dac_checks > 100_000 && droop_checks > 1000 && pause_checks >= 20 &&
         softstart_pauses >= 1) begin
