@@ -775,6 +775,7 @@ Findings of a later review of the ports and constraints
 
 A review of the start from a charged output, of the I2C timing against the
 bus specifications and of the SDC found three faults that no test had shown.
+The tests written for the first of them then showed a fourth (DR-45).
 
 .. list-table::
    :header-rows: 1
@@ -827,3 +828,23 @@ bus specifications and of the SDC found three faults that no test had shown.
        datapath-only maximum delay, with a minimum delay of 0 (Interface).
      - ``make pnr-prot`` and ``make pnr-host`` (asynchronous pin slack per
        corner) and ``make synth``.
+   * - DR-45
+     - medium
+     - Rail 0 with eight phases regulating at 0.95 V (TARGET 1900) with no
+       load. One error sample of -256 mV starts a hiccup (LATCH_OFF 0,
+       OVP_LOW 0, HICCUP_TIME 4). The restart finds the output at 0.949 V,
+       and soft start ends at its paused falling update with the reference
+       about 129 mV below the output. The integrator hold of 4,096 cycles
+       ended with the output still about 14 mV above the DAC code, the
+       integrator then wound down, and the output fell to 0.7926 V and was
+       up to 7.4 mV from the DAC code from 20 to 30 us after regulate,
+       against the 6 mV band of a restart. A soft start into an output
+       charged above the boot target missed the band in the same way.
+     - Fixed. A hold that starts with the output above the band (``err``
+       below -4 mV) lasts up to 8,192 cycles and also ends at the first
+       sample with ``err`` >= 0, so the integrator keeps the duty of the
+       target until the output has come down to the DAC code (Sense,
+       reference and phase table, Integrator hold after soft start).
+     - ``top_start_above_boot``, ``top_start_above_loaded`` and
+       ``top_restart_above`` in both builds, the hold cases of ``ref_smoke``
+       and the reference checker.

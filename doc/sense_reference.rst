@@ -470,8 +470,9 @@ instead, with the reference where it is:
   on to the target at ``slew``, paused as above while the error is -129 or
   below. ``ramp_busy`` stays set until the reference reaches the target, and
   ``settled`` pulses there. The rest of the end of soft start is unchanged:
-  ``ss_done``, the regulate preload, the integrator hold, arming of the
-  transient engine, power good and the start of rail 1.
+  ``ss_done``, the regulate preload, the integrator hold (in its form for an
+  output above the band), arming of the transient engine, power good and the
+  start of rail 1.
 
 A rising update is never paused, so a start below its boot target is not
 affected. A start that finds its output above the boot target ends soft start
@@ -766,7 +767,9 @@ hold therefore ends as soon as the target moves or the error has settled.
 Let c be the cycle in which the regulate preload is decided, which is the
 last cycle in soft start, or the cycle of the first exit request after a
 regulate entry with L set (Start preload). ``hold`` is high from cycle c + 1
-for 4,096 cycles (12.8 us, to c + 4096), unless it ends earlier. Between a
+for 4,096 cycles (12.8 us, to c + 4096), unless it ends earlier. When the
+sample register holds ``err`` < -4 (mV) in cycle c, the output is above the
+band and the hold lasts 8,192 cycles (25.6 us, to c + 8192) instead. Between a
 regulate entry with L set and that exit request ``hold`` is low. An event
 request, and an exit request after an event, leave ``hold`` as it is, because
 the load step behind the event leaves an error that the PD terms alone do not
@@ -780,6 +783,8 @@ It is low from cycle k + 1 on after the first cycle k >= c + 1 with one of
 - the 64th sample in a row, counted from cycle c + 1, with ``sample.valid[r]``
   high and -4 <= ``err`` <= 4 (mV). An out-of-band sample starts the count
   again,
+- for a hold that began above the band, a sample with ``sample.valid[r]``
+  high and ``err`` >= 0,
 - the state in cycle k + 1 not regulate (stop or fault).
 
 A target write in cycle c itself gives no hold. After a regulate entry with L
@@ -787,11 +792,23 @@ set, neither does a write in any cycle from the entry to cycle c, because the
 hold counts only writes after c and would keep the integrator through the whole
 ramp.
 
-A soft start that ends at a paused falling update starts the same hold. The
-integrator then keeps the duty of the target while the PD terms take the
-output down from about 129 mV above the reference. The regulate ramp to the
-target is no target write, so the hold ends by the band, the droop or its
-length as after any other soft start.
+A start above the boot target leaves the output above the band when soft
+start ends, by about 129 mV when it ends at a paused falling update. The
+integrator keeps the duty of the target while the PD terms take the output
+down, and it is released once the output reaches the DAC code. The regulate
+ramp to the target is no target write and does not end the hold. On the
+testbench plant an unloaded output at 0.95 V gets no pulse for the first
+3 us of regulate and then falls with a time constant of about 3 us, so it
+reaches the DAC code about 16 us into regulate. A hold of 4,096 cycles ended
+with the output still 14 mV above. The integrator wound down on the rest of
+the way, and the output undershot to about 7 mV below the DAC code 20 us into
+regulate and took another 20 us to recover. Released at the DAC code, the
+integrator holds the output within about 5 mV of the code. The length of
+8,192 cycles bounds a hold whose output stays above, for example when the
+preload exceeds the duty that the load needs. Note that the start from 0 V
+of the top testbench also ends with the output above the band, by about
+34 mV, and its hold ends 2.5 to 12 us into regulate as the output comes
+down.
 
 64 samples is 1.6 us at the usual sample rate. On the testbench plant the
 unloaded output leaves the band about 0.4 us into regulate and comes back only
@@ -981,8 +998,9 @@ belongs to the verification tests.
      - pre-bias tracking, soft start time and its shaped end, soft start
        into an output above the boot target, ramp update counts, shaped
        regulate ramps, fast-VID, a reversal with the load line, falling-ramp pause,
-       shutdown, rail 1 ordering, reset in soft start, and in every cycle the
-       reference and DAC code against the reference model
+       shutdown, rail 1 ordering, reset in soft start, the integrator hold
+       after a start above the DAC code, and in every cycle the reference,
+       DAC code and hold against the reference model
      - pass
 
 Light-load scaling of current samples and phase add and drop are tested at the

@@ -721,7 +721,7 @@ Tests
        reference, DAC code, ``ss_done``, ``ramp_busy``, ``settled`` and the
        rail state are compared with the reference model in every cycle, and
        the output must hold the sag and the 6 mV band of a restart (Restart
-       under load), the band from 20 to 30 us after regulate (known failures).
+       under load).
    * - ``top_start_above_loaded``
      - both
      - As ``top_start_above_boot`` with 2 A of load from the enable and, in
@@ -839,8 +839,9 @@ Tests
          25.3 us after the last drop. The PD answer to a slow error moves into
          the integrator as well, but with the sign that reduces that error, so
          we leave it out.
-       - The integrator hold after soft start ends at most 12.8 us after the
-         exit request, long before the last drop, and no event or preload
+       - The output is not above the band at the exit request in these
+         restarts, so the integrator hold after soft start ends at most
+         12.8 us after it, long before the last drop, and no event or preload
          follows it.
 
        We therefore start the window 26 us after the apply. By the same
