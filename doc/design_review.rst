@@ -836,8 +836,8 @@ The tests written for the first of them then showed a fourth (DR-45).
        and soft start ends at its paused falling update with the reference
        about 129 mV below the output. The integrator hold of 4,096 cycles
        ended with the output still about 14 mV above the DAC code, the
-       integrator then wound down, and the output fell to 0.7926 V and was
-       up to 7.4 mV from the DAC code from 20 to 30 us after regulate,
+       integrator then wound down, and the output fell to about 0.793 V and
+       was up to 6.9 mV from the DAC code from 20 to 30 us after regulate,
        against the 6 mV band of a restart. A soft start into an output
        charged above the boot target missed the band in the same way.
      - Fixed. A hold that starts with the output above the band (``err``

@@ -739,8 +739,8 @@ Tests
        into a fault), and every phase of the rail must stay TRI in between. From
        the first cycle of run until 40 us after regulate the output must stay
        above V0 less 10 mV, and from 20 to 30 us after regulate it must be
-       within 6 mV of the DAC code (the reference note, "Restart under load",
-       known failures), with the DAC code at the boot target. Soft start must
+       within 6 mV of the DAC code (the reference note, "Restart under load"),
+       with the DAC code at the boot target. Soft start must
        end within the bound of the reference note (Reference and updates), the
        last 128 mV of a soft start plus two updates, and within the tighter
        bound that ``top_start_above_boot`` derives from the output at the entry.

@@ -74,12 +74,13 @@ unless the known issues say otherwise:
   emulation. The integrator then holds for up to 12.8 us, until the target moves
   or the error settles. After a start that leaves the output above the DAC code
   it holds for up to 25.6 us, until the output first comes down to the code
-  (`top_start_above_boot`, `top_start_above_loaded`). A start near its boot
-  target takes its first preload only once a load pulls the output 8 mV below
-  it, and a start that ends with light load still applied takes its regulate
-  preload from the DAC code once the phases leave diode emulation. A transient event that starts in light
-  load asks for the duty of the DAC code in its first cycle, and the frozen
-  frames of the event take it, so the handback after a load step resumes from
+  (`top_start_above_boot`, `top_start_above_loaded`, `top_restart_above`). A
+  start near its boot target takes its first preload only once a load pulls
+  the output 8 mV below it, and a start that ends with light load still
+  applied takes its regulate preload from the DAC code once the phases leave
+  diode emulation. A transient event that starts in light load asks for the
+  duty of the DAC code in its first cycle, and the frozen frames of the event
+  take it, so the handback after a load step resumes from
   the forced-CCM duty even when the event ends before the full-count table
   applies. The exit from light load that follows such an event runs on
   without a preload, and an exit on current keeps the present duty
@@ -219,11 +220,10 @@ asynchronous inputs in the SDC), five bound-checker assertions that fired on
 legal input, and gaps in the documents. Every feature of the requirements is
 built and wired into `vgv_top`, every finding of the design review is fixed,
 and every sign-off run below passes on the RTL of this landing. The known issues list no data
-corruption. They keep seven failing tests in the suite, each with its reason:
+corruption. They keep six failing tests in the suite, each with its reason:
 a settle time that no requirement sets (`top_move_settle`), the light-load
-restart on three other draws of the bench plant, the 6 mV band after a
-restart above the boot target (`top_restart_above`), and one hang, a falling
-ramp in light load with no load that never settles (`top_light_fall_idle`,
+restart on three other draws of the bench plant, and one hang, a falling ramp
+in light load with no load that never settles (`top_light_fall_idle`,
 `top_light_fall_armed`). The version
 register is not in the register map, so the release is named here only.
 
@@ -449,16 +449,6 @@ without failing it:
   3 A that moves to the remaining phase, about 0.85 mV at 26 us in the same
   loop. This is a regulation miss of a fraction of a millivolt at light load,
   not data corruption or a hang, so it does not hold release 1.0.
-- `top_restart_above` (both builds): rail 0 regulates at 0.95 V, and one
-  over-voltage sample starts a hiccup of 3.2 us. The restart finds the output
-  at 0.951 V, soft start ends at its paused update after 12.30 us (bound
-  12.45 us), the output stays above 0.7931 V against the bound of 0.790 V,
-  and power good comes 12.62 us after regulate (bound 18.48 us) with one
-  retry and one log entry. The output then falls to about 0.793 V some 21 us
-  after regulate and rises to about 0.802 V, so the window from 20 to 30 us
-  after regulate reaches 6.94 mV against the 6 mV band, as in
-  `top_start_above_boot`. At 60 A (`top_restart_above_loaded`) soft start ends
-  at the target and the same window stays within 2.12 mV.
 - `top_light_fall_idle` and `top_light_fall_armed` (default build): a TARGET
   write from 0.8 V to 0.55 V on two phases in light load with no load never
   settles. The falling ramp pauses 6.34 us after the write at an error of
