@@ -799,11 +799,10 @@ down, and it is released once the output reaches the DAC code. The regulate
 ramp to the target is no target write and does not end the hold. On the
 testbench plant an unloaded output at 0.95 V gets no pulse for the first
 3 us of regulate and then falls with a time constant of about 3 us, so it
-reaches the DAC code about 16 us into regulate. A hold of 4,096 cycles ended
-with the output still 14 mV above. The integrator wound down on the rest of
-the way, and the output undershot to about 7 mV below the DAC code 20 us into
-regulate and took another 20 us to recover. Released at the DAC code, the
-integrator holds the output within about 5 mV of the code. The length of
+reaches the DAC code about 16 us into regulate, later than the usual hold of
+4,096 cycles. An integrator released on the way down winds below the duty of
+the target and the output undershoots, while one released at the DAC code
+holds the output within about 5 mV of the code. The length of
 8,192 cycles bounds a hold whose output stays above, for example when the
 preload exceeds the duty that the load needs. Note that the start from 0 V
 of the top testbench also ends with the output above the band, by about
