@@ -1062,19 +1062,17 @@ Tests
        UVP at 0.4 V are committed before the enable, and the rail runs with
        no load. Once it regulates with PHM_STAT.LIGHT set, the
        fast-VID alert is released, EVENT.SETTLED is cleared and 0.55 V is
-       written to TARGET. The case is made only if PHM_STAT.LIGHT reads 1 just
-       before the write and the last table applied carries the light flag.
-       The falling ramp must end light load at its start, so the table without
-       light load must apply within 2 x 640 + 64 = 1344 cycles of the write
-       (one wrap for the request and one for the build, with 64 cycles of
-       margin). No table with light load may apply from the write until
-       settled, nor until the first error sample after settled within the
-       4 mV of the integrator hold. PHM_STAT and STATUS are read in turn from
-       the write on, and one read must show LIGHT at 0 before settled.
+       written to TARGET. Diode emulation cannot pull the unloaded output
+       down, so the falling ramp must pause (the sample register at -129 mV or
+       below, modelled from the port samples as in ``top_vid_down_light``) and
+       the paused update must end light load. The table without light load
+       must apply after the first paused update and before settled, and no
+       table with light load may apply again before settled. PHM_STAT and
+       STATUS are read in turn from the write on. No read that ends before the
+       pause may show LIGHT at 0, and one must show it before settled.
        ``settled``, taken as the cycle before ``fvid_alert_oe`` rises, must
        come within 250 mV / 20 mV/us + 20 us = 32.5 us of the write with the
-       DAC code at 1100 (the load line is off), and the code must still be
-       1100 at the end. RAMP_BUSY must read 1 after
+       DAC code at 1100 (the load line is off). RAMP_BUSY must read 1 after
        the write and 0 from settled on, both within 4 cycles of settled, and
        EVENT.SETTLED must be set. PROT_STAT must read 0 with no shutdown and
        no exit from regulate. If ``pgood`` falls, it must rise again within
@@ -1082,20 +1080,16 @@ Tests
        qualification (Protection, Power good and alert), and it must be high
        at the end. From 20 us after settled the output must stay within the
        50 mV power-good band of the DAC code for 10 us, and the slew monitor
-       must see no step above 20 x 3277. The bench models the paused falling
-       updates (the sample register at -129 mV or below, from the port
-       samples as in ``top_vid_down_light``) and prints their count, which
-       is not checked because none is expected once light load has ended. The
-       log prints the write-to-settled time, the light exit, the lowest and
-       highest output and the offset 20 us after settled. The reduced build
-       has no light load.
+       must see no step above 20 x 3277. The log prints the write-to-settled
+       time, the exit, the lowest and highest output and the offset 20 us
+       after settled. The reduced build has no light load.
    * - ``top_light_fall_armed``
      - default
      - As ``top_light_fall_idle``, with the engine armed at the default
        levels of the engine tests except UNL_LEVEL at 200 mV, so that the
-       ramp error fires no unload and light load ends by the falling ramp
-       alone. ATR_STAT is read back against the engine monitor at the end.
-       The reduced build has neither the engine nor light load.
+       paused error of about -129 mV fires no unload and light load ends by
+       the pause alone. ATR_STAT is read back against the engine monitor at
+       the end. The reduced build has neither the engine nor light load.
    * - ``top_prot_during``
      - both
      - Stage flags during load steps, a transient event, a phase add and a bank

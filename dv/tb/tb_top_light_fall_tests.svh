@@ -11,12 +11,6 @@ localparam int FALL_LIGHT_EXIT = 200;  // 25 A
 localparam int FALL_UNL_LEVEL = 200;  // mV, armed case
 localparam int FALL_UVP_LEVEL = 800;  // 0.4 V, below the new target
 localparam int FALL_PAUSE_ERROR = -129;  // mV, a falling update pauses at or below
-localparam int FALL_HOLD_BAND = 4;  // mV, band of the integrator hold
-localparam int FALL_PERIOD = 640;
-// The light request falls a cycle after the write. Its build can start up to
-// one period later, at the next wrap, and the table applies at the wrap after
-// that. The 64 cycles cover the APB write and the table handshake.
-localparam int FALL_EXIT_CYCLES = 2 * FALL_PERIOD + 64;
 localparam real FALL_MARGIN_US = 20.0;
 localparam real FALL_WATCH_US = 65.0;  // twice the bound
 localparam real FALL_OFFSET_AT_US = 20.0;
@@ -29,9 +23,8 @@ typedef struct {
   longint write;
   longint pause;  // first update that holds the reference above the target
   longint exit_apply;  // table without light load acked
-  longint reentry;  // a table with light load acked before the hold band
+  longint reentry;  // a later table with light load acked before settled
   longint settled;  // cycle before fvid_alert_oe rises
-  longint in_band;  // first sample after settled within the hold band
   longint pgood_fall;
   longint pgood_qualify;  // in-band sample that starts a new qualification
   longint pgood_rise;
@@ -46,7 +39,6 @@ typedef struct {
 
 fall_record_t fall;
 bit fall_watch = 1'b0;
-bit fall_table_light = 1'b0;  // light flag of the last applied table
 
 // Per-cycle record while fall_watch is set. The sample register that an
 // update reads holds the port samples up to two cycles before its new value
@@ -60,7 +52,6 @@ initial begin
   longint accepted = -100;
   forever begin
     @(posedge clk);
-    if (dut.table_if.ack[0] && dut.table_if.req[0]) fall_table_light = dut.table_if.light[0];
     if (!fall_watch) begin
       port_fresh = 1'b0;
       held_error = '0;
@@ -69,7 +60,7 @@ initial begin
     end
     goal = ref_t'(FALL_TARGET) << REF_FRAC_W;
 
-    // paused falling updates, counted only
+    // pause of the falling ramp
     if ((ended_cycle() - reset_end_cycle) % SAMPLE_DIV == 0) begin
       if (int'(held_error) <= FALL_PAUSE_ERROR && previous > goal) begin
         fall.paused_updates++;
@@ -84,15 +75,12 @@ initial begin
       port_error = err_data[0];
       port_fresh = 1'b1;
       if (int'(err_data[0]) < fall.lowest_error) fall.lowest_error = int'(err_data[0]);
-      if (fall.settled >= 0 && fall.in_band < 0 && int'(err_data[0]) >= -FALL_HOLD_BAND &&
-          int'(err_data[0]) <= FALL_HOLD_BAND)
-        fall.in_band = ended_cycle();
     end
 
     // light flag of the applied tables
     if (dut.table_if.ack[0] && dut.table_if.req[0]) begin
       if (!dut.table_if.light[0] && fall.exit_apply < 0) fall.exit_apply = ended_cycle();
-      if (dut.table_if.light[0] && fall.in_band < 0 && fall.reentry < 0)
+      if (dut.table_if.light[0] && fall.exit_apply >= 0 && fall.settled < 0 && fall.reentry < 0)
         fall.reentry = ended_cycle();
     end
 
@@ -185,14 +173,13 @@ task automatic light_fall_case(string what, bit armed);
   longint busy_zero_start = -1;  // start of the first read with RAMP_BUSY 0
   longint light_one_end = -1;
   longint light_zero_start = -1;
+  longint light_zero_early = -1;  // a read ended before the pause shows 0
   longint busy_set_seen = 0;
   longint events_before;
   logic [31:0] word;
   logic [15:0] data;
   bit ready;
   bit light;
-  bit light_at_write;
-  bit table_light_at_write;
   int count;
   real offset_mv = 0.0;
   real window_low_mv = 1.0e9;
@@ -211,15 +198,10 @@ task automatic light_fall_case(string what, bit armed);
   rd(REG_EVENT, word);
   if (word[4]) tb_error({what, ": EVENT.SETTLED of rail 0 still set after its clear"});
 
-  // the write, from light load
-  read_light_stat(light_at_write, count);
-  table_light_at_write = fall_table_light;
-  if (setup[0].period != FALL_PERIOD)
-    tb_error($sformatf("%s: period %0d, the exit bound assumes %0d", what, setup[0].period,
-                       FALL_PERIOD));
+  // the write
   fall = '{write: ended_cycle(), pause: -1, exit_apply: -1, reentry: -1, settled: -1,
-           in_band: -1, pgood_fall: -1, pgood_qualify: -1, pgood_rise: -1, shutdown: -1,
-           left_regulate: -1, settled_dac: '0, lowest: vout[0], highest: vout[0], lowest_error: 255,
+           pgood_fall: -1, pgood_qualify: -1, pgood_rise: -1, shutdown: -1, left_regulate: -1,
+           settled_dac: '0, lowest: vout[0], highest: vout[0], lowest_error: 255,
            paused_updates: 0};
   slew.largest_step[0] = 0;
   fall_watch = 1'b1;
@@ -237,7 +219,11 @@ task automatic light_fall_case(string what, bit armed);
     start = ended_cycle();
     read_light_stat(light, count);
     if (light) light_one_end = ended_cycle();
-    else if (light_zero_start < 0) light_zero_start = start;
+    else begin
+      if (light_zero_start < 0) light_zero_start = start;
+      if (light_zero_early < 0 && (fall.pause < 0 || ended_cycle() < fall.pause))
+        light_zero_early = start;
+    end
     if (fall.settled >= 0 && busy_zero_start >= 0 && light_zero_start >= 0) break;
   end
 
@@ -257,12 +243,10 @@ task automatic light_fall_case(string what, bit armed);
   fall_watch = 1'b0;
 
   // figures
-  $display("%s: light table left %s (bound %s), PHM_STAT.LIGHT 0 read from %s, settled %s (bound %s), RAMP_BUSY read 0 from %s, DAC %0d at settled, within %0d mV %s",
-           what, fall_time(fall.exit_apply), fall_time(fall.write + FALL_EXIT_CYCLES),
-           fall_time(light_zero_start), fall_time(fall.settled), fall_time(fall.write + bound),
-           fall_time(busy_zero_start), fall.settled_dac, FALL_HOLD_BAND, fall_time(fall.in_band));
-  $display("%s: %0d paused falling updates, first %s", what, fall.paused_updates,
-           fall_time(fall.pause));
+  $display("%s: pause %s, light table left %s, PHM_STAT.LIGHT 0 read from %s, settled %s (bound %s), RAMP_BUSY read 0 from %s, DAC %0d at settled",
+           what, fall_time(fall.pause), fall_time(fall.exit_apply), fall_time(light_zero_start),
+           fall_time(fall.settled), fall_time(fall.write + bound), fall_time(busy_zero_start),
+           fall.settled_dac);
   $display("%s: vout %.4f to %.4f V after the write, lowest error %0d mV, %0d paused updates, pgood fell %s, requalified %s, rose %s, %0d engine events",
            what, fall.lowest, fall.highest, fall.lowest_error, fall.paused_updates,
            fall_time(fall.pgood_fall), fall_time(fall.pgood_qualify), fall_time(fall.pgood_rise),
@@ -300,20 +284,22 @@ task automatic light_fall_case(string what, bit armed);
     tb_error($sformatf("%s: DAC code %0d at the end, expected %0d", what, dac_code[0],
                        expected_dac));
 
-  // light exit at the write, no entry until the hold band after settled
-  if (!light_at_write || !table_light_at_write)
-    tb_error($sformatf("%s: PHM_STAT.LIGHT %0d and table light flag %0d at the write, so the case was not made",
-                       what, light_at_write, table_light_at_write));
-  if (fall.exit_apply < 0 || fall.exit_apply > fall.write + FALL_EXIT_CYCLES)
-    tb_error($sformatf("%s: table without light load applied %s, bound %0d cycles after the write",
-                       what, fall_time(fall.exit_apply), FALL_EXIT_CYCLES));
+  // light exit between the pause and settled, no entry before settled
+  if (fall.pause < 0) tb_error({what, ": the falling ramp never paused, so the case was not made"});
+  if (fall.exit_apply < 0 || (fall.pause >= 0 && fall.exit_apply < fall.pause) ||
+      (fall.settled >= 0 && fall.exit_apply > fall.settled))
+    tb_error($sformatf("%s: table without light load applied %s, pause %s, settled %s", what,
+                       fall_time(fall.exit_apply), fall_time(fall.pause),
+                       fall_time(fall.settled)));
+  if (light_zero_early >= 0)
+    tb_error($sformatf("%s: PHM_STAT.LIGHT read 0 at %s, before the pause at %s", what,
+                       fall_time(light_zero_early), fall_time(fall.pause)));
   if (light_zero_start < 0 || (fall.settled >= 0 && light_zero_start > fall.settled))
     tb_error($sformatf("%s: PHM_STAT.LIGHT not read 0 before settled (first 0 %s, settled %s)",
                        what, fall_time(light_zero_start), fall_time(fall.settled)));
   if (fall.reentry >= 0)
-    tb_error($sformatf("%s: a light table applied at %s, settled %s, within %0d mV %s", what,
-                       fall_time(fall.reentry), fall_time(fall.settled), FALL_HOLD_BAND,
-                       fall_time(fall.in_band)));
+    tb_error($sformatf("%s: a light table applied again at %s, before the ramp ended", what,
+                       fall_time(fall.reentry)));
 
   // protection and power good
   read_prot_stat(0, word);

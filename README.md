@@ -451,14 +451,14 @@ without failing it:
   not data corruption or a hang, so it does not hold release 1.0.
 - `top_light_fall_idle` and `top_light_fall_armed` (default build): a TARGET
   write from 0.8 V to 0.55 V on two phases in light load with no load never
-  settles. The falling ramp does not end light load, so no table without
-  light load applies and diode emulation holds the output at 0.802 V. The
-  ramp pauses 6.35 us after the write at an error of -129 mV, and the
-  reference stays at code 1346 for the 65 us watched, against a bound of
-  32.5 us. RAMP_BUSY stays set and power good falls 12.45 us after the write.
-  With the engine armed and UNL_LEVEL at 200 mV the run is the same and fires
-  no event. This is a hang of the ramp, so it holds a release until a falling
-  ramp in regulate ends light load.
+  settles. The falling ramp pauses 6.34 us after the write at an error of
+  -129 mV, but the paused update does not end light load, so diode emulation
+  holds the output at 0.802 V and the reference at code 1346 for the 65 us
+  watched, against a bound of 32.5 us. RAMP_BUSY stays set, no table without
+  light load applies and power good falls 12.43 us after the write. With the
+  engine armed and UNL_LEVEL at 200 mV the run is the same and fires no
+  event. This is a hang of the ramp, so it holds a release until a paused
+  falling update in regulate also ends light load.
 
 Missed targets:
 
