@@ -775,7 +775,8 @@ Findings of a later review of the ports and constraints
 
 A review of the start from a charged output, of the I2C timing against the
 bus specifications and of the SDC found three faults that no test had shown.
-The tests written for the first of them then showed a fourth (DR-45).
+The tests written for the first of them then showed a fourth (DR-45), and the
+same cause in light load showed a fifth (DR-46), which is still open.
 
 .. list-table::
    :header-rows: 1
@@ -848,3 +849,24 @@ The tests written for the first of them then showed a fourth (DR-45).
      - ``top_start_above_boot``, ``top_start_above_loaded`` and
        ``top_restart_above`` in both builds, the hold cases of ``ref_smoke``
        and the reference checker.
+   * - DR-46
+     - high
+     - Rail 0 on phases 0 and 1, P = 640, regulating 0.8 V with no load and
+       the light table applied (PHM_CTRL AUTO_EN 0, N_MAX 2, N_MIN 1, DWELL 1,
+       PHM_LIGHT LIGHT_EN 1, DE_RATIO 112, light levels 80 and 200). TARGET
+       is written to 1100 at a slew of 20 mV/us. Diode emulation cannot sink
+       current, so the output stays at 0.802 V, the reference pauses at code
+       1346 with the error at -129 mV, and nothing ends light load. The ramp
+       never ends, ``settled`` never pulses and power good stays low. The
+       same happens with the transient engine armed at an unload level of
+       200 mV.
+     - Open. Ending light load at the paused update is not enough alone,
+       because the phases leave diode emulation in TRI and every on-time at
+       that error is below the minimum pulse, so no phase switches. Ending it
+       at the start of every falling ramp did not help either, and a fast
+       loaded fall then undershot into UVP. In a trial outside the suite the
+       paused update ended light load, a forced-CCM phase rested LOW at a
+       pulse skipped after diode emulation, and light load stayed away until
+       the output was back in the band. The ramp then settled 17.7 us after
+       the write.
+     - ``top_light_fall_idle`` and ``top_light_fall_armed`` (known failures).
