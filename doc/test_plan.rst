@@ -1455,11 +1455,12 @@ does not change with the draw. Every top-level test that sets the plant up
 prints its draw as one line, ``plant draw N, checksum C:`` followed by the
 values of phases 0 to 15.
 
-Eight tests run again on draws 1 and 2, registered as NAME_plant1 and
+Eleven tests run again on draws 1 and 2, registered as NAME_plant1 and
 NAME_plant2 in the builds of the test: ``top_random_1`` to ``top_random_3``,
-``top_prot_random``, ``top_prot_short`` and ``top_restart_charged`` in both
-builds, and ``top_light_step_after`` and ``top_light_restart`` in the default
-build. A draw test that fails stays registered and is listed in
+``top_prot_random``, ``top_prot_short``, ``top_restart_charged``,
+``top_restart_above``, ``top_restart_above_loaded`` and
+``top_start_above_boot`` in both builds, and ``top_light_step_after`` and
+``top_light_restart`` in the default build. A draw test that fails stays registered and is listed in
 ``dv/known_failures.txt``. The random tests draw the same traffic on every
 draw (same event counts and fault fingerprints as on draw 0). On this landing
 the draws gave:
@@ -1514,6 +1515,24 @@ the draws gave:
      - fail
      - pass
      - lowest phase current -6.60 A (reduced -1.87 A), bound -5 A
+   * - ``top_restart_above``
+     - 0, 1, 2
+     - pass
+     - pass
+     - from 20 to 30 us after regulate within 5.30, 4.91 and 4.78 mV of the
+       DAC code (band 6 mV), lowest 0.7947 to 0.7952 V (bound 0.790 V)
+   * - ``top_restart_above_loaded``
+     - 0, 1, 2
+     - pass
+     - pass
+     - at 60 A within 2.07 to 2.40 mV of the DAC code, lowest 0.7887 to
+       0.7906 V (bound 0.760 V)
+   * - ``top_start_above_boot``
+     - 0, 1, 2
+     - pass
+     - pass
+     - soft start 3,996 cycles (bound 4,008), power good 12.3 us after
+       regulate (bound 18.4 us)
    * - ``top_light_step_after``
      - 0, 1, 2
      - pass
