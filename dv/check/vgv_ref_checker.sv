@@ -331,7 +331,7 @@ module vgv_ref_checker
     logic   in_band;
     logic   moved;
     logic   settled;
-    logic   above;  // the hold of this entry starts above the band
+    logic   above;  // soft start of this entry ended at a paused update
     logic   above_q;
     logic   came_down;
 
@@ -339,7 +339,7 @@ module vgv_ref_checker
     assign moved = droop_level_q - droop_entry_q > HOLD_DROOP ||
         droop_entry_q - droop_level_q > HOLD_DROOP;
     assign settled = valid_q && in_band && band_count_q == HOLD_SAMPLES - 1;
-    assign above = hold_starts ? int'(err_q) < -HOLD_BAND : above_q;
+    assign above = entry_regulate ? vref_q[r] != {target_level_q, REF_FRAC_W'(0)} : above_q;
     assign came_down = above_q && valid_q && int'(err_q) >= 0;
 
     always_comb begin

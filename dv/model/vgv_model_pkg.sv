@@ -251,16 +251,17 @@ package vgv_model_pkg;
     int        left;   // hold counter, the hold is on while it is above 0
     int        band;   // samples inside the band in a row, at most HOLD_SAMPLES - 1
     wide_t     droop;  // droop code of the regulate preload
-    bit        above;  // the hold started with err below -HOLD_BAND
+    bit        above;  // the soft start behind the hold ended at a paused update
     hold_end_e ended;  // why the latest step ended a hold
   } hold_state_t;
 
   // One cycle of the hold. entry marks the cycle in which the regulate preload is decided,
   // which is the last cycle before regulate unless light load was still applied then, and
-  // regulate_next that the rail is in regulate in the following cycle. err is the sample
-  // register of the cycle, so at the entry it decides whether the output is above the band.
-  function automatic hold_state_t hold_step(hold_state_t h, bit entry, bit regulate_next,
-                                            bit write, wide_t droop, bit valid, err_t err);
+  // regulate_next that the rail is in regulate in the following cycle. paused tells at the
+  // entry whether the soft start behind it ended at a paused falling update.
+  function automatic hold_state_t hold_step(hold_state_t h, bit entry, bit paused,
+                                            bit regulate_next, bit write, wide_t droop,
+                                            bit valid, err_t err);
     hold_state_t next = h;
     bit in_band = int'(err) >= -HOLD_BAND && int'(err) <= HOLD_BAND;
     bit settled = valid && in_band && h.band == HOLD_SAMPLES - 1;
@@ -270,7 +271,7 @@ package vgv_model_pkg;
     if (entry) begin
       next.band  = 0;
       next.droop = droop;
-      next.above = int'(err) < -HOLD_BAND;
+      next.above = paused;
     end else if (valid) begin
       next.band = in_band ? ((h.band < HOLD_SAMPLES - 1) ? h.band + 1 : h.band) : 0;
     end

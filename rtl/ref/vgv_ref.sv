@@ -28,7 +28,7 @@ module vgv_ref
   localparam int unsigned FLOOR_SHIFT = 4;  // last stretch of soft start at s / 16
   localparam int unsigned START_MARGIN = 16;  // codes below the boot target for a start preload
   localparam int unsigned HOLD_CYCLES = 4096;  // integrator hold after soft start, 12.8 us
-  localparam int unsigned HOLD_ABOVE_CYCLES = 8192;  // the same after a start above the band, 25.6 us
+  localparam int unsigned HOLD_ABOVE_CYCLES = 8192;  // the same after a paused end, 25.6 us
   localparam int unsigned HOLD_W = 14;
   localparam int unsigned HOLD_DROOP = 8;  // droop codes that end the hold
   localparam int unsigned HOLD_BAND = 4;  // mV, error band that ends the hold
@@ -90,7 +90,7 @@ module vgv_ref
   duty_t                       start_duty_q  [NUM_RAILS];
   logic                        asked_q       [NUM_RAILS];  // soft-start preload requested
   hold_t                       hold_q        [NUM_RAILS];
-  logic                        above_q       [NUM_RAILS];  // hold began above the band
+  logic                        above_q       [NUM_RAILS];  // soft start ended at a paused update
   band_t                       band_q        [NUM_RAILS];  // samples inside the band in a row
   droop_t                      droop_entry_q [NUM_RAILS];
   logic                        light_q       [NUM_RAILS];  // applied table in light load
@@ -437,16 +437,16 @@ module vgv_ref
       // INTEGRATOR HOLD AFTER SOFT START
       // The hold starts with the regulate preload and ends early on a new target, a load-line
       // move or an error that has settled, because the PD terms alone leave a large error after
-      // a step. A start that leaves the output above the band holds until the output first
-      // comes down to the DAC code, because an integrator released on the way down winds below
-      // the duty of the target and the output undershoots.
+      // a step. After a soft start that ended at a paused falling update the output is far above
+      // the DAC code, and the hold lasts until the output first comes down to it, because an
+      // integrator released on the way down winds below the duty of the target.
       assign droop_move = move_t'(droop_q[r]) - move_t'(droop_entry_q[r]);
       assign droop_moved = (droop_move > move_t'(HOLD_DROOP)) ||
           (droop_move < -move_t'(HOLD_DROOP));
       assign in_band = ($signed(sample.err[r]) <= err_t'(HOLD_BAND)) &&
           ($signed(sample.err[r]) >= -err_t'(HOLD_BAND));
       assign band_done = sample.valid[r] && in_band && (band_q[r] == band_t'(HOLD_SAMPLES - 1));
-      assign above = ($signed(sample.err[r]) < -err_t'(HOLD_BAND));
+      assign above = entry_regulate ? !reach : above_q[r];
       assign came_down = above_q[r] && sample.valid[r] && ($signed(sample.err[r]) >= 0);
 
       always_ff @(posedge clk) begin
@@ -465,11 +465,12 @@ module vgv_ref
           if (hold_start) begin
             band_q[r]        <= '0;
             droop_entry_q[r] <= droop_q[r];
-            above_q[r]       <= above;
           end else if (sample.valid[r]) begin
             if (!in_band) band_q[r] <= '0;
             else if (band_q[r] != band_t'(HOLD_SAMPLES - 1)) band_q[r] <= band_q[r] + 1'b1;
           end
+
+          above_q[r] <= above;
 
           if (state_next != RAIL_REGULATE) hold_q[r] <= '0;
           else if (hold_start && (write || (entry_late && late_write_q[r]))) hold_q[r] <= '0;

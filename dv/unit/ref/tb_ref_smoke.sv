@@ -110,6 +110,7 @@ module tb_ref_smoke
   dac_t               model_dac          [NUM_RAILS];
   ref_cfg_t           model_cfg          [NUM_RAILS];  // configuration of the previous cycle
   logic               model_reached      [NUM_RAILS];  // last update landed on the goal
+  logic               model_paused       [NUM_RAILS];  // soft start ended at a paused update
   rail_state_e        last_state         [NUM_RAILS];
   logic               write_vid          [NUM_RAILS];
   logic               write_reg          [NUM_RAILS];
@@ -223,6 +224,7 @@ module tb_ref_smoke
         model_droop[r] = 0;
         model_dac[r] = '0;
         model_reached[r] = 1'b0;
+        model_paused[r] = 1'b0;
         last_state[r] = RAIL_OFF;
         write_vid[r] = 1'b0;
         write_reg[r] = 1'b0;
@@ -330,7 +332,7 @@ module tb_ref_smoke
           regulate_late[r] && !light_before[r];
       model_hold[r] = hold_step(model_hold[r],
                                 rail.state[r] == RAIL_REGULATE && !light_before[r] &&
-                                (last_state[r] == RAIL_SOFTSTART || late_entry),
+                                (last_state[r] == RAIL_SOFTSTART || late_entry), model_paused[r],
                                 rail.state[r] == RAIL_REGULATE,
                                 write_vid[r] || write_reg[r] || (late_entry && late_written[r]),
                                 droop_before[r], valid_before[r], err_before[r]);
@@ -420,6 +422,8 @@ module tb_ref_smoke
           pause_checks++;
         if (in.state == RAIL_SOFTSTART && next == model_vref[r] && goal < model_vref[r])
           softstart_pauses++;
+        if (in.state == RAIL_SOFTSTART)
+          model_paused[r] = next == model_vref[r] && goal < model_vref[r] && next != goal;
       end
       dac_older[r]   = dac_before[r];
       dac_before[r]  = model_dac[r];
@@ -766,45 +770,57 @@ module tb_ref_smoke
       step(200);
     end
 
-    // HOLD AFTER A START ABOVE THE DAC CODE
-    // Each restart reads the output 20 mV above the DAC code, so its hold takes the longer
-    // length. In the first pass the output stays up past the ordinary length, reads 1 mV above
-    // for a few samples and then comes down, and the hold ends at the first sample at the code.
-    // In the second it stays up and the hold ends at its length.
-    for (int k = 0; k < 2; k++) begin
+    // HOLD AFTER A PAUSED END OF SOFT START
+    // The first two restarts have the boot target 50 codes below the reference and read the
+    // output 130 mV above the DAC code, so soft start ends at its first falling update, which
+    // the sample pauses, and the hold takes the longer length.
+    // The output then reads 20 mV above. In the first pass it stays up past the ordinary
+    // length, reads 1 mV above for a few samples and then comes down, and the hold ends at the
+    // first sample at the code. In the second it stays up and the hold ends at its length. The
+    // third restart, back to the reset boot target, reads 20 mV above throughout, so soft start
+    // lands on its target and the hold keeps the ordinary length, although the output is above
+    // the band.
+    for (int k = 0; k < 3; k++) begin
       longint entered;
       int came_down;
       int timed_out;
+      int length;
       came_down = hold_count(HOLD_CAME_DOWN);
       timed_out = hold_count(HOLD_TIME);
-      err_forced[0]   = -20;
+      length = (k == 2) ? HOLD_CYCLES : HOLD_ABOVE_CYCLES;
+      err_forced[0]   = (k == 2) ? -20 : -130;
       err_override[0] = 1;
+      cfg.refc[0].boot_target = (k == 2) ? REF_CFG_RESET.boot_target :
+          REF_CFG_RESET.boot_target - 12'(50 * (k + 1));
       safe.shutdown[0] = 1'b1;
       step(1);
       safe.shutdown[0] = 1'b0;
       wait_state(0, RAIL_REGULATE, 400_000);
       entered = cycle;
-      step(HOLD_CYCLES + 100);
+      err_forced[0] = -20;
+      step(HOLD_CYCLES - 100);
       if (!rail.hold[0])
-        fail($sformatf("above case %0d: hold ended %0d cycles into regulate", k, cycle - entered));
+        fail($sformatf("paused case %0d: hold ended %0d cycles into regulate", k, cycle - entered));
       if (k == 0) begin
+        step(200);
+        if (!rail.hold[0]) fail("paused case 0: hold ended by the ordinary length");
         err_forced[0] = -1;
         step(10 * SAMPLE_DIV);
-        if (!rail.hold[0]) fail("above case 0: hold ended with the output still above the code");
+        if (!rail.hold[0]) fail("paused case 0: hold ended with the output still above the code");
         err_forced[0] = 0;
         step(SAMPLE_DIV + 1);
-        if (rail.hold[0]) fail("above case 0: hold still on a sample after the output came down");
+        if (rail.hold[0]) fail("paused case 0: hold still on a sample after the output came down");
       end else begin
         while (rail.hold[0] && cycle < entered + 2 * HOLD_ABOVE_CYCLES) step(1);
-        if (cycle - entered != HOLD_ABOVE_CYCLES)
-          fail($sformatf("above case 1: hold ended %0d cycles into regulate, expected %0d",
-                         cycle - entered, HOLD_ABOVE_CYCLES));
+        if (cycle - entered != length)
+          fail($sformatf("paused case %0d: hold ended %0d cycles into regulate, expected %0d", k,
+                         cycle - entered, length));
       end
       err_override[0] = 0;
       step(200);
       if (hold_count(HOLD_CAME_DOWN) != came_down + (k == 0) ||
-          hold_count(HOLD_TIME) != timed_out + (k == 1))
-        fail($sformatf("above case %0d: %0d holds ended on the way down and %0d by time", k,
+          hold_count(HOLD_TIME) != timed_out + (k != 0))
+        fail($sformatf("paused case %0d: %0d holds ended on the way down and %0d by time", k,
                        hold_count(HOLD_CAME_DOWN) - came_down, hold_count(HOLD_TIME) - timed_out));
     end
 
@@ -1304,7 +1320,10 @@ module tb_ref_smoke
     // The restart enters regulate with light load still applied, and its first exit is the
     // late regulate preload with a hold. A new entry acked in the cycle after the exit ack, with
     // an event in its first cycle, cancels that request, and the hold stands.
+    // The sample register must show the released error before the enable, or the first
+    // update of soft start pauses on the forced one.
     err_override[0] = 0;
+    step(2 * SAMPLE_DIV);
     cfg.rail_enable[0] = 1'b1;
     wait_state(0, RAIL_REGULATE, 400_000);
     step(100);
