@@ -841,11 +841,11 @@ same cause in light load showed a fifth (DR-46), which is still open.
        was up to 6.9 mV from the DAC code from 20 to 30 us after regulate,
        against the 6 mV band of a restart. A soft start into an output
        charged above the boot target missed the band in the same way.
-     - Fixed. A hold that starts with the output above the band (``err``
-       below -4 mV) lasts up to 8,192 cycles and also ends at the first
-       sample with ``err`` >= 0, so the integrator keeps the duty of the
-       target until the output has come down to the DAC code (Sense,
-       reference and phase table, Integrator hold after soft start).
+     - Fixed. The hold after a soft start that ended at a paused falling
+       update lasts up to 8,192 cycles and also ends at the first sample
+       with ``err`` >= 0, so the integrator keeps the duty of the target
+       until the output has come down to the DAC code (Sense, reference and
+       phase table, Integrator hold after soft start).
      - ``top_start_above_boot``, ``top_start_above_loaded`` and
        ``top_restart_above`` in both builds, the hold cases of ``ref_smoke``
        and the reference checker.

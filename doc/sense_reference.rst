@@ -470,9 +470,9 @@ instead, with the reference where it is:
   on to the target at ``slew``, paused as above while the error is -129 or
   below. ``ramp_busy`` stays set until the reference reaches the target, and
   ``settled`` pulses there. The rest of the end of soft start is unchanged:
-  ``ss_done``, the regulate preload, the integrator hold (in its form for an
-  output above the band), arming of the transient engine, power good and the
-  start of rail 1.
+  ``ss_done``, the regulate preload, the integrator hold (in its longer form
+  for a paused end), arming of the transient engine, power good and the start
+  of rail 1.
 
 A rising update is never paused, so a start below its boot target is not
 affected. A start that finds its output above the boot target ends soft start
@@ -767,9 +767,9 @@ hold therefore ends as soon as the target moves or the error has settled.
 Let c be the cycle in which the regulate preload is decided, which is the
 last cycle in soft start, or the cycle of the first exit request after a
 regulate entry with L set (Start preload). ``hold`` is high from cycle c + 1
-for 4,096 cycles (12.8 us, to c + 4096), unless it ends earlier. When the
-sample register holds ``err`` < -4 (mV) in cycle c, the output is above the
-band and the hold lasts 8,192 cycles (25.6 us, to c + 8192) instead. Between a
+for 4,096 cycles (12.8 us, to c + 4096), unless it ends earlier. After a soft
+start that ended at a paused falling update (Reference and updates) the hold
+lasts 8,192 cycles (25.6 us, to c + 8192) instead. Between a
 regulate entry with L set and that exit request ``hold`` is low. An event
 request, and an exit request after an event, leave ``hold`` as it is, because
 the load step behind the event leaves an error that the PD terms alone do not
@@ -783,8 +783,8 @@ It is low from cycle k + 1 on after the first cycle k >= c + 1 with one of
 - the 64th sample in a row, counted from cycle c + 1, with ``sample.valid[r]``
   high and -4 <= ``err`` <= 4 (mV). An out-of-band sample starts the count
   again,
-- for a hold that began above the band, a sample with ``sample.valid[r]``
-  high and ``err`` >= 0,
+- for a hold after a paused end, a sample with ``sample.valid[r]`` high and
+  ``err`` >= 0,
 - the state in cycle k + 1 not regulate (stop or fault).
 
 A target write in cycle c itself gives no hold. After a regulate entry with L
@@ -792,9 +792,8 @@ set, neither does a write in any cycle from the entry to cycle c, because the
 hold counts only writes after c and would keep the integrator through the whole
 ramp.
 
-A start above the boot target leaves the output above the band when soft
-start ends, by about 129 mV when it ends at a paused falling update. The
-integrator keeps the duty of the target while the PD terms take the output
+A soft start that ends at a paused falling update leaves the output about
+129 mV above the reference. The integrator keeps the duty of the target while the PD terms take the output
 down, and it is released once the output reaches the DAC code. The regulate
 ramp to the target is no target write and does not end the hold. On the
 testbench plant an unloaded output at 0.95 V gets no pulse for the first
@@ -804,10 +803,11 @@ reaches the DAC code about 16 us into regulate, later than the usual hold of
 the target and the output undershoots, while one released at the DAC code
 holds the output within about 5 mV of the code. The length of
 8,192 cycles bounds a hold whose output stays above, for example when the
-preload exceeds the duty that the load needs. Note that the start from 0 V
-of the top testbench also ends with the output above the band, by about
-34 mV, and its hold ends 2.5 to 12 us into regulate as the output comes
-down.
+preload exceeds the duty that the load needs. A soft start that lands on its
+target keeps the ordinary hold, even with the output above the band. The
+start from 0 V of the top testbench ends 20 to 34 mV above the DAC code, and
+the longer hold would keep it 10 to 25 mV above whenever the held duty is
+above what the load needs.
 
 64 samples is 1.6 us at the usual sample rate. On the testbench plant the
 unloaded output leaves the band about 0.4 us into regulate and comes back only

@@ -72,7 +72,7 @@ unless the known issues say otherwise:
   Vout/Vin from a restoring divider, and again with the duty of its target less
   the load-line droop when soft start ends and the phases leave diode
   emulation. The integrator then holds for up to 12.8 us, until the target moves
-  or the error settles. After a start that leaves the output above the DAC code
+  or the error settles. After a soft start that ends at a paused falling update
   it holds for up to 25.6 us, until the output first comes down to the code
   (`top_start_above_boot`, `top_start_above_loaded`, `top_restart_above`). A
   start near its boot target takes its first preload only once a load pulls
