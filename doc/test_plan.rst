@@ -839,9 +839,9 @@ Tests
          25.3 us after the last drop. The PD answer to a slow error moves into
          the integrator as well, but with the sign that reduces that error, so
          we leave it out.
-       - The output is not above the band at the exit request in these
-         restarts, so the integrator hold after soft start ends at most
-         12.8 us after it, long before the last drop, and no event or preload
+       - Soft start lands on its target in these restarts instead of ending
+         at a paused update, so the integrator hold after soft start ends at
+         most 12.8 us after the exit request, long before the last drop, and no event or preload
          follows it.
 
        We therefore start the window 26 us after the apply. By the same
