@@ -1519,14 +1519,15 @@ the draws gave:
      - 0, 1, 2
      - pass
      - pass
-     - from 20 to 30 us after regulate within 5.30, 4.91 and 4.78 mV of the
-       DAC code (band 6 mV), lowest 0.7947 to 0.7952 V (bound 0.790 V)
+     - from 20 to 30 us after regulate within 5.68, 4.81 and 5.05 mV of the
+       DAC code (band 6 mV), lowest 0.7943 to 0.7951 V (bound 0.790 V)
    * - ``top_restart_above_loaded``
      - 0, 1, 2
      - pass
      - pass
-     - at 60 A within 2.07 to 2.40 mV of the DAC code, lowest 0.7887 to
-       0.7906 V (bound 0.760 V)
+     - at 60 A within 2.10 to 2.65 mV of the DAC code, lowest 0.7887 to
+       0.7902 V (bound 0.760 V), soft start at its derived bound to within
+       one cycle
    * - ``top_start_above_boot``
      - 0, 1, 2
      - pass
