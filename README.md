@@ -121,6 +121,8 @@ unless the known issues say otherwise:
   `top_phm_light`, `top_phm_light_load`, `top_phm_add_period`,
   `top_phm_freq_add`, `top_phm_range16`, `top_phm_range8x2`,
   `top_phm_two_rails`, `top_phm_drop_unload`, `top_phm_step_share`). A
+  falling target written in light load on an unloaded output does not end,
+  because nothing ends light load under the paused ramp (known issues). A
   light-load entry preloads the duty of the minimum pulse while its light
   request stands, and a skipped period in diode-emulation mode (light load,
   soft start and stop) ends a rest on the low side, so diode emulation starts
@@ -213,27 +215,27 @@ NumPy and SciPy, which the CI script installs from PyPI with pip.
 
 ## Release status
 
-Release 1.0 has landed, and this landing keeps its status on changed RTL. It
-fixes three faults found since (design review DR-42 to DR-44: a soft start
-that never ended above its boot target, the I2C data hold, and no bound on the
-asynchronous inputs in the SDC), five bound-checker assertions that fired on
-legal input, and gaps in the documents. Every feature of the requirements is
-built and wired into `vgv_top`, every finding of the design review is fixed,
-and every sign-off run below passes on the RTL of this landing. The known issues list no data
-corruption. They keep six failing tests in the suite, each with its reason:
-a settle time that no requirement sets (`top_move_settle`), the light-load
-restart on three other draws of the bench plant, and one hang, a falling ramp
-in light load with no load that never settles (`top_light_fall_idle`,
-`top_light_fall_armed`). The version
-register is not in the register map, so the release is named here only.
+Release 1.0 has landed, but the tree does not meet the release bar on this
+landing, because its new tests found a hang that is not yet mended (design
+review DR-46): a falling target write in light load on an unloaded output
+never ends, and its ramp waits with power good low. This landing mends a
+restart above the boot target that left the 6 mV band of a restart (DR-45),
+and corrects three statements of the documents. Every feature of the
+requirements is built and wired into `vgv_top`, and every other finding of
+the design review is fixed. The known issues list no data corruption and this
+one hang. They keep five failing tests (seven runs) in the suite, each with
+its reason: a settle time that no requirement sets (`top_move_settle`, both
+builds), the light-load restart on three other draws of the bench plant, and
+the hang (`top_light_fall_idle`, `top_light_fall_armed`). The version register
+is not in the register map, so the release is named here only.
 
 | Item | State on this landing |
 | --- | --- |
 | Lint, test, coverage, elaboration, formal and mutants, both builds | run by `.ci/run` from a clean clone of this landing (figures below), with the failing tests of the known issues |
-| Layout unit by unit (`make pnr`) | every unit passes at both corners (layout table under Measured results). `vgv_ref`, `vgv_host` and `vgv_prot` ran on this landing with the new SDC, the others on earlier landings on RTL that has not changed since and with no asynchronous input |
-| Full-size synthesis (`make synth`) | run on the RTL of this landing: 214,110 cells and +479.9 ps worst setup slack at the WC corner, +734.2 ps on the asynchronous inputs |
-| Gate-level run from X (`make gls`) | passed on the netlist of that synthesis: every control output known in each of 30,958 cycles after reset, and the same pin signature as the RTL run |
-| Design review | DR-1 to DR-44 are fixed. DR-19 is fixed as written, but the settle target of its test is missed (known issues) |
+| Layout unit by unit (`make pnr`) | every unit passes at both corners (layout table under Measured results). `vgv_ref`, whose RTL changed, and `vgv_phm` ran on this landing, `vgv_host` and `vgv_prot` on the landing before with the present SDC, and the others on earlier landings on RTL that has not changed since and with no asynchronous input |
+| Full-size synthesis (`make synth`) | run on the RTL of this landing: 213,556 cells and +483.1 ps worst setup slack at the WC corner, +734.2 ps on the asynchronous inputs |
+| Gate-level run from X (`make gls`) | GLS_ROW |
+| Design review | DR-1 to DR-45 are fixed and DR-46 is open (known issues). DR-19 is fixed as written, but the settle target of its test is missed (known issues) |
 
 ## Sign-off
 
@@ -298,24 +300,24 @@ in both builds.
 | Line coverage of the RTL, both builds merged | at least 90% | 99.8% | `make coverage` |
 | Branch coverage of the RTL, both builds merged | at least 90% | 98.1% | `make coverage` |
 | Formal proofs | every proof closes | 7 of 7 full proofs, 36 of 36 deliberate faults caught | `make formal`, `make formal-faults` |
-| Timing after synthesis, slow corner, default build | 320 MHz, no negative setup slack | +479.9 ps worst slack | `make synth` |
+| Timing after synthesis, slow corner, default build | 320 MHz, no negative setup slack | +483.1 ps worst slack | `make synth` |
 | Asynchronous input to its first synchronizer flop, after synthesis and layout | at most a quarter of the cycle (781 ps), at both corners | +734.2 ps slack after synthesis, at least +492.4 ps (setup) and +104.5 ps (hold) after layout | `make synth`, `make pnr-prot`, `make pnr-host` |
-| Cells after synthesis, default build | 50,000 to 70,000 expected by the architecture | 214,110 | `make synth` |
+| Cells after synthesis, default build | 50,000 to 70,000 expected by the architecture | 213,556 | `make synth` |
 | Layout per unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | all eleven units pass, see the table below | `make pnr-UNIT` |
 | Synthesized netlist started from X in Icarus, control outputs from the first cycle after reset | every one known | every one known in each of 30,958 cycles | `make gls` |
 | Synthesized netlist in closed loop, one rail soft-started to 0.8 V | in band, safe state at n+3 | 0.7983 to 0.8009 V at no load, at most 34.7 mV above the DAC code after the enable (bound 50 mV), stage flag to tri-state at n+3, pin signature equal to the RTL run | `make gls` |
 
-Cells per unit from `make synth` on the RTL of this landing: dpwm 45,059, comp
-35,318, bal 28,818, host 22,413, afe 16,933, phm 16,847, ref 13,735, tlm 12,201,
-prot 12,082, gate 7,111 and 3,593 in the top. The pulse deviations of the
+Cells per unit from `make synth` on the RTL of this landing: dpwm 44,683, comp
+35,318, bal 28,818, host 22,139, afe 16,951, phm 16,847, ref 13,733, prot 12,189,
+tlm 12,174, gate 7,111 and 3,593 in the top. The pulse deviations of the
 modulator (a running mean per rail and an overrun per phase) and the offset
 filter of the balance (DR-39) add about 7,600 and 7,200 cells. The counts of units whose RTL did not change move by up to 2%
 between runs, because the flow flattens and maps each run anew. The worst path runs from the
 reset input to PREADY, which is gated by the reset.
 
 The synthesis figures are from the flow's synthesis and OpenSTA at the WC corner
-with an ideal clock and no wire load. `make synth JOBS=4` took 24 minutes on a
-machine shared with two layouts and the test runs. The reduced build was not synthesized.
+with an ideal clock and no wire load. `make synth JOBS=2` took 16 minutes on a
+machine shared with a layout and the CI run. The reduced build was not synthesized.
 
 The gate-level run simulates 30,958 cycles after reset on the netlist of the
 RTL of this landing, and `make gls JOBS=4` took 24 minutes on the same
@@ -341,10 +343,13 @@ Layout figures per unit, from `syn/pnr_report.py` after `make pnr-UNIT`
 | vgv_gate, core utilization 20% | +684.4 | +49.6 | +1102.5 | +12.0 | 0 | 0 | 7,673 | 827.3 | pass | `make pnr-gate` |
 | vgv_atr, core utilization 6% | +473.0 | +56.2 | +589.3 | +14.4 | 0 | 0 | 2,242 | 223.1 | pass | `make pnr-atr` |
 
-Every row is of the RTL of this landing. The `vgv_ref`, `vgv_host` and
-`vgv_prot` rows were run on this landing: the RTL of the first two changed
-(DR-42, DR-43), and the SDC now bounds the asynchronous inputs that the host
-and protection units take (DR-44). `syn/pnr_report.py` prints the slack of
+Every row is of the RTL of this landing. The `vgv_ref` row was run on this
+landing, whose RTL changed in the integrator hold (DR-45). The `vgv_phm` row
+was run again on this landing, on RTL that has not changed, with the present
+SDC, and gave the same figures as before. The `vgv_host` and `vgv_prot` rows
+were run on the landing before, after their RTL changed (DR-42, DR-43) and the
+SDC came to bound the asynchronous inputs that the host and protection units
+take (DR-44). `syn/pnr_report.py` prints the slack of
 those inputs per corner under each such row: `vgv_prot` (16 stage flags) +536.4
 and +186.9 ps at WC, +648.8 and +104.5 ps at BC, and `vgv_host` (4 serial
 wires) +492.4 and +222.4 ps at WC, +625.6 and +123.2 ps at BC, setup and hold.
@@ -356,10 +361,10 @@ the balance, which they do not use. Their units take no asynchronous input,
 so the new exception does not reach them. `vgv_comp` ran with the present SDC.
 `vgv_bal`, `vgv_dpwm`, `vgv_tlm`, `vgv_gate` and `vgv_atr` ran with the
 present SDC apart from the exception and with the hold margin of 20 ps
-(`HOLD_SLACK_MARGIN` in `syn/config.mk`). `vgv_afe` and `vgv_phm` took the
-SDC from before the change of DR-37, which gave the rail signals that they
-receive half of the cycle instead of the quarter of a flop-driven port, so
-their figures are on the safe side for the present SDC.
+(`HOLD_SLACK_MARGIN` in `syn/config.mk`). `vgv_afe` took the SDC from before
+the change of DR-37, which gave the rail signals that it receives half of the
+cycle instead of the quarter of a flop-driven port, so its figures are on the
+safe side for the present SDC.
 The compensator failed its first layout by 30.4 ps at WC before DR-37 and has
 passed every run since.
 
@@ -457,12 +462,20 @@ without failing it:
   watched, against a bound of 32.5 us. RAMP_BUSY stays set, no table without
   light load applies and power good falls 12.43 us after the write. With the
   engine armed and UNL_LEVEL at 200 mV the run is the same and fires no
-  event. This is a hang of the ramp, so it holds a release until a paused
-  falling update in regulate also ends light load.
+  event. This is a hang of the ramp, so the tree does not meet the release
+  bar until it is mended (design review DR-46). Ending light load at the
+  paused update is not enough alone: the phases leave diode emulation in TRI,
+  and every on-time at that error is below the minimum pulse, so no phase
+  switches. Ending it at the start of every falling ramp moved nothing either,
+  and made `top_vid_down_light` undershoot into UVP on a 50 mV/us fall. In a
+  trial outside the suite the paused update ended light load, a forced-CCM
+  phase rested LOW at a pulse skipped after diode emulation, and light load
+  stayed away until the output was back within 4 mV of the DAC code. The ramp
+  then settled 17.7 us after the write, with power good back at 23.5 us.
 
 Missed targets:
 
-- Area: 214,110 cells against the 50,000 to 70,000 the architecture expects,
+- Area: 213,556 cells against the 50,000 to 70,000 the architecture expects,
   after two attempts (the register file, then the compensator sums, the balance
   mean and error width and the modulator's reload operands). What remains is in
   the function as specified: the compensator's 18 by 36 lanes, a diode-emulation
@@ -477,6 +490,24 @@ Missed targets:
 
 Weaknesses:
 
+- After a soft start that ends at a paused falling update the restart band
+  holds with little to spare: 4.81 to 5.68 mV against 6 mV from 20 to 30 us
+  after regulate on plant draws 0 to 2 (`top_restart_above`), and the 60 A
+  restart ends soft start at its derived bound to within one cycle
+  (`top_restart_above_loaded`). The longer hold keeps the integrator for up to
+  25.6 us when the held duty is above what the load needs, and the output then
+  stays off the code for that long.
+- Results on draw 0 of the bench plant depend on the build options. Built
+  without coverage counters (`COVERAGE=0`), `top_light_restart` and
+  `top_sample_blank_cut` fail, the known failures `top_light_restart_seed2`
+  and `top_light_restart_plant1` pass, and `top_restart_above` reads 5.30 mV
+  instead of 5.68 mV. With the first form of the longer hold,
+  `top_atr_directed` failed on the coverage build and passed on the plain
+  one. Every run uses the same simulator seed, so the difference comes from
+  the random initial state or the order of random draws, which the counters
+  change. We did not find which register or draw carries it. CI builds with
+  the counters, and every figure here is from such a build unless it says
+  otherwise.
 - The bound checkers now skip the first cycle after a reset in every property
   that looks back a cycle, and `top_reset_one_cycle` makes resets of one
   cycle. The phase manager checker's count rule for a light table (between
