@@ -395,15 +395,16 @@ tests of both builds. Verilator counts procedural statements only, so continuous
 assignments are not in the line figure, and a failing test adds no counts. The
 cover points of the test plan are listed with their counts by `make coverage`.
 
-`.ci/run` from a clean clone of this landing with an empty HOME passed in 15
-minutes on an 8-core machine shared with other simulations: lint 7 s,
-test 744 s (275 passed, and the nine known failing runs reported), coverage
-2 s (99.8% of lines and 98.1% of branches), elaboration 6 s, formal 6 s (7 of
-7 proofs) and mutants 79 s (25 killed, 4 proved equivalent, 1 waived). The
-test builds keep only the bench binaries. `make formal-faults`, which is
-outside CI, caught 36 of 36 deliberate faults on the landing before and was
-not run again on this one, whose RTL changed only in `vgv_ref` and the I2C
-target, neither of which has a proof.
+`.ci/run` from a clean clone of the RTL of this landing with an empty HOME
+passed in 23 minutes on an 8-core machine shared with a layout and the
+gate-level run: lint 11 s, test 1,170 s (295 passed, and the seven known
+failing runs reported), coverage 5 s (99.8% of lines and 98.1% of branches),
+elaboration 11 s, formal 10 s (7 of 7 proofs) and mutants 168 s (25 killed,
+4 proved equivalent, 1 waived). The commits after that run change documents
+only. The test builds keep only the bench binaries. `make formal-faults`,
+which is outside CI, caught 36 of 36 deliberate faults on an earlier landing
+and was not run again on this one, whose RTL changed only in `vgv_ref`, which
+has no proof.
 
 ## Known issues
 
