@@ -234,7 +234,7 @@ is not in the register map, so the release is named here only.
 | Lint, test, coverage, elaboration, formal and mutants, both builds | run by `.ci/run` from a clean clone of this landing (figures below), with the failing tests of the known issues |
 | Layout unit by unit (`make pnr`) | every unit passes at both corners (layout table under Measured results). `vgv_ref`, whose RTL changed, and `vgv_phm` ran on this landing, `vgv_host` and `vgv_prot` on the landing before with the present SDC, and the others on earlier landings on RTL that has not changed since and with no asynchronous input |
 | Full-size synthesis (`make synth`) | run on the RTL of this landing: 213,556 cells and +483.1 ps worst setup slack at the WC corner, +734.2 ps on the asynchronous inputs |
-| Gate-level run from X (`make gls`) | GLS_ROW |
+| Gate-level run from X (`make gls`) | passed on the netlist of that synthesis: every control output known in each of 30,958 cycles after reset, and the same pin signature as the RTL run |
 | Design review | DR-1 to DR-45 are fixed and DR-46 is open (known issues). DR-19 is fixed as written, but the settle target of its test is missed (known issues) |
 
 ## Sign-off
@@ -320,11 +320,11 @@ with an ideal clock and no wire load. `make synth JOBS=2` took 16 minutes on a
 machine shared with a layout and the CI run. The reduced build was not synthesized.
 
 The gate-level run simulates 30,958 cycles after reset on the netlist of the
-RTL of this landing, and `make gls JOBS=4` took 24 minutes on the same
+RTL of this landing, and `make gls JOBS=2` took 35 minutes on the same
 machine, most of it in Icarus. The RTL reference and the netlist passed with
 the same pin signature (6a0df40e) as on the landing before, because the bench
-runs one rail from an uncharged output without I2C traffic, where the changes
-of this landing do not act.
+runs one rail from an uncharged output, whose soft start lands on its target,
+so the longer hold of this landing does not act.
 
 Layout figures per unit, from `syn/pnr_report.py` after `make pnr-UNIT`
 (slack in ps, area in um2):
@@ -337,7 +337,7 @@ Layout figures per unit, from `syn/pnr_report.py` after `make pnr-UNIT`
 | vgv_bal | +525.1 | +63.4 | +609.2 | +18.1 | 0 | 0 | 30,081 | 3913.5 | pass | `make pnr-bal` |
 | vgv_afe, core utilization 35% | +482.1 | +47.6 | +590.1 | +14.2 | 0 | 0 | 19,089 | 2333.5 | pass | `make pnr-afe` |
 | vgv_phm | +444.4 | +50.1 | +573.9 | +14.8 | 0 | 0 | 18,698 | 2519.1 | pass | `make pnr-phm` |
-| vgv_ref, core utilization 30% | +440.8 | +43.5 | +571.7 | +10.9 | 0 | 0 | 14,254 | 1633.7 | pass | `make pnr-ref` |
+| vgv_ref, core utilization 30% | +453.7 | +58.1 | +576.5 | +14.8 | 0 | 0 | 14,027 | 1599.5 | pass | `make pnr-ref` |
 | vgv_prot, core utilization 33% | +51.2 | +57.0 | +396.9 | +16.8 | 0 | 0 | 13,286 | 1694.0 | pass | `make pnr-prot` |
 | vgv_tlm, core utilization 30% | +506.0 | +69.9 | +599.7 | +23.3 | 0 | 0 | 12,599 | 1605.8 | pass | `make pnr-tlm` |
 | vgv_gate, core utilization 20% | +684.4 | +49.6 | +1102.5 | +12.0 | 0 | 0 | 7,673 | 827.3 | pass | `make pnr-gate` |
@@ -395,13 +395,12 @@ tests of both builds. Verilator counts procedural statements only, so continuous
 assignments are not in the line figure, and a failing test adds no counts. The
 cover points of the test plan are listed with their counts by `make coverage`.
 
-`.ci/run` from a clean clone of the RTL of this landing with an empty HOME
-passed in 23 minutes on an 8-core machine shared with a layout and the
-gate-level run: lint 11 s, test 1,170 s (295 passed, and the seven known
-failing runs reported), coverage 5 s (99.8% of lines and 98.1% of branches),
-elaboration 11 s, formal 10 s (7 of 7 proofs) and mutants 168 s (25 killed,
-4 proved equivalent, 1 waived). The commits after that run change documents
-only. The test builds keep only the bench binaries. `make formal-faults`,
+`.ci/run` from a clean clone of this landing with an empty HOME passed in 21
+minutes on an 8-core machine shared with the gate-level run: lint 12 s, test
+1,084 s (295 passed, and the seven known failing runs reported), coverage 4 s
+(99.8% of lines and 98.1% of branches), elaboration 7 s, formal 8 s (7 of 7
+proofs) and mutants 115 s (25 killed, 4 proved equivalent, 1 waived). The
+commits after that run change the README only. The test builds keep only the bench binaries. `make formal-faults`,
 which is outside CI, caught 36 of 36 deliberate faults on an earlier landing
 and was not run again on this one, whose RTL changed only in `vgv_ref`, which
 has no proof.
