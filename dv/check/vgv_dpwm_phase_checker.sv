@@ -9,6 +9,8 @@ module vgv_dpwm_phase_checker
     input logic     forced_q,
     input logic     skipped_q,
     input logic     de_mode,
+    input logic     run,
+    input logic     enabled,
     input pwm_cmd_e state_q
 );
 
@@ -16,6 +18,8 @@ module vgv_dpwm_phase_checker
   logic token_q;  // a crossing not yet taken by an unforced leading edge
   logic de_mode_q;  // DE mode of the cycle that decided the outputs
   logic unforced_lead;
+  logic fired_q;  // a leading edge since run rose, a cycle late
+  logic fired_before_q;
 
   assign unforced_lead = lead_q && !forced_q;
 
@@ -24,10 +28,14 @@ module vgv_dpwm_phase_checker
       crossing_q <= 1'b0;
       token_q    <= 1'b0;
       de_mode_q  <= 1'b0;
+      fired_q    <= 1'b0;
+      fired_before_q <= 1'b0;
     end else begin
       crossing_q <= crossing;
       token_q    <= !unforced_lead && (token_q || crossing_q);
       de_mode_q  <= de_mode;
+      fired_q    <= run && enabled && (fired_q || lead_q);
+      fired_before_q <= fired_q;
     end
   end
 
@@ -41,6 +49,12 @@ module vgv_dpwm_phase_checker
       skipped_q && de_mode_q |-> state_q == PWM_TRI)
   else $error("skipped leading edge in DE mode left the phase %s", state_q.name());
 
+  // REST AFTER A SKIP IN FORCED CCM
+  a_skip_rests_low :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skipped_q && !de_mode_q && fired_before_q |-> state_q == PWM_LOW)
+  else $error("skipped leading edge in forced CCM left the phase %s", state_q.name());
+
 endmodule
 
 bind vgv_dpwm_phase vgv_dpwm_phase_checker u_checker (
@@ -51,5 +65,7 @@ bind vgv_dpwm_phase vgv_dpwm_phase_checker u_checker (
     .forced_q (forced_q),
     .skipped_q(skipped_q),
     .de_mode  (de_mode),
+    .run      (run),
+    .enabled  (enabled),
     .state_q  (state_q)
 );

@@ -24,7 +24,8 @@ module vgv_phm_checker
     input logic        [ NUM_RAILS-1:0] applied_light,
     input phase_cfg_t  [NUM_PHASES-1:0] phase_cfg,
     input phm_cfg_t    [ NUM_RAILS-1:0] phm,
-    input logic        [ NUM_RAILS-1:0] ss_done
+    input logic        [ NUM_RAILS-1:0] ss_done,
+    input logic        [ NUM_RAILS-1:0] fall_hold
 );
 
   // Members below the highest phase of the mask must all be in it, so the
@@ -248,6 +249,12 @@ module vgv_phm_checker
     ) : '0))
     else $error("rail %0d: preload duty %0d", r, preload_duty[r]);
 
+    // No light request stands in the cycle after one with a paused falling ramp, and none is
+    // made while the flag stays high.
+    a_fall_hold_light :
+    assert property (@(posedge clk) disable iff (!rst_n) fall_hold[r] |=> !light_req[r])
+    else $error("rail %0d: light request while a falling ramp is paused", r);
+
     a_light_built :
     assert property (@(posedge clk) disable iff (!rst_n) req[r] && light[r] |-> LIGHT_LOAD_EN)
     else $error("rail %0d: light-load table without light load", r);
@@ -297,5 +304,6 @@ bind vgv_phm vgv_phm_checker #(
     .applied_light   ({stat.phm[1].light, stat.phm[0].light}),
     .phase_cfg       (cfg.phase),
     .phm             (cfg.phm),
-    .ss_done         (rail.ss_done)
+    .ss_done         (rail.ss_done),
+    .fall_hold       (rail.fall_hold)
 );

@@ -26,7 +26,9 @@ module vgv_ref_checker
     input logic        [NUM_RAILS-1:0] table_ack,
     input logic        [NUM_RAILS-1:0] table_light,
     input logic        [NUM_RAILS-1:0] atr_active,
-    input logic        [          3:0] taper_q     [NUM_RAILS]
+    input logic        [          3:0] taper_q     [NUM_RAILS],
+    input logic        [NUM_RAILS-1:0] ramp_busy,
+    input logic        [NUM_RAILS-1:0] fall_hold
 );
 
   localparam int STEP_MAX = SLEW_MAX * SLEW_UNIT;
@@ -55,6 +57,14 @@ module vgv_ref_checker
     clamped = (code < SLEW_MIN) ? SLEW_MIN : (code > SLEW_MAX) ? SLEW_MAX : int'(code);
     return clamped * SLEW_UNIT;
   endfunction
+
+  // Update cycles, counted from reset as the unit does
+  logic [2:0] div_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) div_q <= '0;
+    else div_q <= div_q + 3'd1;
+  end
 
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
     ref_cfg_t          refc_q;
@@ -397,6 +407,41 @@ module vgv_ref_checker
         prev_vref_q > {target_level_q, REF_FRAC_W'(0)} && int'(err_q) <= PAUSE_ERR))
     else $error("rail %0d: soft start ended at %0h, target %0d, error %0d", r, vref_q[r],
                 target_level_q, err_q);
+
+    // PAUSED FALLING RAMP IN REGULATE
+    // The flag rises in the cycle after an update in regulate that a low sample keeps from
+    // moving the reference down, and stays while the rail is in regulate until a valid sample
+    // inside the hold band finds ramp_busy low.
+    logic paused;
+    logic paused_q;
+    logic fall_end_q;
+    logic fall_expected;
+    logic fall_expected_q;
+
+    assign paused = div_q == 3'(SAMPLE_DIV - 1) && state_q[r] == RAIL_REGULATE &&
+        {target_q[r], REF_FRAC_W'(0)} < vref_q[r] && int'(sample_err[r]) <= PAUSE_ERR;
+    assign fall_expected = state_q[r] == RAIL_REGULATE &&
+        ((paused_q && prev_state_q == RAIL_REGULATE) || (fall_expected_q && !fall_end_q));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        paused_q        <= 1'b0;
+        fall_end_q      <= 1'b0;
+        fall_expected_q <= 1'b0;
+      end else begin
+        paused_q        <= paused;
+        fall_end_q      <= !ramp_busy[r] && sample_valid[r] &&
+            int'(sample_err[r]) >= -HOLD_BAND && int'(sample_err[r]) <= HOLD_BAND;
+        fall_expected_q <= fall_expected;
+      end
+    end
+
+    a_fall_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) |-> fall_hold[r] == fall_expected)
+    else $error("rail %0d: fall_hold %0b, a paused falling update in regulate gives %0b", r,
+                fall_hold[r], fall_expected);
   end
 
 endmodule
@@ -426,5 +471,7 @@ bind vgv_ref vgv_ref_checker u_ref_checker (
     .table_ack   (tbl.ack),
     .table_light (tbl.light),
     .atr_active  (atr.active),
-    .taper_q     (taper_q)
+    .taper_q     (taper_q),
+    .ramp_busy   (rail.ramp_busy),
+    .fall_hold   (rail.fall_hold)
 );

@@ -215,6 +215,17 @@ package vgv_model_pkg;
     return light && (event_preload || requested);
   endfunction
 
+  // Flag of a paused falling ramp (rail fall_hold) in a new cycle, from the flag of the cycle
+  // before, a falling update paused in it with the rail in regulate, and the ramp status and
+  // sample of that cycle. It rises after such an update and stays while the rail is in regulate
+  // until a valid sample inside the hold band finds ramp_busy low. The phase manager allows no
+  // light load while it is set, because diode emulation cannot take the output down.
+  function automatic bit fall_hold_next(bit held, bit paused_update, rail_state_e state, bit busy,
+                                        bit valid, int err_mv);
+    return state == RAIL_REGULATE &&
+        (paused_update || (held && !(!busy && valid && err_mv >= -4 && err_mv <= 4)));
+  endfunction
+
   // Output that the regulate preload is formed for: the target after the load line
   function automatic dac_t regulate_level(dac_t target, wide_t droop);
     return dac_t'(clamp_range(wide_t'(target) - droop, 0, (1 << DAC_W) - 1));

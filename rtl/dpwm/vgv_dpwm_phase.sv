@@ -59,6 +59,7 @@ module vgv_dpwm_phase
   logic        [DeCountW-1:0] de_count_q;  // cycles since the trailing edge
   logic        [DeCountW-1:0] de_limit_q;
   logic        [         3:0] de_min_q;
+  logic                       fired_q;  // a pulse since run rose
 
   pwm_cmd_e                   state_next;
   fine_t                      fine_next;
@@ -162,6 +163,11 @@ module vgv_dpwm_phase
       end
     end else if (lead_next) begin
       state_next = PWM_HIGH;
+    end else if (skip_event && !de_mode && fired_q) begin
+      // In forced CCM a skipped period rests LOW, so that the low side takes an output above
+      // its reference down, also for a phase that left diode emulation resting TRI. Before the
+      // first pulse after run rose the phase stays TRI, to leave a pre-biased output alone.
+      state_next = PWM_LOW;
     end else if (!active || de_end || (blank_fall && de_mode) || (skip_event && de_mode)) begin
       // A phase that last fired in forced CCM would keep its low side on through the
       // skipped periods of a light-load entry or a stop and sink current, so a skip ends it.
@@ -203,6 +209,7 @@ module vgv_dpwm_phase
       de_count_q   <= '0;
       de_limit_q   <= '0;
       de_min_q     <= '0;
+      fired_q      <= 1'b0;
     end else begin
       state_q   <= state_next;
       fine_q    <= (state_next != state_q) ? fine_next : '0;
@@ -211,6 +218,7 @@ module vgv_dpwm_phase
       trail_q   <= trail_next;
       skipped_q <= skip_event;
       blank_q   <= blank;
+      fired_q   <= run && enabled && (fired_q || lead_next);
       // A crossing under force or blank is dropped, so the phases of a rail come back
       // at their own offsets after an event instead of firing together.
       pend_q    <= run && enabled && active && pend_any && !can_lead && !force_on && !blank;

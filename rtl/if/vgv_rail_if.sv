@@ -13,10 +13,13 @@ interface vgv_rail_if;
   duty_t [NUM_RAILS-1:0]       start_duty;  // Vout / Vin when the rail started
   logic [NUM_RAILS-1:0]        hold;  // integrator hold after soft start
   logic [NUM_RAILS-1:0]        event_preload;  // forced-CCM duty asked at an event in light load
+  logic [NUM_RAILS-1:0]        fall_hold;  // falling ramp paused in regulate, until it ends
 
   modport ref_out(output state, run, ss_done, ramp_busy, settled, dac, vref, start, start_duty,
-                  hold, event_preload);
-  modport sink(input state, run, ss_done, ramp_busy, settled, dac, vref, start, start_duty, hold);
+                  hold, event_preload, fall_hold);
+  modport sink(
+      input state, run, ss_done, ramp_busy, settled, dac, vref, start, start_duty, hold, fall_hold
+  );
   modport comp_sink(
       input state, run, ss_done, ramp_busy, settled, dac, vref, start, start_duty, hold,
       event_preload

@@ -45,6 +45,7 @@ module vgv_phm
           .ss_done         (rail.ss_done[r]),
           .atr_active      (atr.active[r]),
           .full_phases     (atr.full_phases[r]),
+          .fall_hold       (rail.fall_hold[r]),
           .wrap            (ontime.wrap[r]),
           .rail_cur        (meas.rail_cur[r]),
           .table_req       (tbl.req[r]),

@@ -12,6 +12,7 @@ module vgv_phm_rail
     input logic        ss_done,
     input logic        atr_active,
     input logic        full_phases,
+    input logic        fall_hold,
     input logic        wrap,
     input cur_sum_t    rail_cur,
 
@@ -252,7 +253,10 @@ module vgv_phm_rail
   assign light_now = table_ack ? table_light : light_q;
   assign auto_run = cfg.auto_en && run && ss_done && !full_phases;
   assign stable = (count_req == count_now) && (light_req == light_now) && !(table_req && !table_ack);
-  assign light_allowed = LIGHT_LOAD_EN && cfg.light_en && ss_done && !atr_active && !full_phases;
+  // A falling ramp paused in regulate leaves light load as an event does, because diode
+  // emulation cannot take an unloaded output down.
+  assign light_allowed = LIGHT_LOAD_EN && cfg.light_en && ss_done && !atr_active && !full_phases &&
+      !fall_hold;
   assign dwell_need = (cfg.dwell == '0) ? 8'd1 : cfg.dwell;
   assign light_stays = light_req && light_allowed && !(wrap && exit_cond_q);
 

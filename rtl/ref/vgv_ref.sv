@@ -99,6 +99,7 @@ module vgv_ref
   logic                        event_asked_q [NUM_RAILS];  // event request since light load rose
   logic                        late_q        [NUM_RAILS];  // regulate preload waits for CCM
   logic                        late_write_q  [NUM_RAILS];  // target write in that wait
+  logic                        fall_hold_q   [NUM_RAILS];  // paused falling ramp in regulate
 
   // ---------------------------------------------------------------------
   // ORDERING BETWEEN RAILS
@@ -137,6 +138,8 @@ module vgv_ref
       ref_t                         vref_next;
       logic                         write;
       logic                         settle;
+      logic                         fall_pause;
+      logic                         fall_end;
       logic                         stop_cond;
       logic                         wait_done;
       logic                         entry_start;
@@ -338,6 +341,21 @@ module vgv_ref
         end
       end
 
+      // FALLING RAMP IN REGULATE
+      // Diode emulation cannot sink current, so a falling ramp that pauses in regulate would wait
+      // for good on an unloaded output in light load. The flag takes light load away from the
+      // paused update until the ramp has ended and a sample finds the error inside the hold band.
+      assign fall_pause = tick && falling && hold && (state_q[r] == RAIL_REGULATE) &&
+          (state_next == RAIL_REGULATE);
+      assign fall_end = !busy_q[r] && sample.valid[r] && in_band;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) fall_hold_q[r] <= 1'b0;
+        else
+          fall_hold_q[r] <= (state_next == RAIL_REGULATE) &&
+              (fall_pause || (fall_hold_q[r] && !fall_end));
+      end
+
       // STEPS AND MEASURED OUTPUT
       assign measured = MEAS_W'({1'b0, dac_q[r]}) - (MEAS_W'($signed(sample.err[r])) <<< 1);
 
@@ -534,6 +552,7 @@ module vgv_ref
         event_asked_q[r] <= 1'b0;
         late_q[r]        <= 1'b0;
         late_write_q[r]  <= 1'b0;
+        fall_hold_q[r]   <= 1'b0;
       end
     end
 
@@ -551,6 +570,7 @@ module vgv_ref
     assign rail.start_duty[r]    = start_duty_q[r];
     assign rail.hold[r]          = (hold_q[r] != '0);
     assign rail.event_preload[r] = event_asked_q[r];
+    assign rail.fall_hold[r]     = fall_hold_q[r];
   end
 
 endmodule

@@ -176,6 +176,9 @@ module tb_dpwm #(
   int unsigned skips = 0;
   int unsigned light_skips = 0;  // skips in light load that ended a LOW rest
   int unsigned stop_skips = 0;  // skips in a stop that ended a LOW rest
+  int unsigned ccm_tri_skips = 0;  // skips in forced CCM that started a LOW rest from TRI
+  int unsigned unfired_skips = 0;  // skips in forced CCM before the first pulse, left TRI
+  bit fired[NUM_PHASES];  // a pulse since run rose and the phase was enabled
   int unsigned moved_edges = 0;
   int unsigned passed_edges = 0;
   int unsigned mid_by_half = 0;
@@ -648,6 +651,19 @@ module tb_dpwm #(
       de_pending[k] = 1'b0;
     end
 
+    // A skip in forced CCM rests LOW once the phase has fired, also after a rest in TRI
+    if (exact && pwm_if.skipped[k] && !prev.de[r] && fired[k]) begin
+      if (pwm_if.state[k] !== PWM_LOW)
+        fail($sformatf("phase %0d state %0d after a skip in forced CCM", k, pwm_if.state[k]));
+      if (prev.state[k] == PWM_TRI) ccm_tri_skips++;
+    end
+    if (exact && pwm_if.skipped[k] && !prev.de[r] && !fired[k]) begin
+      if (pwm_if.state[k] !== prev.state[k])
+        fail($sformatf("phase %0d state %0d after a skip before its first pulse, was %0d", k,
+                       pwm_if.state[k], prev.state[k]));
+      unfired_skips++;
+    end
+
     // Trailing edge from the edge register of the previous cycle
     if (high_before) begin
       local_count = cycle - 1 - lead_at[k];
@@ -680,6 +696,7 @@ module tb_dpwm #(
       forced_pulse[k] = prev.force_on[r];
       de_pending[k] = 1'b0;
       first_pulse_done[k] = 1'b1;
+      fired[k] = 1'b1;
       trigger_cut[k] = pwm_if.forced[k] && gate_cut[k];
       rise_known[k] = 1'b0;
     end
@@ -742,6 +759,7 @@ module tb_dpwm #(
       fail($sformatf(
            "phase %0d state %0d while its rail is off or it is disabled", k, pwm_if.state[k]));
     if (!prev.run[r]) pending[k] = 1'b0;
+    if (!prev.run[r] || !cfg_if.phase[k].enable) fired[k] = 1'b0;
 
     // Transient inputs
     if (prev.blank[r] && cfg_if.phase[k].enable && high_now)
@@ -1368,6 +1386,17 @@ module tb_dpwm #(
       base_ontime[1] = kept;
       run(OP_PERIODS, 2);
       if (light_skips == 0) fail("no skip in light load ended a LOW rest");
+
+      // skips in forced CCM right after light load, with the phases resting TRI after diode
+      // emulation ended
+      table_for(1, 11'd400, rail_phases(1), 1'b1);
+      run(OP_PERIODS, 4);
+      base_ontime[1] = 100;
+      table_for(1, 11'd400, rail_phases(1));
+      run(OP_PERIODS, 2);
+      base_ontime[1] = kept;
+      run(OP_PERIODS, 2);
+      if (ccm_tri_skips == 0) fail("no skip in forced CCM found a phase resting TRI");
     end
     table_for(1, 11'd400, rail_phases(1));
     run(OP_PERIODS, 2);
@@ -1396,6 +1425,8 @@ module tb_dpwm #(
     set_run(1, 1'b1);
     run(OP_PERIODS, 4);
 
+    $display("skips in forced CCM: %0d rested LOW from TRI, %0d before a first pulse", ccm_tri_skips,
+             unfired_skips);
     $display("pulses %0d, skipped %0d, edges passed %0d, mid-on by half %0d, by trail %0d", pulses,
              skips, passed_edges, mid_by_half, mid_by_trail);
     $display("skips that ended a LOW rest in light load %0d, in a stop %0d", light_skips,

@@ -131,6 +131,7 @@ module tb_dpwm_dead
   logic m_forced[NUM_PHASES];
   logic m_trail[NUM_PHASES];
   logic m_skipped[NUM_PHASES];
+  logic m_fired[NUM_PHASES];  // a pulse since run rose
   int unsigned m_local[NUM_PHASES];
   logic m_pending[NUM_PHASES];
   longint m_trail_time[NUM_PHASES];
@@ -159,6 +160,7 @@ module tb_dpwm_dead
       m_forced[k]     = 1'b0;
       m_trail[k]      = 1'b0;
       m_skipped[k]    = 1'b0;
+      m_fired[k]      = 1'b0;
       m_local[k]      = 0;
       m_pending[k]    = 1'b0;
       m_trail_time[k] = Never;
@@ -234,6 +236,7 @@ module tb_dpwm_dead
         end
         m_state[k]   = PWM_TRI;
         m_pending[k] = 1'b0;
+        m_fired[k]   = 1'b0;
       end else if (forcing) begin
         if (state != PWM_HIGH) begin
           if (off_passed) begin
@@ -263,7 +266,9 @@ module tb_dpwm_dead
             m_lead[k]  = 1'b1;
             m_local[k] = 0;
           end else begin
+            // forced CCM rests LOW at a skip once the phase has fired
             m_skipped[k] = 1'b1;
+            if (m_fired[k]) m_state[k] = PWM_LOW;
           end
           m_pending[k] = 1'b0;
         end else begin
@@ -272,6 +277,8 @@ module tb_dpwm_dead
         end
         if (!m_lead[k] && !active_next && m_state[k] == PWM_LOW) m_state[k] = PWM_TRI;
       end
+
+      if (m_lead[k]) m_fired[k] = 1'b1;
 
       if (k < Phases) begin
         leads += int'(m_lead[k]);

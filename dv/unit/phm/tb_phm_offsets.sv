@@ -125,6 +125,111 @@ module tb_phm_offsets
     tbl.ack[r] = 1'b0;
   endtask
 
+  // WRAPS AND APPLIES OF RAIL 0
+  // A wrap every LIGHT_PERIOD cycles, and an offered table acked at a wrap. A light request in a
+  // cycle after one with fall_hold high is an error.
+  localparam int LIGHT_PERIOD = 640;
+  localparam int LIGHT_DWELL = 3;
+
+  int light_phase = 0;
+  int light_wraps = 0;
+  int light_rise_wrap = -1;  // wrap whose decision raised the light request
+  int light_applies = 0;  // tables with light load applied
+  int plain_applies = 0;  // tables without it
+  int light_keeps = 0;  // preloads of those without it, all KEEP
+
+  task automatic light_step(input int count);
+    repeat (count) begin
+      bit wrap_now = (light_phase == LIGHT_PERIOD - 1);
+      bit held = rail.fall_hold[0];
+      bit requested = u_phm.light_req[0];
+      bit applied = wrap_now && tbl.req[0];
+      bit applied_light = tbl.light[0];
+      ontime.wrap[0] = wrap_now;
+      tbl.ack[0] = applied;
+      @(negedge clk);
+      light_phase = (light_phase + 1) % LIGHT_PERIOD;
+      if (wrap_now) light_wraps++;
+      if (applied && applied_light) light_applies++;
+      if (applied && !applied_light) plain_applies++;
+      if (preload.req[0] && !preload.use_duty[0] && !stat.phm[0].light) light_keeps++;
+      if (u_phm.light_req[0] && !requested && light_rise_wrap < 0) light_rise_wrap = light_wraps;
+      if (held && u_phm.light_req[0]) begin
+        $display("ERROR light request in the cycle after one with fall_hold high");
+        errors++;
+      end
+    end
+    ontime.wrap[0] = 1'b0;
+    tbl.ack[0] = 1'b0;
+  endtask
+
+  // Rail 0 on phases 0 and 1 at no load enters light load at the third wrap. A paused falling
+  // ramp clears the request in the next cycle, the table without light load follows at the
+  // next wrap with a KEEP, and no entry is counted while the flag is high. After it falls the
+  // entry again needs three wraps.
+  task automatic light_fall_case();
+    int applies;
+    int keeps;
+    int entries;
+    set_phases(16'h0003, '0);
+    cfg.pwm[0].period = 11'(LIGHT_PERIOD);
+    cfg.phm[0] = '0;
+    cfg.phm[0].n_max = 5'd2;
+    cfg.phm[0].n_min = 5'd1;
+    cfg.phm[0].dwell = 8'(LIGHT_DWELL);
+    cfg.phm[0].light_en = 1'b1;
+    cfg.phm[0].light_entry = 12'd80;
+    cfg.phm[0].light_exit = 12'd200;
+    rail.run[0] = 1'b1;
+    rail.ss_done[0] = 1'b1;
+    light_step(6 * LIGHT_PERIOD);
+    if (!stat.phm[0].light || stat.phm[0].count != 5'd2) begin
+      $display("ERROR no two-phase light table at no load after six periods");
+      errors++;
+    end
+
+    // flag raised between wraps
+    light_step(LIGHT_PERIOD / 3);
+    rail.fall_hold[0] = 1'b1;
+    light_step(1);
+    if (u_phm.light_req[0]) begin
+      $display("ERROR light request still set in the cycle after fall_hold rose");
+      errors++;
+    end
+    applies = plain_applies;
+    keeps = light_keeps;
+    entries = light_applies;
+    light_rise_wrap = -1;
+    light_step(8 * LIGHT_PERIOD);
+    if (plain_applies != applies + 1 || light_applies != entries || stat.phm[0].light ||
+        light_keeps != keeps + 1) begin
+      $display("ERROR exit under fall_hold: %0d tables without light load, %0d with, light %0b, %0d KEEPs",
+               plain_applies - applies, light_applies - entries, stat.phm[0].light,
+               light_keeps - keeps);
+      errors++;
+    end
+    if (light_rise_wrap >= 0) begin
+      $display("ERROR light request rose while fall_hold was high");
+      errors++;
+    end
+
+    // flag falls just after a wrap
+    while (light_phase != 1) light_step(1);
+    rail.fall_hold[0] = 1'b0;
+    light_rise_wrap = -1;
+    applies = light_wraps;
+    light_step(5 * LIGHT_PERIOD);
+    if (light_rise_wrap != applies + LIGHT_DWELL || !stat.phm[0].light) begin
+      $display("ERROR light request at wrap %0d after fall_hold fell, expected %0d, light %0b",
+               light_rise_wrap - applies, LIGHT_DWELL, stat.phm[0].light);
+      errors++;
+    end
+    $display("light load and fall_hold: %0d light tables, %0d without, %0d KEEPs", light_applies,
+             plain_applies, light_keeps);
+    rail.run[0] = 1'b0;
+    rail.ss_done[0] = 1'b0;
+  endtask
+
   initial begin
     logic [NUM_PHASES-1:0] members[NUM_RAILS];
     logic [NUM_PHASES-1:0] enable;
@@ -140,6 +245,7 @@ module tb_phm_offsets
     ontime.wrap = '0;
     rail.run = '0;
     rail.ss_done = '0;
+    rail.fall_hold = '0;
     atr.active = '0;
     atr.full_phases = '0;
     meas.rail_cur = '0;
@@ -245,6 +351,9 @@ module tb_phm_offsets
       $display("ERROR rail 1 table activity in a build without rail 1");
       errors++;
     end
+
+    // LIGHT LOAD AND A PAUSED FALLING RAMP
+    if (LIGHT_LOAD_EN) light_fall_case();
 
     $display("MEASURE phm_tables_checked %0d", tables);
     if (errors == 0 && tables > 14000) begin

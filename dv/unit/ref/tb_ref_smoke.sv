@@ -187,10 +187,16 @@ module tb_ref_smoke
   int                 exits_cancelled = 0;  // exit and late requests cancelled by an event request
   int                 events_made = 0;  // event requests that reached their strobe
 
+  // Paused falling ramp in regulate
+  bit                 model_fall         [NUM_RAILS];
+  bit                 fall_paused        [NUM_RAILS];  // paused update in regulate, cycle before
+  int                 fall_checks = 0;  // cycles with the flag expected high
+
   // Integrator hold after soft start, stepped a cycle late from the operands of the cycle before
   hold_state_t        model_hold         [NUM_RAILS];
   logic               valid_before       [NUM_RAILS];
   err_t               err_before         [NUM_RAILS];
+  logic               busy_before        [NUM_RAILS];
   int                 hold_checks = 0;
   int                 hold_ends          [hold_end_e];
   logic [11:0]        vin_before = '0;
@@ -240,7 +246,10 @@ module tb_ref_smoke
         asked[r] = 1'b0;
         model_hold[r] = '{left: 0, band: 0, droop: 0, above: 0, ended: HOLD_RUNS};
         valid_before[r] = 1'b0;
+        model_fall[r] = 1'b0;
+        fall_paused[r] = 1'b0;
         err_before[r] = '0;
+        busy_before[r] = 1'b0;
         light_applied[r] = 1'b0;
         light_before[r] = 1'b0;
         light_older[r] = 1'b0;
@@ -353,6 +362,16 @@ module tb_ref_smoke
         hold_checks++;
       end
       if (r == 1 && !RAIL1_EN && rail.hold[1]) fail("absent rail 1 shows a hold");
+
+      model_fall[r] = fall_hold_next(model_fall[r], fall_paused[r] && last_state[r] == RAIL_REGULATE,
+                                     rail.state[r], busy_before[r], valid_before[r],
+                                     int'(err_before[r]));
+      if (model_checking && (r == 0 || RAIL1_EN)) begin
+        if (rail.fall_hold[r] != model_fall[r])
+          fail($sformatf("rail %0d fall_hold %0b, model %0b", r, rail.fall_hold[r], model_fall[r]));
+        if (model_fall[r]) fall_checks++;
+      end
+      if (r == 1 && !RAIL1_EN && rail.fall_hold[1]) fail("absent rail 1 shows fall_hold");
       if (model_checking && (r == 0 || RAIL1_EN)) begin
         if (rail.start[r] != (cycle == start_at[r]))
           fail($sformatf("rail %0d start %0b, model %0b", r, rail.start[r], cycle == start_at[r]));
@@ -410,6 +429,8 @@ module tb_ref_smoke
       in.stale = sample.stale[r];
       next = model_vref[r];
       model_reached[r] = 1'b0;
+      fall_paused[r] = tick && in.state == RAIL_REGULATE &&
+          ramp_paused(model_vref[r], ramp_move(model_vref[r], in, model_cfg[r]), in);
       if (tick) begin
         next = ramp_update(model_vref[r], in, model_cfg[r]);
         goal = (in.state == RAIL_STOP) ? '0 : {model_target[r], REF_FRAC_W'(0)};
@@ -449,6 +470,7 @@ module tb_ref_smoke
       write_boot[r] = cfg.refc[r].boot_target;
       valid_before[r] = sample.valid[r];
       err_before[r] = sample.err[r];
+      busy_before[r] = rail.ramp_busy[r];
       event_before[r] = event_applied[r];
       active_before[r] = atr.active[r];
       event_applied[r] = light_applied[r] && (event_applied[r] || atr.active[r]);
@@ -702,20 +724,46 @@ module tb_ref_smoke
       held = u_ref.vref_q[0];
       step(8 * 20);
       if (u_ref.vref_q[0] != held) fail("falling ramp moved while the error was below -128 mV");
+      if (!rail.fall_hold[0]) fail("fall_hold low while a falling ramp is paused in regulate");
       err_forced[0] = -128;
       step(8 * 4);
       if (u_ref.vref_q[0] >= held) fail("falling ramp did not resume at -128 mV");
+      if (!rail.fall_hold[0]) fail("fall_hold fell when the paused ramp resumed");
     end
     err_override[0] = 0;
-    wait_settled(0);
+    while (!rail.settled[0] && rail.ramp_busy[0]) begin
+      if (!rail.fall_hold[0]) fail("fall_hold fell before the ramp ended");
+      step(1);
+    end
+    if (!rail.settled[0]) fail("ramp ended without settled");
+    // The flag stays after the ramp until a sample finds the error inside the hold band.
+    err_forced[0]   = -20;
+    err_override[0] = 1;
+    step(3 * SAMPLE_DIV);
+    if (!rail.fall_hold[0]) fail("fall_hold fell after the ramp with the error outside the band");
+    err_forced[0] = -3;
+    step(2 * SAMPLE_DIV);
+    if (rail.fall_hold[0]) fail("fall_hold still set after a sample inside the hold band");
+    err_override[0] = 0;
+
+    // A paused falling ramp that a stop ends
+    err_forced[0]   = -200;
+    err_override[0] = 1;
+    step(16);
+    cfg.target_valid[0] = 1'b1;
+    cfg.target[0] = 12'd1400;
+    step(1);
+    cfg.target_valid[0] = 1'b0;
+    step(3 * SAMPLE_DIV);
+    if (!rail.fall_hold[0]) fail("fall_hold low after a second paused falling update");
 
     // STOP INTO AN UNLOADED OUTPUT ENDS AT THE PAUSE
     err_forced[0]   = -200;
     err_override[0] = 1;
-    step(16);
     cfg.rail_enable[0] = 1'b0;
     step(1);
     if (rail.state[0] != RAIL_STOP) fail("disable did not start a stop");
+    if (rail.fall_hold[0]) fail("fall_hold still set in stop");
     wait_state(0, RAIL_OFF, 2 * SAMPLE_DIV);
     if (int'(rail.vref[0]) < 1400) fail("paused stop left the reference below the output");
     err_override[0] = 0;
@@ -1114,8 +1162,10 @@ module tb_ref_smoke
         hold_count(HOLD_SETTLED) == 0 || hold_count(HOLD_CAME_DOWN) == 0 ||
         hold_count(HOLD_TIME) == 0 || hold_count(HOLD_LEFT_REGULATE) == 0)
       fail("a hold case was not reached");
+    $display("paused falling ramps in regulate: fall_hold expected high in %0d cycles",
+             fall_checks);
     if (errors == 0 && dac_checks > 100_000 && droop_checks > 1000 && pause_checks >= 20 &&
-        softstart_pauses >= 1) begin
+        softstart_pauses >= 1 && fall_checks >= 200) begin
       $display("TEST PASSED");
       $finish;
     end else begin
