@@ -776,7 +776,7 @@ Findings of a later review of the ports and constraints
 A review of the start from a charged output, of the I2C timing against the
 bus specifications and of the SDC found three faults that no test had shown.
 The tests written for the first of them then showed a fourth (DR-45), and the
-same cause in light load showed a fifth (DR-46), which is still open.
+same cause in light load showed a fifth (DR-46).
 
 .. list-table::
    :header-rows: 1
@@ -860,13 +860,23 @@ same cause in light load showed a fifth (DR-46), which is still open.
        never ends, ``settled`` never pulses and power good stays low. The
        same happens with the transient engine armed at an unload level of
        200 mV.
-     - Open. Ending light load at the paused update is not enough alone,
-       because the phases leave diode emulation in TRI and every on-time at
-       that error is below the minimum pulse, so no phase switches. Ending it
-       at the start of every falling ramp did not help either, and a fast
-       loaded fall then undershot into UVP. In a trial outside the suite the
-       paused update ended light load, a forced-CCM phase rested LOW at a
-       pulse skipped after diode emulation, and light load stayed away until
-       the output was back in the band. The ramp then settled 17.7 us after
-       the write.
-     - ``top_light_fall_idle`` and ``top_light_fall_armed`` (known failures).
+     - Fixed. A falling update paused in regulate raises ``fall_hold`` of
+       the rail, which stays until the ramp has ended and a sample finds the
+       error inside the hold band. The phase manager leaves light load under
+       it as at a transient event and makes no light request while it is high
+       (Sense, reference and phase table, Reference and updates). Ending light
+       load alone was not enough, because the phases leave diode emulation
+       resting TRI and every on-time at that error is below the minimum
+       pulse, so no phase switched. In forced CCM a skipped leading edge now
+       rests a phase LOW once it has fired since ``run`` rose, so the low
+       sides take the output down (Modulator and output stage, Off states).
+       Ending light load at the start of every falling ramp did not help, and
+       a fast loaded fall then undershot into UVP.
+     - ``top_light_fall_idle``, ``top_light_fall_armed``, ``ref_smoke`` (the
+       flag through a pause, a resume, the end of the ramp, an error outside
+       and inside the band, and a stop), ``phm_offsets`` (the exit under the
+       flag and no light request while it is high), ``dpwm_unit`` (LOW rests
+       at skips in forced CCM right after light load, with the phases resting
+       TRI) and ``dpwm_dead`` (its model rests LOW at a skip once the phase
+       has fired), with the flag and rest assertions of the reference,
+       phase-manager and phase checkers.

@@ -248,12 +248,11 @@ in the first cycle, the crossing cycle or later, in which all of these hold:
 
 When it fires and the rail's skip flag is clear, the state is HIGH with fine
 code 0, ``lead[k]`` is high and the local count starts at 0. When it fires
-and the skip flag is set, ``skipped[k]`` is high and no pulse is made. The
-state is unchanged, except that in DE mode a LOW state becomes TRI (Off
-states). Either way the pending edge is cleared, so one crossing
-gives at most one pulse. A pulse that is still high at the next crossing
-therefore delays that period's leading edge until the pulse has ended and min
-off has passed.
+and the skip flag is set, ``skipped[k]`` is high and no pulse is made, and
+the phase takes the off state of a skipped period (Off states). Either way
+the pending edge is cleared, so one crossing gives at most one pulse. A pulse
+that is still high at the next crossing therefore delays that period's leading
+edge until the pulse has ended and min off has passed.
 
 Trailing edge and in-cycle update
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -397,15 +396,43 @@ A phase rests in one of two off states, LOW (low side on) or TRI. The state is
 TRI after reset and while the rail's ``run`` is low or the phase is disabled,
 and stays TRI until the first real pulse. The rail is in diode-emulation (DE)
 mode while ``rail_if.ss_done[r]`` is low (soft start and stop) or the light
-flag of its applied table is set.
+flag of its applied table is set, and in forced CCM otherwise.
 
-Outside DE mode a skipped period leaves the off state as it is. In DE mode
-(taken in the cycle of the skipped leading edge) a skipped period ends a LOW
-rest, and the state is TRI from the next cycle, with fine code 0. A phase
-whose last pulse ended in forced CCM would otherwise keep its low side on
-through every skipped period after a light-load entry or in a stop, and its
-current would reverse and discharge the output. A TRI phase stays TRI, so soft
-start from 0 V does not pull the output down.
+A phase counts as fired from the cycle after a leading edge, forced or not,
+until a cycle in which its rail's ``run`` is low or the phase is disabled. A
+skipped leading edge in cycle X sets the state from cycle X + 1, with fine
+code 0 on a change, by the mode of cycle X and whether the phase has fired in
+cycle X:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode in cycle X
+     - Phase has fired
+     - State from cycle X + 1
+   * - DE
+     - yes or no
+     - TRI
+   * - forced CCM
+     - yes
+     - LOW
+   * - forced CCM
+     - no
+     - unchanged
+
+In DE mode a skip ends a LOW rest. A phase whose last pulse ended in forced
+CCM would otherwise keep its low side on through every skipped period after a
+light-load entry or in a stop, and its current would reverse and discharge the
+output. A TRI phase stays TRI, so soft start from 0 V does not pull the output
+down.
+
+In forced CCM a skip rests the phase LOW, because forced CCM must sink current
+to take an output above its reference down. The phases leave diode emulation
+resting TRI, and while the error keeps every on-time below the minimum pulse
+(a falling ramp paused in regulate, Sense, reference and phase table,
+Reference and updates) they would stay TRI through every skipped period and
+the output would not come down. A phase that has not fired keeps its state,
+which leaves a pre-biased output alone until the loop asks for a pulse.
 
 In DE mode the low interval after a trailing edge of a pulse that ended by its
 edge register at time T * 32 + ef is limited. The state returns to TRI, with
@@ -420,8 +447,9 @@ fine code 0, in cycle T + D, where
 
 A leading edge before cycle T + D ends the low interval as usual, and so does
 a skipped leading edge in DE mode. A skipped leading edge outside DE mode
-leaves the limit in force, so the phase still goes to TRI at T + D. The DE
-mode of the limit is sampled in cycle T - 1.
+leaves the limit in force, so the phase still goes to TRI at T + D. A skip in
+cycle T + D - 1 holds the phase LOW at T + D, and it goes to TRI at T + D + 1.
+The DE mode of the limit is sampled in cycle T - 1.
 
 Only a low interval that begins in DE mode is limited in time. A phase that
 is LOW from a trailing edge in forced CCM when the rail enters DE mode stays
@@ -714,6 +742,8 @@ assert:
 - every edge register written lies between min_edge and max_on of the write
   cycle,
 - a phase is TRI in the cycle after a skipped leading edge in DE mode,
+- a phase that has fired is LOW in the cycle after a skipped leading edge in
+  forced CCM,
 - ``ack`` and ``apply`` only in a wrap cycle with ``req`` and ``ready``.
 
 Verification status

@@ -195,6 +195,7 @@ consecutive wraps, all of these held:
 
 - ``light_en`` is 1 and the rail is in regulate (``ss_done``),
 - no transient event (``active`` and ``full_phases`` low),
+- no paused falling ramp (``rail_if.fall_hold[r]`` low),
 - the requested count equals N and N equals N_low (N_full when ``auto_en``
   is 0),
 - I_f < ``light_entry``.
@@ -204,7 +205,18 @@ drop is evaluated, and the flag returns to 0 at once when any of these holds:
 
 - I_f > ``light_exit`` at a wrap,
 - ``atr_if.active[r]`` or ``atr_if.full_phases[r]`` is high,
+- ``rail_if.fall_hold[r]`` is high,
 - ``light_en`` is 0 or ``ss_done`` is low.
+
+The reference unit raises ``fall_hold`` when a falling ramp in regulate
+pauses on a low error, and keeps it until the ramp has ended and the error is
+back near zero (Sense, reference and phase table, Reference and updates). The
+exit is handled as an event exit. The table without light load follows at a
+wrap through the table handshake, with the KEEP preload of every light-load
+exit. The phases then run in forced CCM and rest LOW at their skipped periods
+(Modulator and output stage, Off states), which takes the output down. Light
+load comes back only by the entry rule above, counted from the first wrap with
+the flag low.
 
 An exit because I_f passed ``light_exit`` also sets the requested count to
 N_full at once, as a transient event does, and the drops then bring the count

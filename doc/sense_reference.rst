@@ -365,11 +365,13 @@ Ports
    * - ``rail`` (vgv_rail_if.ref_out)
      - out
      - state, ``run``, ``ss_done``, ``ramp_busy``, ``settled``, ``dac``,
-       ``vref``, ``start``, ``start_duty``, ``hold`` and ``event_preload``
+       ``vref``, ``start``, ``start_duty``, ``hold``, ``event_preload`` and
+       ``fall_hold``
 
 With ``RAIL1_EN`` = 0 rail 1 has no logic and shows state off, ``run``,
-``ss_done``, ``ramp_busy``, ``settled``, ``start``, ``hold`` and
-``event_preload`` low, and ``dac``, ``vref`` and ``start_duty`` 0.
+``ss_done``, ``ramp_busy``, ``settled``, ``start``, ``hold``,
+``event_preload`` and ``fall_hold`` low, and ``dac``, ``vref`` and
+``start_duty`` 0.
 
 Reference and updates
 ~~~~~~~~~~~~~~~~~~~~~
@@ -495,6 +497,36 @@ A ramp in soft start, regulate or stop goes on while the rail is stale,
 because it does not depend on the samples. The pause above then acts on the
 last sample that was accepted.
 
+A paused update in regulate also raises ``rail.fall_hold[r]``, and the phase
+manager requests no light load while it is high (Phase manager, light load
+and current balance, Entry and exit). In light load the phases run in diode
+emulation, which cannot sink current, and light load otherwise ends only on
+current, at a transient event or when the host clears ``light_en``. On an
+unloaded output the ramp would then stay paused for good, with ``ramp_busy``
+set and no ``settled``. The flag is a register, 0 after reset. It is high in
+cycle c + 1 when the rail is in regulate in cycle c + 1 and either
+
+- cycle c is an update cycle, the rail is in regulate in cycle c, and its
+  update would move the reference down and is paused as above, or
+- the flag is high in cycle c, and cycle c does not have ``sample.valid[r]``
+  high with -4 <= ``err`` <= 4 (mV) and ``ramp_busy`` low.
+
+The flag therefore stays through a resume and the rest of the ramp, and falls
+only after the ramp has ended and a new sample finds the error inside the
+band of the integrator hold. A target write while it is high sets
+``ramp_busy`` again and so keeps it. A stop, a fault or any other exit from
+regulate clears it. A falling ramp whose error never reaches -129 mV raises
+no flag and leaves light load as it is.
+
+Once the table without light load applies, the phases rest LOW at their
+skipped periods (Modulator and output stage, Off states), the output comes
+down and the ramp resumes. With ``vid_taper`` at 0 and no load on the
+testbench plant, a falling ramp written in light load must pulse ``settled``
+within (start - target) / ``slew`` + 20 us of the target write, which is
+250 mV / 20 mV/us + 20 us = 32.5 us from 0.8 V to 0.55 V. The margin covers
+the pause, the wait for the next wrap and the fall of the output in forced
+CCM.
+
 Targets
 ~~~~~~~
 
@@ -599,10 +631,10 @@ as a DUTY preload (Compensator, Preload). There are five occasions:
   the duty of diode emulation, the output sagged back after every exit and
   the engine fired until averaged OCP shut the rail down.
 
-Every other exit from light load (on current, by the host or by a count
-change) gets only the KEEP of the phase manager. The exit on current comes on
-a slow load ramp while one phase in diode emulation holds the output 29 to
-38 mV low. A DUTY frame there clears the PD history, and its on-time of
+Every other exit from light load (on current, by the host, by a paused
+falling ramp or by a count change) gets only the KEEP of the phase manager.
+The exit on current comes on a slow load ramp while one phase in diode
+emulation holds the output 29 to 38 mV low. A DUTY frame there clears the PD history, and its on-time of
 duty + b0 e overshot the output by 10 to 15 mV and tripped averaged OCP on
 that phase.
 
@@ -909,7 +941,7 @@ Ports
        otherwise
    * - ``meas``, ``atr``, ``rail`` (sink modports)
      - in
-     - ``rail_cur``, transient state, ``run`` and ``ss_done``
+     - ``rail_cur``, transient state, ``run``, ``ss_done`` and ``fall_hold``
    * - ``ontime`` (vgv_ontime_if.mon)
      - in
      - ``wrap`` per rail
@@ -982,7 +1014,8 @@ belongs to the verification tests.
      - default, min
      - offsets against exact round(kP/N) for every P from 160 to 1067 and N
        from 1 to 16, 3,000 random phase assignments, rebuild while a table
-       waits and during a build, build and offer timing
+       waits and during a build, build and offer timing, the light-load exit
+       under ``fall_hold`` and no light request while it is high
      - pass
    * - ``afe_smoke``
      - default
@@ -998,8 +1031,9 @@ belongs to the verification tests.
        into an output above the boot target, ramp update counts, shaped
        regulate ramps, fast-VID, a reversal with the load line, falling-ramp pause,
        shutdown, rail 1 ordering, reset in soft start, the integrator hold
-       after a start above the DAC code, and in every cycle the reference,
-       DAC code and hold against the reference model
+       after a start above the DAC code, ``fall_hold`` through a pause, a
+       resume, the end of the ramp and a stop, and in every cycle the
+       reference, DAC code, hold and ``fall_hold`` against the reference model
      - pass
 
 Light-load scaling of current samples and phase add and drop are tested at the

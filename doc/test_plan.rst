@@ -123,10 +123,21 @@ Tests
        and ``ramp_busy`` high until then, and the per-cycle model check of
        ``ref_smoke`` runs throughout. Shift writes in and just before an
        update cycle and a stop at ``vid_taper`` 8 (plain step) are included.
+       ``fall_hold`` is compared with the model in every cycle. A falling
+       ramp in regulate takes it through a pause, a resume and the end of the
+       ramp, where it must stay high, then through an error outside the hold
+       band (still high) and inside it (low), and a second paused ramp is
+       ended by a stop.
    * - ``phm_offsets``
      - both
      - round(kP/N) for every P from 160 to 1067 and N from 1 to 16, against exact
-       integer arithmetic.
+       integer arithmetic. In the default build rail 0 at no load enters light
+       load, and ``fall_hold`` is raised between two wraps. The light request
+       must fall in the next cycle, exactly one table without light load must
+       apply, with one KEEP preload, and no light request may rise while the
+       flag stays high. With the flag lowered just after a wrap, the light
+       request must rise again at the DWELL-th wrap. A light request in any
+       cycle after one with the flag high fails the test.
    * - ``comp_smoke``
      - default
      - Compensator bring-up, and a phase-manager DUTY pending at the start of
@@ -186,8 +197,14 @@ Tests
        update, min on and off with dead time at their extremes, max duty, skip,
        mid-on trigger under duty dither, offsets, table apply with edge reload, off
        states, a stop entered with the phases LOW from forced CCM and the on-time
-       below min_edge, where every skip must end the LOW rest, dead time, safe override and release, and stage flags before and
-       inside forced turn-ons on phases in the mask and on shed phases.
+       below min_edge, where every skip must end the LOW rest, dead time, safe
+       override and release, and stage flags before and inside forced turn-ons
+       on phases in the mask and on shed phases. In the default build rail 1
+       leaves light load with its on-time below min_edge, so that its phases
+       skip in forced CCM from a TRI rest. Every skip in forced CCM of a phase
+       that has fired must rest it LOW, at least one of them from TRI, and a
+       skip of a phase that has not fired since ``run`` rose must leave its
+       state.
    * - ``dpwm_dead``
      - both
      - Dead time, min on and min off at the pins, against the testbench's own model of
@@ -197,10 +214,11 @@ Tests
        every fine code for the same 23 values of both dead times. On-times are walked
        in fine steps across min_edge and across the length at which min off delays the
        next leading edge, with min on and min off at 0, 1 and 255 and both dead times
-       at 32 and 255. Every command and fine code is compared in every cycle. On the
-       stage timeline we check the dead time, the high, low and not-high intervals,
-       and, where min on and min off are at least one cycle, that no two changes of a
-       phase fall within one cycle. Passes in both builds and kills M41. With min on at
+       at 32 and 255. Every command and fine code is compared in every cycle, and
+       the model rests a phase LOW at a skipped leading edge once it has fired
+       since ``run`` rose. On the stage timeline we check the dead time, the high,
+       low and not-high intervals, and, where min on and min off are at least one
+       cycle, that no two changes of a phase fall within one cycle. Passes in both builds and kills M41. With min on at
        0, a pulse whose edge register is less than one cycle longer than ``dead_rise``
        never turns the high side on, as the gate rules give, and the test counts these
        pulses (132).
@@ -2158,6 +2176,13 @@ it, and says what is left unchecked where a test covers a case only in part.
      - ``top_phm_light``, ``top_phm_light_load``
      - TRI rests and skipped periods at the pins, exit on current and on an
        insertion.
+   * - Light-load exit at a paused falling ramp
+     - ``top_light_fall_idle``, ``top_light_fall_armed``, ``phm_offsets``,
+       ``dpwm_unit``
+     - The table without light load applies between the pause and settled,
+       and none with light load before settled. The LOW rest at a skip in
+       forced CCM is checked against the model in ``dpwm_unit`` and asserted
+       by the phase checker in every test.
    * - Order-and-spacing checker on
      - Pin checker
      - On in every phase manager test. The balance runs leave it off.
