@@ -634,8 +634,8 @@ as a DUTY preload (Compensator, Preload). There are five occasions:
 Every other exit from light load (on current, by the host, by a paused
 falling ramp or by a count change) gets only the KEEP of the phase manager.
 The exit on current comes on a slow load ramp while one phase in diode
-emulation holds the output 29 to 38 mV low. A DUTY frame there clears the PD history, and its on-time of
-duty + b0 e overshot the output by 10 to 15 mV and tripped averaged OCP on
+emulation holds the output 29 to 38 mV low. A DUTY frame there clears the PD
+history, and its on-time of duty + b0 e overshot the output by 10 to 15 mV and tripped averaged OCP on
 that phase.
 
 In diode emulation a light load holds the output with far less than
