@@ -177,7 +177,8 @@ module tb_dpwm #(
   int unsigned light_skips = 0;  // skips in light load that ended a LOW rest
   int unsigned stop_skips = 0;  // skips in a stop that ended a LOW rest
   int unsigned ccm_tri_skips = 0;  // skips in forced CCM that started a LOW rest from TRI
-  int unsigned unfired_skips = 0;  // skips in forced CCM before the first pulse, left TRI
+  int unsigned unfired_skips = 0;
+  int unsigned de_late_skips = 0;  // skips in forced CCM in the last cycle of a DE limit  // skips in forced CCM before the first pulse, left TRI
   bit fired[NUM_PHASES];  // a pulse since run rose and the phase was enabled
   int unsigned moved_edges = 0;
   int unsigned passed_edges = 0;
@@ -737,6 +738,11 @@ module tb_dpwm #(
     end
     if (de_pending[k] && exact && !pwm_if.lead[k] && pwm_if.state[k] != PWM_HIGH) begin
       pwm_cmd_e want;
+      // A skip in forced CCM in the last cycle of the limit holds the phase LOW a cycle more
+      if (cycle == de_tri_at[k] && pwm_if.skipped[k] && !prev.de[r] && fired[k]) begin
+        de_tri_at[k] = cycle + 1;
+        de_late_skips++;
+      end
       want = cycle >= de_tri_at[k] ? PWM_TRI : PWM_LOW;
       if (pwm_if.state[k] !== want)
         fail($sformatf(
@@ -1425,8 +1431,8 @@ module tb_dpwm #(
     set_run(1, 1'b1);
     run(OP_PERIODS, 4);
 
-    $display("skips in forced CCM: %0d rested LOW from TRI, %0d before a first pulse", ccm_tri_skips,
-             unfired_skips);
+    $display("skips in forced CCM: %0d rested LOW from TRI, %0d before a first pulse, %0d at a DE limit",
+             ccm_tri_skips, unfired_skips, de_late_skips);
     $display("pulses %0d, skipped %0d, edges passed %0d, mid-on by half %0d, by trail %0d", pulses,
              skips, passed_edges, mid_by_half, mid_by_trail);
     $display("skips that ended a LOW rest in light load %0d, in a stop %0d", light_skips,
