@@ -1478,7 +1478,13 @@ NAME_plant2 in the builds of the test: ``top_random_1`` to ``top_random_3``,
 ``top_prot_random``, ``top_prot_short``, ``top_restart_charged``,
 ``top_restart_above``, ``top_restart_above_loaded`` and
 ``top_start_above_boot`` in both builds, and ``top_light_step_after`` and
-``top_light_restart`` in the default build. A draw test that fails stays registered and is listed in
+``top_light_restart`` in the default build. The tests that pause a falling
+ramp in regulate or skip pulses in forced CCM run on draws 1 and 2 as well:
+``top_vid_down_light``, ``top_atr_unload_tri``, ``top_atr_unload_low``,
+``top_restart_near_target``, ``top_restart_loaded`` and
+``top_phm_drop_unload`` in both builds, and ``top_light_keep_exit``,
+``top_light_keep_event`` and ``top_light_target_wait`` in the default build.
+A draw test that fails stays registered and is listed in
 ``dv/known_failures.txt``. The random tests draw the same traffic on every
 draw (same event counts and fault fingerprints as on draw 0). On this landing
 the draws gave:

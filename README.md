@@ -454,6 +454,16 @@ without failing it:
   3 A that moves to the remaining phase, about 0.85 mV at 26 us in the same
   loop. This is a regulation miss of a fraction of a millivolt at light load,
   not data corruption or a hang, so it does not hold release 1.0.
+- `top_vid_down_light_plant1` and `top_vid_down_light_plant2` (default
+  build): the step from 1.0 V to 0.5 V at 50 mV/us with 2 A in light load
+  pauses 30 and 29 times, the paused update ends light load, and the phases
+  then rest LOW through their skipped periods. The output falls at up to
+  80 mV/us, faster than the reference, and undershoots the 0.5 V target to
+  0.398 V, so UVP at 0.4 V trips and raises the alert 150.86 us into the run.
+  `top_vid_down_light` on draw 0 fails in the same way, so the plant spread
+  is not the cause. Before the LOW rest in forced CCM the same draws paused
+  292 and 293 times and passed. The reduced build has no light load, never
+  pauses and passes on every draw.
 - `top_light_fall_idle` and `top_light_fall_armed` (default build): a TARGET
   write from 0.8 V to 0.55 V on two phases in light load with no load never
   settles. The falling ramp pauses 6.34 us after the write at an error of
