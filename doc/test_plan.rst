@@ -2265,8 +2265,10 @@ it, and says what is left unchecked where a test covers a case only in part.
    * - Over-voltage of a shorted high side in a VID step down at light load,
        restart into a charged output
      - ``top_ovp_high_side_short``, ``top_restart_charged``, ``top_reset``
-     - The plant shorts the high side of phase 0 halfway down a 50 mV/us ramp in
-       light load, with the current limits above full scale. The rail must latch
+     - The plant shorts the high side of phase 0 1.5 us into a 50 mV/us ramp
+       in light load, before the error can reach the pause at -129 mV (a
+       paused ramp ends light load), with the current limits above full
+       scale. The rail must latch
        with cause OVP and one log entry and stay TRI. After the fault clear it
        restarts from an output bled to 0.65 V without pulling it down and
        returns to the power-good band. Default build only, because the reduced

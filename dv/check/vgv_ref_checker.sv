@@ -172,6 +172,9 @@ module vgv_ref_checker
         int'(taper_q[r]) == ((taper_shift > TAPER_MAX) ? TAPER_MAX : taper_shift))
     else $error("rail %0d: taper shift %0d, configured %0d", r, taper_q[r], taper_shift);
 
+    logic fall_expected_q;  // fall_hold of the cycle before, rebuilt below
+
+
     // START PRELOAD
     // A soft-start entry asks for the duty of the measured output when that is below the boot
     // target by more than the margin. A soft start that did not ask at its entry asks once the
@@ -223,7 +226,8 @@ module vgv_ref_checker
     assign entry_late = late_q && light_exit;
     assign event_asks = event_q && !event_seen_q && state_q[r] == RAIL_REGULATE &&
         prev_state_q == RAIL_REGULATE;
-    assign exit_asks = light_exit && (late_q || (event_seen_q && !event_asked_q));
+    assign exit_asks = light_exit &&
+        (late_q || fall_expected_q || (event_seen_q && !event_asked_q));
     assign regulate_asks = (entry_regulate && !light_seen_q) || exit_asks || event_asks;
     assign hold_starts = (entry_regulate && !light_seen_q) || entry_late;
     assign since = (entry_start || entry_regulate || entry_sag || exit_asks || event_asks) ? 0 :
@@ -396,6 +400,40 @@ module vgv_ref_checker
     ) |-> hold[r] == (hold_left > 0))
     else $error("rail %0d: integrator hold %0b, expected %0d cycles left", r, hold[r], hold_left);
 
+    // PAUSED FALLING RAMP IN REGULATE
+    // The flag rises in the cycle after an update in regulate that a low sample keeps from
+    // moving the reference down, and stays while the rail is in regulate until the hold band
+    // counts as settled in a cycle with ramp_busy low. The settled term above is that of the
+    // cycle before, so ramp_busy is taken from there as well.
+    logic paused;
+    logic paused_q;
+    logic busy_q;
+    logic fall_expected;
+
+    assign paused = div_q == 3'(SAMPLE_DIV - 1) && state_q[r] == RAIL_REGULATE &&
+        {target_q[r], REF_FRAC_W'(0)} < vref_q[r] && int'(sample_err[r]) <= PAUSE_ERR;
+    assign fall_expected = state_q[r] == RAIL_REGULATE &&
+        ((paused_q && prev_state_q == RAIL_REGULATE) || (fall_expected_q && !(!busy_q && settled)));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        paused_q        <= 1'b0;
+        busy_q          <= 1'b0;
+        fall_expected_q <= 1'b0;
+      end else begin
+        paused_q        <= paused;
+        busy_q          <= ramp_busy[r];
+        fall_expected_q <= fall_expected;
+      end
+    end
+
+    a_fall_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) |-> fall_hold[r] == fall_expected)
+    else $error("rail %0d: fall_hold %0b, a paused falling update in regulate gives %0b", r,
+                fall_hold[r], fall_expected);
+
     // END OF SOFT START
     // Soft start ends at the update that lands on the target, or at a falling update that the
     // sample pauses, which leaves the reference where it was.
@@ -408,40 +446,6 @@ module vgv_ref_checker
     else $error("rail %0d: soft start ended at %0h, target %0d, error %0d", r, vref_q[r],
                 target_level_q, err_q);
 
-    // PAUSED FALLING RAMP IN REGULATE
-    // The flag rises in the cycle after an update in regulate that a low sample keeps from
-    // moving the reference down, and stays while the rail is in regulate until a valid sample
-    // inside the hold band finds ramp_busy low.
-    logic paused;
-    logic paused_q;
-    logic fall_end_q;
-    logic fall_expected;
-    logic fall_expected_q;
-
-    assign paused = div_q == 3'(SAMPLE_DIV - 1) && state_q[r] == RAIL_REGULATE &&
-        {target_q[r], REF_FRAC_W'(0)} < vref_q[r] && int'(sample_err[r]) <= PAUSE_ERR;
-    assign fall_expected = state_q[r] == RAIL_REGULATE &&
-        ((paused_q && prev_state_q == RAIL_REGULATE) || (fall_expected_q && !fall_end_q));
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        paused_q        <= 1'b0;
-        fall_end_q      <= 1'b0;
-        fall_expected_q <= 1'b0;
-      end else begin
-        paused_q        <= paused;
-        fall_end_q      <= !ramp_busy[r] && sample_valid[r] &&
-            int'(sample_err[r]) >= -HOLD_BAND && int'(sample_err[r]) <= HOLD_BAND;
-        fall_expected_q <= fall_expected;
-      end
-    end
-
-    a_fall_hold :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
-        rst_n
-    ) |-> fall_hold[r] == fall_expected)
-    else $error("rail %0d: fall_hold %0b, a paused falling update in regulate gives %0b", r,
-                fall_hold[r], fall_expected);
   end
 
 endmodule

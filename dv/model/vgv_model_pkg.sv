@@ -181,17 +181,19 @@ package vgv_model_pkg;
   endfunction
 
   // Late regulate request: the applied light flag clears in a cycle in which the rail is in
-  // regulate and stays there, and either a regulate entry with the flag set still waits for
-  // it or the engine fired while the flag was set without an event request. An exit on
+  // regulate and stays there, and a regulate entry with the flag set still waits for it,
+  // fall_hold is high, or the engine fired while the flag was set without an event request.
+  // The exit under fall_hold asks for the duty of the DAC code, because the KEEP of diode
+  // emulation leaves the integrator far below it and the output undershoots. An exit on
   // current or by the host after no event gets only the KEEP of the phase manager, because
   // its DUTY clears the PD history and overshoots a rail that leaves light load on a slow
   // ramp. After an event request the exit makes none, because its DUTY clears the PD history
   // of the handback as well.
   function automatic bit late_request(rail_state_e state, rail_state_e state_next, bit light,
                                       bit light_before, bit entry_waiting, bit event_seen,
-                                      bit event_preload);
+                                      bit event_preload, bit fall_hold);
     return state == RAIL_REGULATE && state_next == RAIL_REGULATE && !light && light_before &&
-        (entry_waiting || (event_seen && !event_preload));
+        (entry_waiting || fall_hold || (event_seen && !event_preload));
   endfunction
 
   // Event request: the engine is active while the applied light flag is set and the event flag
@@ -217,13 +219,13 @@ package vgv_model_pkg;
 
   // Flag of a paused falling ramp (rail fall_hold) in a new cycle, from the flag of the cycle
   // before, a falling update paused in it with the rail in regulate, and the ramp status and
-  // sample of that cycle. It rises after such an update and stays while the rail is in regulate
-  // until a valid sample inside the hold band finds ramp_busy low. The phase manager allows no
-  // light load while it is set, because diode emulation cannot take the output down.
+  // settled band of that cycle. It rises after such an update and stays while the rail is in
+  // regulate until HOLD_SAMPLES valid samples in a row inside the hold band end with ramp_busy
+  // low (settled as the integrator hold takes it). The phase manager allows no light load while
+  // it is set, because diode emulation cannot take the output down.
   function automatic bit fall_hold_next(bit held, bit paused_update, rail_state_e state, bit busy,
-                                        bit valid, int err_mv);
-    return state == RAIL_REGULATE &&
-        (paused_update || (held && !(!busy && valid && err_mv >= -4 && err_mv <= 4)));
+                                        bit settled);
+    return state == RAIL_REGULATE && (paused_update || (held && !(!busy && settled)));
   endfunction
 
   // Output that the regulate preload is formed for: the target after the load line

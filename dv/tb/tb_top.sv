@@ -319,7 +319,8 @@ module tb_top
       .table_light(dut.table_if.light),
       .active     (dut.atr_if.active),
       .start_strobe(dut.rail_if.start),
-      .event_preload(dut.rail_if.event_preload)
+      .event_preload(dut.rail_if.event_preload),
+      .fall_hold(dut.rail_if.fall_hold)
   );
 
   // The firing order restarts one period after a transient event.
@@ -906,10 +907,12 @@ module tb_top
     if (trace_cycles > 0)
       forever begin
         repeat (trace_cycles) @(posedge clk);
-        $display("trace %0d us %.4f %.4f V dac %0d %0d vref %0d %0d load %.1f %.1f A edge %0d %0d",
+        $display("trace %0d us %.4f %.4f V dac %0d %0d vref %0d %0d load %.1f %.1f A edge %0d %0d state %0d %0d light %0b%0b current %.1f %.1f A",
                  ended_cycle() / 320, vout[0], vout[1], dac_code[0], dac_code[1],
                  vref_probe[0] >> REF_FRAC_W, vref_probe[1] >> REF_FRAC_W, plant.load[0],
-                 plant.load[1], edge_probe[0], edge_probe[8]);
+                 plant.load[1], edge_probe[0], edge_probe[8], dut.rail_if.state[0],
+                 dut.rail_if.state[1], dut.stat_if.phm[0].light, dut.stat_if.phm[1].light,
+                 plant.rail_current(0), plant.rail_current(1));
       end
   end
 

@@ -333,10 +333,12 @@ task automatic test_ovp_high_side_short();
   read_phm(0, status);
   if (status.light != LIGHT_LOAD_EN) tb_error($sformatf("light flag %0d at 2 A", status.light));
 
-  // halfway down the ramp to 0.5 V the high side of phase 0 shorts
+  // 1.5 us into the ramp to 0.5 V the high side of phase 0 shorts. The error is
+  // then near -75 mV, so the ramp has not paused, and a paused ramp would have
+  // ended light load and grounded the shorted node through its low side.
   slew_code[0] = 50;
   wr(rail_reg(0, R_TARGET), 32'd1000);
-  run_us(5.0);
+  run_us(1.5);
   faults_expected = 1'b1;
   release_loop_checks(0);
   pins.learn[0] = 1'b0;

@@ -24,7 +24,8 @@ module vgv_edge_checker
     input logic  [ NUM_RAILS-1:0] table_light,
     input logic  [ NUM_RAILS-1:0] active,     // transient event of the engine
     input logic  [ NUM_RAILS-1:0] start_strobe,  // start preload of the reference unit
-    input logic  [ NUM_RAILS-1:0] event_preload  // event request since the light flag rose
+    input logic  [ NUM_RAILS-1:0] event_preload,  // event request since the light flag rose
+    input logic  [ NUM_RAILS-1:0] fall_hold  // paused falling ramp, checked by the ref checker
 );
 
   localparam int MAX_CANDIDATES = 24;
@@ -259,6 +260,7 @@ module vgv_edge_checker
   bit     preload_flag [NUM_RAILS] = '{default: 1'b0};  // event request since the flag rose
   bit     preload_flag_before[NUM_RAILS] = '{default: 1'b0};  // the same, one cycle earlier
   bit     active_seen  [NUM_RAILS] = '{default: 1'b0};
+  bit     fall_seen    [NUM_RAILS] = '{default: 1'b0};
   rail_state_e state_seen[NUM_RAILS] = '{default: RAIL_OFF};
   dac_t   boot_seen    [NUM_RAILS] = '{default: '0};
   dac_t   target_seen  [NUM_RAILS] = '{default: '0};  // target register of the cycle before
@@ -543,7 +545,7 @@ module vgv_edge_checker
           !start_asked[r] && low;
       automatic bit entry_late = late_request(state_seen[r], state[r], light_seen[r],
                                               light_before[r], entry_waiting[r], event_seen[r],
-                                              preload_flag[r]);
+                                              preload_flag[r], fall_seen[r]);
       automatic bit entry_event = event_request(state_seen[r], state[r], light_seen[r],
                                                 event_seen[r], active_seen[r]);
       automatic bit regulate_now = entry_regulate || entry_late;
@@ -574,6 +576,7 @@ module vgv_edge_checker
                            event_preload[r], preload_flag[r]));
       end
       active_seen[r] = active[r];
+      fall_seen[r] = fall_hold[r];
       light_before[r] = light_seen[r];
       light_seen[r] = light_applied[r];
       if (table_ack[r]) light_applied[r] = table_light[r];
@@ -643,6 +646,7 @@ module vgv_edge_checker
         preload_flag[r] = 1'b0;
         preload_flag_before[r] = 1'b0;
         active_seen[r] = 1'b0;
+        fall_seen[r] = 1'b0;
         state_seen[r] = RAIL_OFF;
         boot_seen[r] = '0;
         target_seen[r] = '0;

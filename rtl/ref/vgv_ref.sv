@@ -344,10 +344,11 @@ module vgv_ref
       // FALLING RAMP IN REGULATE
       // Diode emulation cannot sink current, so a falling ramp that pauses in regulate would wait
       // for good on an unloaded output in light load. The flag takes light load away from the
-      // paused update until the ramp has ended and a sample finds the error inside the hold band.
+      // paused update until the ramp has ended and the error has settled in the hold band, because
+      // the output passes through the band on its way down and undershoots after the ramp.
       assign fall_pause = tick && falling && hold && (state_q[r] == RAIL_REGULATE) &&
           (state_next == RAIL_REGULATE);
-      assign fall_end = !busy_q[r] && sample.valid[r] && in_band;
+      assign fall_end = !busy_q[r] && band_done;
 
       always_ff @(posedge clk) begin
         if (!rst_n) fall_hold_q[r] <= 1'b0;
@@ -412,7 +413,8 @@ module vgv_ref
       assign event_ask = light_q[r] && !event_q[r] && atr.active[r] &&
           (state_q[r] == RAIL_REGULATE) && (state_next == RAIL_REGULATE);
       assign entry_late = late_q[r] && light_exit;
-      assign exit_ask = light_exit && (late_q[r] || (event_q[r] && !event_asked_q[r]));
+      assign exit_ask = light_exit &&
+          (late_q[r] || fall_hold_q[r] || (event_q[r] && !event_asked_q[r]));
       assign regulate_now = entry_regulate || exit_ask || event_ask;
       assign regulate_ask = (entry_regulate && !light_q[r]) || exit_ask || event_ask;
       assign hold_start = (entry_regulate && !light_q[r]) || entry_late;

@@ -163,6 +163,7 @@ module tb_ref_smoke
   int                 starts_late_written = 0;  // late preloads after a write in the wait
   int                 starts_late_ramping = 0;  // late preloads below or above the target
   int                 starts_exit = 0;  // exits in regulate after an event in light load
+  int                 starts_fall = 0;  // exits in regulate under fall_hold
   int                 exits_preloaded = 0;  // exits after an event request, no request
   int                 exits_quiet = 0;  // exits in regulate without an event, no request
 
@@ -197,6 +198,7 @@ module tb_ref_smoke
   logic               valid_before       [NUM_RAILS];
   err_t               err_before         [NUM_RAILS];
   logic               busy_before        [NUM_RAILS];
+  logic               fall_before        [NUM_RAILS];
   int                 hold_checks = 0;
   int                 hold_ends          [hold_end_e];
   logic [11:0]        vin_before = '0;
@@ -219,6 +221,7 @@ module tb_ref_smoke
       ref_t next;
       ref_t goal;
       bit late_entry;
+      bit band_settled;
       bit event_now;
 
       if (!rst_n) begin
@@ -250,6 +253,7 @@ module tb_ref_smoke
         fall_paused[r] = 1'b0;
         err_before[r] = '0;
         busy_before[r] = 1'b0;
+        fall_before[r] = 1'b0;
         light_applied[r] = 1'b0;
         light_before[r] = 1'b0;
         light_older[r] = 1'b0;
@@ -310,7 +314,7 @@ module tb_ref_smoke
             vin_before != vin_older || vin_before != meas.vin)
           events_moving++;
       end else if (rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_REGULATE &&
-                   light_older[r] && !light_before[r] && !regulate_late[r] &&
+                   light_older[r] && !light_before[r] && !regulate_late[r] && !fall_before[r] &&
                    !(event_before[r] && !preload_flag[r])) begin
         if (event_before[r]) exits_preloaded++;
         else exits_quiet++;
@@ -320,6 +324,7 @@ module tb_ref_smoke
         start_at[r] = cycle + START_DELAY;
         start_expected[r] = start_duty(dac_before[r], vin_before);
         start_kind[r] = regulate_late[r] ? REQUEST_LATE : REQUEST_EXIT;
+        if (fall_before[r]) starts_fall++;
         if (!regulate_late[r]) begin
           starts_exit++;
         end else begin
@@ -337,6 +342,8 @@ module tb_ref_smoke
       if (r == 1 && !RAIL1_EN && rail.event_preload[1]) fail("absent rail 1 shows event_preload");
 
       // Integrator hold
+      band_settled = valid_before[r] && int'(err_before[r]) >= -HOLD_BAND &&
+          int'(err_before[r]) <= HOLD_BAND && model_hold[r].band == HOLD_SAMPLES - 1;
       late_entry = rail.state[r] == RAIL_REGULATE && last_state[r] == RAIL_REGULATE &&
           regulate_late[r] && !light_before[r];
       model_hold[r] = hold_step(model_hold[r],
@@ -364,8 +371,7 @@ module tb_ref_smoke
       if (r == 1 && !RAIL1_EN && rail.hold[1]) fail("absent rail 1 shows a hold");
 
       model_fall[r] = fall_hold_next(model_fall[r], fall_paused[r] && last_state[r] == RAIL_REGULATE,
-                                     rail.state[r], busy_before[r], valid_before[r],
-                                     int'(err_before[r]));
+                                     rail.state[r], busy_before[r], band_settled);
       if (model_checking && (r == 0 || RAIL1_EN)) begin
         if (rail.fall_hold[r] != model_fall[r])
           fail($sformatf("rail %0d fall_hold %0b, model %0b", r, rail.fall_hold[r], model_fall[r]));
@@ -471,6 +477,7 @@ module tb_ref_smoke
       valid_before[r] = sample.valid[r];
       err_before[r] = sample.err[r];
       busy_before[r] = rail.ramp_busy[r];
+      fall_before[r] = rail.fall_hold[r];
       event_before[r] = event_applied[r];
       active_before[r] = atr.active[r];
       event_applied[r] = light_applied[r] && (event_applied[r] || atr.active[r]);
@@ -742,9 +749,33 @@ module tb_ref_smoke
     step(3 * SAMPLE_DIV);
     if (!rail.fall_hold[0]) fail("fall_hold fell after the ramp with the error outside the band");
     err_forced[0] = -3;
-    step(2 * SAMPLE_DIV);
-    if (rail.fall_hold[0]) fail("fall_hold still set after a sample inside the hold band");
+    step(8 * SAMPLE_DIV);
+    if (!rail.fall_hold[0]) fail("fall_hold fell before the error settled in the hold band");
+    step((HOLD_SAMPLES - 6) * SAMPLE_DIV);
+    if (rail.fall_hold[0]) fail("fall_hold still set after the error settled in the hold band");
     err_override[0] = 0;
+
+    // An exit from light load under the flag asks for the DAC code
+    begin
+      int offset;
+      int seen;
+      apply_light(0, 1'b1);
+      step(100);
+      err_forced[0]   = -200;
+      err_override[0] = 1;
+      step(16);
+      cfg.target_valid[0] = 1'b1;
+      cfg.target[0] = 12'd1450;
+      step(1);
+      cfg.target_valid[0] = 1'b0;
+      step(3 * SAMPLE_DIV);
+      if (!rail.fall_hold[0]) fail("fall_hold low after a paused falling update in light load");
+      apply_light(0, 1'b0);
+      event_window(0, 0, offset, seen);
+      if (seen != 1) fail($sformatf("light-load exit under fall_hold made %0d start requests", seen));
+      err_override[0] = 0;
+      while (rail.ramp_busy[0]) step(1);
+    end
 
     // A paused falling ramp that a stop ends
     err_forced[0]   = -200;
@@ -1144,6 +1175,8 @@ module tb_ref_smoke
              starts_withheld, starts_late, starts_late_written, starts_late_ramping);
     $display("later exits from light load %0d requesting after an event, %0d after an event request, %0d without an event",
              starts_exit, exits_preloaded, exits_quiet);
+    $display("light-load exits under fall_hold requesting the DAC code %0d", starts_fall);
+    if (LIGHT_LOAD_EN && starts_fall == 0) fail("no light-load exit under fall_hold");
     $display("event requests in light load %0d, %0d made, %0d cancelled, %0d exit or late requests cancelled by one, %0d with a moving operand, %0d event starts leaving regulate",
              starts_event, events_made, events_cancelled, exits_cancelled, events_moving,
              events_left);
