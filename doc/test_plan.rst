@@ -1090,6 +1090,45 @@ Tests
        paused error of about -129 mV fires no unload and light load ends by
        the pause alone. ATR_STAT is read back against the engine monitor at
        the end. The reduced build has neither the engine nor light load.
+   * - ``top_light_fall_loaded``
+     - default
+     - As ``top_light_fall_idle`` with a constant load of 2 A on rail 0,
+       placed once the rail regulates with ``pgood`` high and before light
+       load is entered. 2 A is below the entry level of 10 A, so the rail
+       enters light load at it, and far below the exit level of 25 A. In
+       diode emulation only the load takes the output down, 2 A into 5 mF or
+       0.4 mV/us against the 20 mV/us of the reference, so the output falls by
+       under 3 mV before the error reaches -129 mV, and the ramp must pause
+       as in ``top_light_fall_idle``. Every bound and check of that test
+       applies unchanged, with the 32.5 us from the write to settled.
+   * - ``top_light_fall_rail1``
+     - default
+     - The case of ``top_light_fall_idle`` on rail 1, on phases 8 and 9,
+       with rail 0 set up in the same way on phases 0 and 1. Both rails are
+       enabled together, both must show PHM_STAT.LIGHT at 0.8 V with no load,
+       and then only rail 1 gets the TARGET write of 0.55 V. Rail 1 must meet
+       every bound of ``top_light_fall_idle``. Rail 0 must apply no table
+       without light load from the write to the end of the window, read
+       PHM_STAT.LIGHT 1 and PROT_STAT 0 at the end and keep ``pgood[0]``
+       high. EVENT.SETTLED of rail 0 must stay clear, which also shows that
+       the fast-VID alert taken as settled came from rail 1. The reduced
+       build has no rail 1.
+   * - ``top_light_fall_small``
+     - default
+     - As ``top_light_fall_idle`` with a TARGET of 0.78 V, a fall that must
+       not pause. Diode emulation cannot sink current and the plant has no
+       load, so the output stays within a few millivolts of 0.8 V, and a
+       pulse only raises it. The error after the write therefore ends near
+       -20 mV and stays over 100 mV above the pause level of -129 mV. No update may be paused by the bench's model
+       of the pause. No table without light load may apply from the write to
+       the end of the window, 30 us after settled, and STATUS and PHM_STAT
+       are read in turn until 20 us after settled, with no read of
+       PHM_STAT.LIGHT at 0. Settled must come within 20 mV / 20 mV/us +
+       20 us = 21 us of the write with the DAC code at 1560. RAMP_BUSY,
+       PROT_STAT, ``pgood``, the slew steps and the 50 mV band of the output
+       from 20 us after settled are checked as in ``top_light_fall_idle``.
+       Nothing in light load takes the output down to the new target, so the
+       band is the only bound on it.
    * - ``top_prot_during``
      - both
      - Stage flags during load steps, a transient event, a phase add and a bank
@@ -1455,12 +1494,13 @@ does not change with the draw. Every top-level test that sets the plant up
 prints its draw as one line, ``plant draw N, checksum C:`` followed by the
 values of phases 0 to 15.
 
-Eleven tests run again on draws 1 and 2, registered as NAME_plant1 and
+Thirteen tests run again on draws 1 and 2, registered as NAME_plant1 and
 NAME_plant2 in the builds of the test: ``top_random_1`` to ``top_random_3``,
 ``top_prot_random``, ``top_prot_short``, ``top_restart_charged``,
 ``top_restart_above``, ``top_restart_above_loaded`` and
-``top_start_above_boot`` in both builds, and ``top_light_step_after`` and
-``top_light_restart`` in the default build. A draw test that fails stays registered and is listed in
+``top_start_above_boot`` in both builds, and ``top_light_step_after``,
+``top_light_restart``, ``top_light_fall_idle`` and ``top_light_fall_armed``
+in the default build, with the bounds of draw 0. A draw test that fails stays registered and is listed in
 ``dv/known_failures.txt``. The random tests draw the same traffic on every
 draw (same event counts and fault fingerprints as on draw 0). On this landing
 the draws gave:
@@ -1555,6 +1595,19 @@ the draws gave:
      - pass
      - not run
      - final window 0.8001 to 0.8040 V
+   * - ``top_light_fall_idle``
+     - 0, 1, 2
+     - pass
+     - not run
+     - settled 17.84, 17.81 and 17.78 us after the write (bound 32.5 us),
+       lowest 0.5337 to 0.5355 V, from 20 to 30 us after settled within
+       -7.31 to -1.52 mV of the DAC code (band 50 mV)
+   * - ``top_light_fall_armed``
+     - 0, 1, 2
+     - pass
+     - not run
+     - the figures of ``top_light_fall_idle`` on each draw, with no engine
+       event
 
 Dead-time commits
 ~~~~~~~~~~~~~~~~~
