@@ -861,20 +861,27 @@ same cause in light load showed a fifth (DR-46).
        same happens with the transient engine armed at an unload level of
        200 mV.
      - Fixed. A falling update paused in regulate raises ``fall_hold`` of
-       the rail, which stays until the ramp has ended and a sample finds the
-       error inside the hold band. The phase manager leaves light load under
-       it as at a transient event and makes no light request while it is high
-       (Sense, reference and phase table, Reference and updates). Ending light
+       the rail, which stays until the ramp has ended and the error has
+       settled in the hold band. The phase manager leaves light load under
+       it as at a transient event and makes no light request while it is
+       high, and the exit asks for the duty of the DAC code (Sense, reference
+       and phase table, Reference and updates). Ending light
        load alone was not enough, because the phases leave diode emulation
        resting TRI and every on-time at that error is below the minimum
        pulse, so no phase switched. In forced CCM a skipped leading edge now
        rests a phase LOW once it has fired since ``run`` rose, so the low
        sides take the output down (Modulator and output stage, Off states).
        Ending light load at the start of every falling ramp did not help, and
-       a fast loaded fall then undershot into UVP.
-     - ``top_light_fall_idle``, ``top_light_fall_armed``, ``ref_smoke`` (the
-       flag through a pause, a resume, the end of the ramp, an error outside
-       and inside the band, and a stop), ``phm_offsets`` (the exit under the
+       a fast loaded fall then undershot into UVP. With the KEEP at the exit,
+       or with the flag ending at the first sample inside the band,
+       ``top_vid_down_light`` undershot into UVP or returned to light load
+       with the output 8 to 15 mV high.
+     - ``top_light_fall_idle``, ``top_light_fall_armed``,
+       ``top_light_fall_loaded``, ``top_light_fall_rail1``,
+       ``top_light_fall_small``, ``top_vid_down_light`` and their plant draws,
+       ``ref_smoke`` (the flag through a pause, a resume, the end of the
+       ramp, an error outside the band and settling inside it, a light-load
+       exit under the flag, and a stop), ``phm_offsets`` (the exit under the
        flag and no light request while it is high), ``dpwm_unit`` (LOW rests
        at skips in forced CCM right after light load, with the phases resting
        TRI) and ``dpwm_dead`` (its model rests LOW at a skip once the phase

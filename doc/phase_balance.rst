@@ -209,11 +209,12 @@ drop is evaluated, and the flag returns to 0 at once when any of these holds:
 - ``light_en`` is 0 or ``ss_done`` is low.
 
 The reference unit raises ``fall_hold`` when a falling ramp in regulate
-pauses on a low error, and keeps it until the ramp has ended and the error is
-back near zero (Sense, reference and phase table, Reference and updates). The
-exit is handled as an event exit. The table without light load follows at a
-wrap through the table handshake, with the KEEP preload of every light-load
-exit. The phases then run in forced CCM and rest LOW at their skipped periods
+pauses on a low error, and keeps it until the ramp has ended and the error
+has settled near zero (Sense, reference and phase table, Reference and
+updates). The exit is handled as an event exit. The table without light load
+follows at a wrap through the table handshake, with the KEEP preload of every
+light-load exit, and the reference unit asks for the duty of the DAC code at
+that exit. The phases then run in forced CCM and rest LOW at their skipped periods
 (Modulator and output stage, Off states), which takes the output down. Light
 load comes back only by the entry rule above, counted from the first wrap with
 the flag low.

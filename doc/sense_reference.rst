@@ -508,19 +508,24 @@ cycle c + 1 when the rail is in regulate in cycle c + 1 and either
 
 - cycle c is an update cycle, the rail is in regulate in cycle c, and its
   update would move the reference down and is paused as above, or
-- the flag is high in cycle c, and cycle c does not have ``sample.valid[r]``
-  high with -4 <= ``err`` <= 4 (mV) and ``ramp_busy`` low.
+- the flag is high in cycle c, and cycle c does not have ``ramp_busy`` low
+  together with a settled error, which is the last of 64 valid samples in a
+  row with -4 <= ``err`` <= 4 (mV), counted as for the integrator hold
+  (Integrator hold).
 
-The flag therefore stays through a resume and the rest of the ramp, and falls
-only after the ramp has ended and a new sample finds the error inside the
-band of the integrator hold. A target write while it is high sets
+The flag therefore stays through a resume, the rest of the ramp and the
+undershoot after it, and falls only once the error has settled in the band of
+the integrator hold with the ramp ended. The output passes through that band
+on its way down. A flag that fell at the first sample inside it let light
+load return while the phases still sank 300 A, and the rail then sat 8 to
+15 mV above its target in diode emulation. A target write while it is high sets
 ``ramp_busy`` again and so keeps it. A stop, a fault or any other exit from
 regulate clears it. A falling ramp whose error never reaches -129 mV raises
 no flag and leaves light load as it is.
 
-Once the table without light load applies, the phases rest LOW at their
-skipped periods (Modulator and output stage, Off states), the output comes
-down and the ramp resumes. With ``vid_taper`` at 0 and no load on the
+The exit from light load under the flag asks for the duty of the DAC code
+(Start preload), the phases then rest LOW at their skipped periods (Modulator
+and output stage, Off states), the output comes down and the ramp resumes. With ``vid_taper`` at 0 and no load on the
 testbench plant, a falling ramp written in light load must pulse ``settled``
 within (start - target) / ``slew`` + 20 us of the target write, which is
 250 mV / 20 mV/us + 20 us = 32.5 us from 0.8 V to 0.55 V. The margin covers
@@ -603,7 +608,7 @@ A rail that starts on a charged output needs the duty that holds that output
 at once. From duty 0 the phases would pull the output down while the
 integrator winds up, and under load it sagged by more than 100 mV. vgv_ref
 therefore forms the duty Vout / Vin by a divider and the compensator takes it
-as a DUTY preload (Compensator, Preload). There are five occasions:
+as a DUTY preload (Compensator, Preload). There are six occasions:
 
 - entry into soft start (first enable, restart after a hiccup, start after a
   fault clear, start after rail 1 waited for rail 0), with Vout the measured
@@ -629,13 +634,18 @@ as a DUTY preload (Compensator, Preload). There are five occasions:
   light load that made no request at its start, with Vout the DAC code.
   Without a forced-CCM preload the handback after a load step resumed from
   the duty of diode emulation, the output sagged back after every exit and
-  the engine fired until averaged OCP shut the rail down.
+  the engine fired until averaged OCP shut the rail down;
+- an exit from light load of a rail in regulate while ``fall_hold`` is high
+  (Reference and updates), with Vout the DAC code. With the KEEP of diode
+  emulation the phases rested LOW from an integrator far below forced CCM.
+  On eight phases at 2 A a ramp from 1.0 V to 0.5 V at 50 mV/us then sank
+  325 A, and the output undershot to 0.398 V and tripped UVP.
 
-Every other exit from light load (on current, by the host, by a paused
-falling ramp or by a count change) gets only the KEEP of the phase manager.
-The exit on current comes on a slow load ramp while one phase in diode
-emulation holds the output 29 to 38 mV low. A DUTY frame there clears the PD
-history, and its on-time of duty + b0 e overshot the output by 10 to 15 mV and tripped averaged OCP on
+Every other exit from light load (on current, by the host or by a count
+change) gets only the KEEP of the phase manager. The exit on current comes on
+a slow load ramp while one phase in diode emulation holds the output 29 to
+38 mV low. A DUTY frame there clears the PD history, and its on-time of
+duty + b0 e overshot the output by 10 to 15 mV and tripped averaged OCP on
 that phase.
 
 In diode emulation a light load holds the output with far less than

@@ -126,8 +126,9 @@ Tests
        ``fall_hold`` is compared with the model in every cycle. A falling
        ramp in regulate takes it through a pause, a resume and the end of the
        ramp, where it must stay high, then through an error outside the hold
-       band (still high) and inside it (low), and a second paused ramp is
-       ended by a stop.
+       band (still high), 8 samples inside it (still high) and 64 (low). A
+       paused ramp in light load must make one start request at the exit
+       from light load, and a second paused ramp is ended by a stop.
    * - ``phm_offsets``
      - both
      - round(kP/N) for every P from 160 to 1067 and N from 1 to 16, against exact
