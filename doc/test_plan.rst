@@ -1090,6 +1090,73 @@ Tests
        paused error of about -129 mV fires no unload and light load ends by
        the pause alone. ATR_STAT is read back against the engine monitor at
        the end. The reduced build has neither the engine nor light load.
+   * - ``top_ccm_skip_low``
+     - both
+     - Rail 0 alone on its eight phases with no load, boot target 0.6 V, MIN_ON
+       36 cycles, SLEW at the highest code of 50 mV/us, OVP at 1.2 V, UVP at
+       0.4 V, and light load and the engine at their reset values (off), so
+       the rail is in forced CCM from the end of soft start in both builds.
+       The shortest pulse then puts 12 V on the switch node for 36 of 640
+       cycles, 0.675 V on average, so at 1.0 V every period can fire and at
+       0.6 V the rail must skip pulses to regulate. 30 us after power good
+       1.0 V is written to TARGET, and 30 us after that ramp has settled 0.6 V
+       is written. The fast-VID alert is released before each write. A pin
+       monitor decodes every phase of the rail from ``pwm_cmd`` in every
+       cycle from reset, with the rail state taken from the probes two cycles
+       late (the requested state and the gate register). It holds the pins to
+       these rules of Modulator and output stage (Off states, Output stage):
+
+       - with ``run`` low every phase is TRI;
+       - a phase is never LOW before its first HIGH since ``run`` rose;
+       - in forced CCM (regulate, ``ss_done`` high and the light flag of the
+         applied table clear) a phase that has fired is TRI only for a dead
+         time, at most ceil(``dead_fall`` / 32) cycles after a HIGH run and
+         max(1, ceil((``dead_rise`` - 31) / 32)) cycles before one, which is
+         one cycle each at the bench dead times of 32;
+       - a TRI rest carried over from diode emulation ends at the first
+         crossing in forced CCM, at most P + 1 + 4 cycles after the first
+         cycle of forced CCM at the pins;
+       - in diode emulation a LOW rest ends within P + 4 cycles, at T + D or
+         at the next skipped leading edge.
+
+       The 4 cycles cover the alignment of probes and pins, since at these
+       duties min off never holds a leading edge. A skipped period is a slot
+       of a fired phase, a whole number of periods after its last leading
+       edge, with no HIGH at the pins 6 cycles after it. The regulate preload
+       at 0.6 V is the duty 0.6 / 12 (32 cycles), below the shortest edge
+       register of 37 cycles (MIN_ON and the dead time), so the first
+       crossing of each phase in forced CCM after soft start is skipped
+       unless the output is more than 4 mV below the reference, and every
+       phase then still rests TRI from diode emulation. At least one
+       such rest must turn LOW at a skip. After the falling write at least
+       one skipped period in forced CCM must be seen and at least one rest of
+       a fired phase checked. ``settled``, taken as the cycle before
+       ``fvid_alert_oe`` rises, must come within 400 mV / 50 mV/us + 20 us =
+       28 us of each write with the DAC code at the target. From 20 us after
+       the settled of the fall the output must stay within the 50 mV
+       power-good band of the DAC code for 10 us, and no reference step may
+       exceed 50 x 3277. PROT_STAT must read 0 with no shutdown and no exit
+       from regulate over both ramps, and ``pgood`` must be high at the end.
+       The log prints the skipped periods, the rests and LOW cycles checked,
+       the settle time and the lowest output.
+   * - ``top_ccm_skip_prebias``
+     - both
+     - The start of ``top_start_above_boot`` (rail 0 alone, no load, output
+       charged to 0.95 V, boot target 0.8 V, the reference model compared in
+       every cycle) under the pin monitor of ``top_ccm_skip_low``. Soft start
+       must end on a paused update, after which the PD answer keeps every
+       on-time below the minimum for about 2.2 us (derived in
+       ``top_start_above_boot``), longer than the period of 2 us. Every phase
+       therefore meets a skipped crossing in forced CCM. A phase that has not
+       fired must stay TRI there, and one that pulsed in soft start and rests
+       TRI must turn LOW. At least one phase must meet such a crossing in
+       TRI, and at least one rest of a fired phase must be checked in forced
+       CCM. Power good must rise within the bound that
+       ``top_start_above_boot`` derives, and 20 us later PROT_STAT must read 0
+       with no shutdown and ``pgood`` high. The log prints the phases that
+       fired in soft start, the rests turned LOW at a skip, the phases that
+       stayed TRI through a skip before their first pulse and the rests
+       checked.
    * - ``top_prot_during``
      - both
      - Stage flags during load steps, a transient event, a phase add and a bank

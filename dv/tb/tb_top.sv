@@ -963,6 +963,7 @@ module tb_top
   `include "tb_top_restart_above_tests.svh"
   `include "tb_top_sample_check_tests.svh"
   `include "tb_top_light_fall_tests.svh"
+  `include "tb_top_ccm_skip_tests.svh"
 
   initial begin
     for (int r = 0; r < NUM_RAILS; r++) begin
