@@ -35,9 +35,9 @@ localparam int ABOVE_SAMPLE_UPDATES = 2;
 //   -0.246 of the period at b0 = 32000 (2^-24 per mV), and decays with the
 //   pole a1 (0.976 per sample) toward its DC value of -0.033, so against the
 //   held preload of 0.067 the on-time stays below min on and dead time
-//   (0.008) for ln(0.121) / ln(0.976) = 89 samples, 2.2 us. The phases rest
-//   TRI from soft start until their first pulse (Modulator and output stage,
-//   Off states), and then sink at about Vout / L. Eight phases of at most
+//   (0.008) for ln(0.121) / ln(0.976) = 89 samples, 2.2 us. No phase fires in
+//   soft start, so each rests TRI through its skips until its first pulse
+//   (Modulator and output stage, Off states), and then sinks at about Vout / L. Eight phases of at most
 //   105 nH at 0.85 V or more take 1.5 mV off 5 mF, enough for the samples to
 //   read above -129 again, in 0.5 us, and the output falls faster than
 //   10 mV/us 0.8 us after the first pulses, so no update is paused after
