@@ -121,8 +121,15 @@ unless the known issues say otherwise:
   `top_phm_light`, `top_phm_light_load`, `top_phm_add_period`,
   `top_phm_freq_add`, `top_phm_range16`, `top_phm_range8x2`,
   `top_phm_two_rails`, `top_phm_drop_unload`, `top_phm_step_share`). A
-  falling target written in light load on an unloaded output does not end,
-  because nothing ends light load under the paused ramp (known issues). A
+  falling ramp that pauses in regulate takes light load away until the ramp
+  has ended and the error has settled, and its exit asks for the duty of the
+  DAC code, so a falling target written in light load ends on an unloaded
+  output too (`top_light_fall_idle`, `top_light_fall_armed`,
+  `top_light_fall_loaded`, `top_light_fall_rail1`, `top_light_fall_small`,
+  `top_vid_down_light`). In forced CCM a skipped pulse rests a phase LOW once
+  it has fired since its rail started, so the low sides take an output above
+  its reference down, and a phase that has not fired stays TRI
+  (`dpwm_unit`, `top_ccm_skip_low`, `top_ccm_skip_prebias`). A
   light-load entry preloads the duty of the minimum pulse while its light
   request stands, and a skipped period in diode-emulation mode (light load,
   soft start and stop) ends a rest on the low side, so diode emulation starts
@@ -215,19 +222,16 @@ NumPy and SciPy, which the CI script installs from PyPI with pip.
 
 ## Release status
 
-Release 1.0 has landed, but the tree does not meet the release bar on this
-landing, because its new tests found a hang that is not yet mended (design
-review DR-46): a falling target write in light load on an unloaded output
-never ends, and its ramp waits with power good low. This landing mends a
-restart above the boot target that left the 6 mV band of a restart (DR-45),
-and corrects three statements of the documents. Every feature of the
-requirements is built and wired into `vgv_top`, and every other finding of
-the design review is fixed. The known issues list no data corruption and this
-one hang. They keep five failing tests (seven runs) in the suite, each with
-its reason: a settle time that no requirement sets (`top_move_settle`, both
-builds), the light-load restart on three other draws of the bench plant, and
-the hang (`top_light_fall_idle`, `top_light_fall_armed`). The version register
-is not in the register map, so the release is named here only.
+Release 1.0 has landed, and on this landing the tree meets the release bar
+again. It mends the hang of a falling target write in light load on an
+unloaded output (design review DR-46), whose ramp waited with power good low.
+Every feature of the requirements is built and wired into `vgv_top`, and every
+finding of the design review is fixed. The known issues list no data
+corruption and no hang. They keep two failing tests (five runs) in the suite,
+each with its reason: a settle time that no requirement sets
+(`top_move_settle`, both builds) and the light-load restart on three other
+draws of the bench plant. The version register is not in the register map, so
+the release is named here only.
 
 | Item | State on this landing |
 | --- | --- |
@@ -235,7 +239,7 @@ is not in the register map, so the release is named here only.
 | Layout unit by unit (`make pnr`) | every unit passes at both corners (layout table under Measured results). `vgv_ref`, whose RTL changed, and `vgv_phm` ran on this landing, `vgv_host` and `vgv_prot` on the landing before with the present SDC, and the others on earlier landings on RTL that has not changed since and with no asynchronous input |
 | Full-size synthesis (`make synth`) | run on the RTL of this landing: 213,556 cells and +483.1 ps worst setup slack at the WC corner, +734.2 ps on the asynchronous inputs |
 | Gate-level run from X (`make gls`) | passed on the netlist of that synthesis: every control output known in each of 30,958 cycles after reset, and the same pin signature as the RTL run |
-| Design review | DR-1 to DR-45 are fixed and DR-46 is open (known issues). DR-19 is fixed as written, but the settle target of its test is missed (known issues) |
+| Design review | DR-1 to DR-46 are fixed. DR-19 is fixed as written, but the settle target of its test is missed (known issues) |
 
 ## Sign-off
 
@@ -336,8 +340,8 @@ Layout figures per unit, from `syn/pnr_report.py` after `make pnr-UNIT`
 | vgv_host | +165.0 | +63.4 | +576.4 | +14.7 | 0 | 0 | 25,267 | 3300.9 | pass | `make pnr-host` |
 | vgv_bal | +525.1 | +63.4 | +609.2 | +18.1 | 0 | 0 | 30,081 | 3913.5 | pass | `make pnr-bal` |
 | vgv_afe, core utilization 35% | +482.1 | +47.6 | +590.1 | +14.2 | 0 | 0 | 19,089 | 2333.5 | pass | `make pnr-afe` |
-| vgv_phm | +444.4 | +50.1 | +573.9 | +14.8 | 0 | 0 | 18,698 | 2519.1 | pass | `make pnr-phm` |
-| vgv_ref, core utilization 30% | +453.7 | +58.1 | +576.5 | +14.8 | 0 | 0 | 14,027 | 1599.5 | pass | `make pnr-ref` |
+| vgv_phm | +391.5 | +53.3 | +579.3 | +15.5 | 0 | 0 | 18,731 | 2517.7 | pass | `make pnr-phm` |
+| vgv_ref, core utilization 30% | +448.0 | +60.0 | +574.3 | +15.9 | 0 | 0 | 14,215 | 1629.1 | pass | `make pnr-ref` |
 | vgv_prot, core utilization 33% | +51.2 | +57.0 | +396.9 | +16.8 | 0 | 0 | 13,286 | 1694.0 | pass | `make pnr-prot` |
 | vgv_tlm, core utilization 30% | +506.0 | +69.9 | +599.7 | +23.3 | 0 | 0 | 12,599 | 1605.8 | pass | `make pnr-tlm` |
 | vgv_gate, core utilization 20% | +684.4 | +49.6 | +1102.5 | +12.0 | 0 | 0 | 7,673 | 827.3 | pass | `make pnr-gate` |
@@ -454,34 +458,6 @@ without failing it:
   3 A that moves to the remaining phase, about 0.85 mV at 26 us in the same
   loop. This is a regulation miss of a fraction of a millivolt at light load,
   not data corruption or a hang, so it does not hold release 1.0.
-- `top_vid_down_light_plant1` and `top_vid_down_light_plant2` (default
-  build): the step from 1.0 V to 0.5 V at 50 mV/us with 2 A in light load
-  pauses 30 and 29 times, the paused update ends light load, and the phases
-  then rest LOW through their skipped periods. The output falls at up to
-  80 mV/us, faster than the reference, and undershoots the 0.5 V target to
-  0.398 V, so UVP at 0.4 V trips and raises the alert 150.86 us into the run.
-  `top_vid_down_light` on draw 0 fails in the same way, so the plant spread
-  is not the cause. Before the LOW rest in forced CCM the same draws paused
-  292 and 293 times and passed. The reduced build has no light load, never
-  pauses and passes on every draw.
-- `top_light_fall_idle` and `top_light_fall_armed` (default build): a TARGET
-  write from 0.8 V to 0.55 V on two phases in light load with no load never
-  settles. The falling ramp pauses 6.34 us after the write at an error of
-  -129 mV, but the paused update does not end light load, so diode emulation
-  holds the output at 0.802 V and the reference at code 1346 for the 65 us
-  watched, against a bound of 32.5 us. RAMP_BUSY stays set, no table without
-  light load applies and power good falls 12.43 us after the write. With the
-  engine armed and UNL_LEVEL at 200 mV the run is the same and fires no
-  event. This is a hang of the ramp, so the tree does not meet the release
-  bar until it is mended (design review DR-46). Ending light load at the
-  paused update is not enough alone: the phases leave diode emulation in TRI,
-  and every on-time at that error is below the minimum pulse, so no phase
-  switches. Ending it at the start of every falling ramp moved nothing either,
-  and made `top_vid_down_light` undershoot into UVP on a 50 mV/us fall. In a
-  trial outside the suite the paused update ended light load, a forced-CCM
-  phase rested LOW at a pulse skipped after diode emulation, and light load
-  stayed away until the output was back within 4 mV of the DAC code. The ramp
-  then settled 17.7 us after the write, with power good back at 23.5 us.
 
 Missed targets:
 
@@ -500,6 +476,23 @@ Missed targets:
 
 Weaknesses:
 
+- Nothing limits the reverse current of forced CCM, and the notes give no
+  such limit. After a paused falling ramp the phases rest LOW through every
+  skipped period, and on the 1.0 V to 0.5 V ramp at 50 mV/us of
+  `top_vid_down_light` the eight phases sink up to 325 A and the output
+  undershoots to about 0.42 V against UVP at 0.4 V. In the falling-ramp tests
+  of light load power good falls about 12.6 us after the write and is back
+  by 24 us, and the output dips 7 to 18 mV below the target and sits up to
+  10 mV low 20 to 30 us after settled. The tests hold it to the 50 mV band of
+  power good, because the notes give no tighter band for a ramp in regulate.
+- With MIN_ON at 36 cycles, forced CCM at 0.6 V skips pulses and sits 8 to
+  34 mV above the DAC code (`top_ccm_skip_low`). A skip in forced CCM in the
+  last cycle of a diode-emulation limit is in the modulator note and in the
+  model of `dpwm_unit`, but no run reaches it.
+- In light load with no load the output of the falling-ramp tests sits at
+  0.7981 V before the write, against 0.8018 V before the LOW rest in forced
+  CCM, because the rail now rests LOW at its skips between soft start and the
+  light-load entry.
 - After a soft start that ends at a paused falling update the restart band
   holds with little to spare: 4.81 to 5.68 mV against 6 mV from 20 to 30 us
   after regulate on plant draws 0 to 2 (`top_restart_above`), and the 60 A
@@ -547,10 +540,10 @@ Weaknesses:
   the check is stricter than the bound by that latency. The edge checker
   reads target writes through hierarchical names of the top.
 
-- Only the random, protection, restart and light-load step tests run on
-  more than one draw of the bench plant in `make test` (draw 0 and the fixed
-  draws 1 and 2, test plan, Plant draws). Every other test runs on draw 0
-  alone. An earlier sweep of every top-level test over seven other draws
+- Only the random, protection, restart, light-load step, falling-ramp and
+  forced-CCM skip tests run on more than one draw of the bench plant in
+  `make test` (draw 0 and the fixed draws 1 and 2, test plan, Plant draws).
+  Every other test runs on draw 0 alone. An earlier sweep of every top-level test over seven other draws
   found the four tests that now run on three: `top_light_step_after` (DR-40,
   fixed), `top_prot_short` (it now holds each retry into the decaying current
   of the short to the protection note), and `top_restart_charged` and
