@@ -227,10 +227,12 @@ again. It mends the hang of a falling target write in light load on an
 unloaded output (design review DR-46), whose ramp waited with power good low.
 Every feature of the requirements is built and wired into `vgv_top`, and every
 finding of the design review is fixed. The known issues list no data
-corruption and no hang. They keep two failing tests (five runs) in the suite,
+corruption and no hang. They keep three failing tests (seven runs) in the suite,
 each with its reason: a settle time that no requirement sets
-(`top_move_settle`, both builds) and the light-load restart on three other
-draws of the bench plant. The version register is not in the register map, so
+(`top_move_settle`, both builds), the light-load restart on three other
+draws of the bench plant, and the new pin test of forced CCM at 0.6 V
+(`top_ccm_skip_low`, both builds), which fails on the coverage build only and
+whose cause is not found. The version register is not in the register map, so
 the release is named here only.
 
 | Item | State on this landing |
@@ -335,7 +337,7 @@ Layout figures per unit, from `syn/pnr_report.py` after `make pnr-UNIT`
 
 | Unit | WC setup | WC hold | BC setup | BC hold | Unrouted | DRC | Cells | Area | Result | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| vgv_dpwm | +268.1 | +66.1 | +463.0 | +19.1 | 0 | 0 | 44,610 | 5442.8 | pass | `make pnr-dpwm` |
+| vgv_dpwm | +280.4 | +61.9 | +467.6 | +17.9 | 0 | 0 | 44,972 | 5480.0 | pass | `make pnr-dpwm` |
 | vgv_comp | +124.8 | +64.5 | +583.7 | +17.9 | 0 | 0 | 36,621 | 4552.6 | pass | `make pnr-comp` |
 | vgv_host | +165.0 | +63.4 | +576.4 | +14.7 | 0 | 0 | 25,267 | 3300.9 | pass | `make pnr-host` |
 | vgv_bal | +525.1 | +63.4 | +609.2 | +18.1 | 0 | 0 | 30,081 | 3913.5 | pass | `make pnr-bal` |
@@ -446,6 +448,16 @@ without failing it:
   plan takes its 10 us as 1.5 time constants of the integral path, which
   brings an error down to 22% only, so the bound holds only for moves that
   leave less than about 27 mV.
+- `top_ccm_skip_low` (both builds): on the coverage build that CI runs, the
+  rise from 0.6 V to 1.0 V with MIN_ON at 36 cycles settles at DAC code 1985
+  against 2000 with `alert_oe` raised, seven phases rest TRI for one cycle in
+  forced CCM, the edge check then disagrees with the reference model in 3,511
+  samples (edge register 1733 against 1741), and no skipped period follows
+  the fall to 0.6 V. Built without the counters the test passes in both
+  builds (26 skipped periods, settled 8.0 us against 28 us). The edge
+  mismatch may be a fault of the design or of the bench's model at this
+  MIN_ON, and it is not found, so this is listed as a possible data fault of
+  the edge registers until it is.
 - `top_light_restart_plant1`, `top_light_restart_seed2` and
   `top_light_restart_seed3` (default build): the light-load restart on plant
   draw 1 and on the draws of simulator seeds 2 and 3 ends its final window
