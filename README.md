@@ -222,18 +222,19 @@ NumPy and SciPy, which the CI script installs from PyPI with pip.
 
 ## Release status
 
-Release 1.0 has landed, and on this landing the tree meets the release bar
-again. It mends the hang of a falling target write in light load on an
-unloaded output (design review DR-46), whose ramp waited with power good low.
-Every feature of the requirements is built and wired into `vgv_top`, and every
-finding of the design review is fixed. The known issues list no data
-corruption and no hang. They keep three failing tests (seven runs) in the suite,
+Release 1.0 has landed. This landing mends the hang of a falling target write
+in light load on an unloaded output (design review DR-46), whose ramp waited
+with power good low. Every feature of the requirements is built and wired into
+`vgv_top`, and every finding of the design review is fixed. The tree still
+does not meet the release bar on this landing, because a new pin test of
+forced CCM (`top_ccm_skip_low`) fails on the coverage build with edge
+registers that disagree with the reference model, and until its cause is
+found that counts as possible data corruption (known issues). The known
+issues list no hang. They keep three failing tests (seven runs) in the suite,
 each with its reason: a settle time that no requirement sets
-(`top_move_settle`, both builds), the light-load restart on three other
-draws of the bench plant, and the new pin test of forced CCM at 0.6 V
-(`top_ccm_skip_low`, both builds), which fails on the coverage build only and
-whose cause is not found. The version register is not in the register map, so
-the release is named here only.
+(`top_move_settle`, both builds), the light-load restart on three other draws
+of the bench plant, and `top_ccm_skip_low` (both builds). The version
+register is not in the register map, so the release is named here only.
 
 | Item | State on this landing |
 | --- | --- |
