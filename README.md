@@ -240,7 +240,7 @@ release is named here only.
 | Lint, test, coverage, elaboration, formal and mutants, both builds | run by `.ci/run` from a clean clone of this landing (figures below), with the failing tests of the known issues |
 | Layout unit by unit (`make pnr`) | every unit passes at both corners (layout table under Measured results). `vgv_ref`, whose RTL changed, and `vgv_phm` ran on this landing, `vgv_host` and `vgv_prot` on the landing before with the present SDC, and the others on earlier landings on RTL that has not changed since and with no asynchronous input |
 | Full-size synthesis (`make synth`) | run on the RTL of this landing: 212,388 cells and +593.6 ps worst setup slack at the WC corner, +734.3 ps on the asynchronous inputs |
-| Gate-level run from X (`make gls`) | passed on the netlist of that synthesis: every control output known in each of 30,958 cycles after reset, and the same pin signature as the RTL run |
+| Gate-level run from X (`make gls`) | started on the netlist of this landing's synthesis and not finished when this landing closed, so no gate-level result is claimed for this RTL. The last pass (30,958 cycles, pin signature 6a0df40e) was on the RTL of the landing before |
 | Design review | DR-1 to DR-46 are fixed. DR-19 is fixed as written, but the settle target of its test is missed (known issues) |
 
 ## Sign-off
@@ -325,12 +325,11 @@ The synthesis figures are from the flow's synthesis and OpenSTA at the WC corner
 with an ideal clock and no wire load. `make synth JOBS=2` took 16 minutes on a
 machine shared with a layout and the CI run. The reduced build was not synthesized.
 
-The gate-level run simulates 30,958 cycles after reset on the netlist of the
-RTL of this landing, and `make gls JOBS=2` took 35 minutes on the same
-machine, most of it in Icarus. The RTL reference and the netlist passed with
-the same pin signature (6a0df40e) as on the landing before, because the bench
-runs one rail from an uncharged output, whose soft start lands on its target,
-so the longer hold of this landing does not act.
+The gate-level run of this landing was started on the netlist of its
+synthesis and had not finished when the landing closed. The figures of the
+gate-level rows in the table above are from the landing before, whose RTL
+differs in `vgv_ref`, `vgv_phm` and `vgv_dpwm_phase`, and they are not claimed
+for this RTL.
 
 Layout figures per unit, from `syn/pnr_report.py` after `make pnr-UNIT`
 (slack in ps, area in um2):
@@ -402,15 +401,16 @@ tests of both builds. Verilator counts procedural statements only, so continuous
 assignments are not in the line figure, and a failing test adds no counts. The
 cover points of the test plan are listed with their counts by `make coverage`.
 
-`.ci/run` from a clean clone of this landing with an empty HOME passed in 21
-minutes on an 8-core machine shared with the gate-level run: lint 12 s, test
-1,084 s (295 passed, and the seven known failing runs reported), coverage 4 s
-(99.8% of lines and 98.1% of branches), elaboration 7 s, formal 8 s (7 of 7
-proofs) and mutants 115 s (25 killed, 4 proved equivalent, 1 waived). The
-commits after that run change the README only. The test builds keep only the bench binaries. `make formal-faults`,
-which is outside CI, caught 36 of 36 deliberate faults on an earlier landing
-and was not run again on this one, whose RTL changed only in `vgv_ref`, which
-has no proof.
+`.ci/run` from a clean clone of this landing with an empty HOME passed in
+about 15 minutes on an 8-core machine shared with the gate-level run: lint
+5 s, test 728 s (336 passed, and the seven known failing runs reported),
+coverage 2 s (99.8% of lines and 98.2% of branches), elaboration 5 s, formal
+7 s (7 of 7 proofs) and mutants 78 s (25 killed, 4 proved equivalent, 1
+waived). The commits after that run change the README and the reason text of
+one known failure only. The test builds keep only the bench binaries.
+`make formal-faults`, which is outside CI, caught 36 of 36 deliberate faults
+on an earlier landing and was not run again on this one. Its proofs cover
+none of the lines that changed in `vgv_ref`, `vgv_phm` and `vgv_dpwm_phase`.
 
 ## Known issues
 
