@@ -310,8 +310,8 @@ in both builds.
 | Asynchronous input to its first synchronizer flop, after synthesis and layout | at most a quarter of the cycle (781 ps), at both corners | +734.3 ps slack after synthesis, at least +492.4 ps (setup) and +104.5 ps (hold) after layout | `make synth`, `make pnr-prot`, `make pnr-host` |
 | Cells after synthesis, default build | 50,000 to 70,000 expected by the architecture | 212,388 | `make synth` |
 | Layout per unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | all eleven units pass, see the table below | `make pnr-UNIT` |
-| Synthesized netlist started from X in Icarus, control outputs from the first cycle after reset | every one known | every one known in each of 30,958 cycles | `make gls` |
-| Synthesized netlist in closed loop, one rail soft-started to 0.8 V | in band, safe state at n+3 | 0.7983 to 0.8009 V at no load, at most 34.7 mV above the DAC code after the enable (bound 50 mV), stage flag to tri-state at n+3, pin signature equal to the RTL run | `make gls` |
+| Synthesized netlist started from X in Icarus, control outputs from the first cycle after reset | every one known | every one known in each of 30,958 cycles, on the netlist of the landing before (not finished on this one) | `make gls` |
+| Synthesized netlist in closed loop, one rail soft-started to 0.8 V | in band, safe state at n+3 | 0.7983 to 0.8009 V at no load, at most 34.7 mV above the DAC code after the enable (bound 50 mV), stage flag to tri-state at n+3, pin signature equal to the RTL run, on the netlist of the landing before (not finished on this one) | `make gls` |
 
 Cells per unit from `make synth` on the RTL of this landing: dpwm 43,767, comp
 34,994, bal 28,250, host 22,417, phm 16,805, afe 16,772, ref 14,226, tlm 12,257,
