@@ -224,6 +224,7 @@ module vgv_dpwm
         .blank    (atr_if.blank[rail]),
         .blank_low(atr_if.blank_low[rail]),
         .de_mode  (de_mode[rail]),
+        .fall_hold(rail_if.fall_hold[rail]),
         .edge_time(edge_q[k]),
         .dead_rise(cfg_if.pwm[rail].dead_rise),
         .de_ratio (cfg_if.phm[rail].de_ratio),
@@ -239,6 +240,7 @@ module vgv_dpwm
         .trail_q  (pwm_if.trail[k]),
         .mid_on   (pwm_if.mid_on[k]),
         .skipped_q(pwm_if.skipped[k]),
+        .fall_low_q(pwm_if.fall_low[k]),
         .overrun_q(overrun[k])
     );
   end

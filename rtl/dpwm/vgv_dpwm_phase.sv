@@ -15,6 +15,7 @@ module vgv_dpwm_phase
     input logic         blank,
     input logic         blank_low,
     input logic         de_mode,    // soft start, stop or light load
+    input logic         fall_hold,  // falling ramp of the rail paused in regulate
     input time_t        edge_time,
     input dead_t        dead_rise,
     input logic  [ 7:0] de_ratio,
@@ -34,6 +35,7 @@ module vgv_dpwm_phase
     output logic     trail_q,
     output logic     mid_on,
     output logic     skipped_q,
+    output logic     fall_low_q,
     output time_t    overrun_q   // fine steps the last pulse ran past its edge
 );
 
@@ -68,6 +70,7 @@ module vgv_dpwm_phase
   logic                       pend_any;
   logic                       lead_next;
   logic                       skip_event;
+  logic                       skip_low;
   logic                       trail_next;
   logic                       reach;
   logic                       exact;
@@ -134,6 +137,7 @@ module vgv_dpwm_phase
   assign can_lead = run && enabled && !blank && !high && (off_wait_q <= 1);
   assign lead_next = can_lead && (force_on || (pend_any && active && !skip));
   assign skip_event = can_lead && !force_on && pend_any && active && skip;
+  assign skip_low = skip_event && !de_mode && (fired_q || fall_hold);
 
   // DIODE EMULATION
   assign de_count_inc = {1'b0, de_count_q} + 1'b1;
@@ -163,10 +167,11 @@ module vgv_dpwm_phase
       end
     end else if (lead_next) begin
       state_next = PWM_HIGH;
-    end else if (skip_event && !de_mode && fired_q) begin
+    end else if (skip_low) begin
       // In forced CCM a skipped period rests LOW, so that the low side takes an output above
       // its reference down, also for a phase that left diode emulation resting TRI. Before the
-      // first pulse after run rose the phase stays TRI, to leave a pre-biased output alone.
+      // first pulse after run rose the phase stays TRI to leave a pre-biased output alone,
+      // unless the falling ramp is paused, because the output is then far above its reference.
       state_next = PWM_LOW;
     end else if (!active || de_end || (blank_fall && de_mode) || (skip_event && de_mode)) begin
       // A phase that last fired in forced CCM would keep its low side on through the
@@ -195,6 +200,7 @@ module vgv_dpwm_phase
       forced_q     <= 1'b0;
       trail_q      <= 1'b0;
       skipped_q    <= 1'b0;
+      fall_low_q   <= 1'b0;
       overrun_q    <= '0;
       local_q      <= '0;
       pend_q       <= 1'b0;
@@ -217,6 +223,7 @@ module vgv_dpwm_phase
       forced_q  <= lead_next && force_on;
       trail_q   <= trail_next;
       skipped_q <= skip_event;
+      fall_low_q <= skip_low && !fired_q;
       blank_q   <= blank;
       fired_q   <= run && enabled && (fired_q || lead_next);
       // A crossing under force or blank is dropped, so the phases of a rail come back

@@ -24,6 +24,7 @@ module vgv_gate
         .lead     (pwm_if.lead[k]),
         .forced   (pwm_if.forced[k]),
         .skipped  (pwm_if.skipped[k]),
+        .fall_low (pwm_if.fall_low[k]),
         .active   (pwm_if.active[k]),
         .safe     (safe_if.safe[k]),
         .safe_low (safe_if.safe_low[k]),

@@ -9,6 +9,7 @@ module vgv_gate_phase
     input  logic     lead,
     input  logic     forced,
     input  logic     skipped,
+    input  logic     fall_low,
     input  logic     active,
     input  logic     safe,
     input  logic     safe_low,
@@ -68,11 +69,13 @@ module vgv_gate_phase
   assign cut_next  = cut || (cut_q && !scheduled && !skipped && (active || (req == PWM_HIGH)));
 
   // COMMAND
+  // A skip that rests an unfired phase LOW under a paused falling ramp ends the hold as a
+  // leading edge does, because the output is then far above its reference.
   always_comb begin
     cmd_next     = cmd_q;
     fine_next    = '0;
     turn_off     = 1'b0;
-    hold_next    = hold_q;
+    hold_next    = hold_q && !fall_low;
     lead_restart = 1'b0;
 
     if (safe) begin
@@ -86,7 +89,7 @@ module vgv_gate_phase
         cmd_next = PWM_TRI;
         turn_off = 1'b1;
       end
-    end else if (!enable || (hold_q && !lead) || (cut_q && !scheduled)) begin
+    end else if (!enable || (hold_q && !lead && !fall_low) || (cut_q && !scheduled)) begin
       hold_next = 1'b1;
       if (cmd_q != PWM_TRI) begin
         cmd_next = PWM_TRI;

@@ -11,7 +11,8 @@ interface vgv_pwm_if;
   phase_mask_t               mid_on;  // current-sample trigger, once per pulse
   phase_mask_t               skipped;  // strobe when a period's pulse is skipped
   phase_mask_t               active;  // in the applied mask of its rail
+  phase_mask_t               fall_low;  // with skipped, an unfired phase rests LOW in a paused fall
 
-  modport dpwm(output state, fine, lead, forced, trail, mid_on, skipped, active);
-  modport sink(input state, fine, lead, forced, trail, mid_on, skipped, active);
+  modport dpwm(output state, fine, lead, forced, trail, mid_on, skipped, active, fall_low);
+  modport sink(input state, fine, lead, forced, trail, mid_on, skipped, active, fall_low);
 endinterface
