@@ -145,8 +145,8 @@ the register file.
    * - ``vgv_pwm_if``
      - dpwm
      - gate, afe
-     - Requested state and fine code per phase, leading, trailing, mid-on and skip
-       strobes.
+     - Requested state and fine code per phase, leading, trailing, mid-on, skip and
+       fall-low strobes.
    * - ``vgv_safe_if``
      - prot
      - gate, ref, host
@@ -367,7 +367,10 @@ and fault. Rail 1 can wait for power good of rail 0 plus a delay, and stop befor
 rail 0. While a rail is off its DAC code tracks the measured output, so soft start
 begins from the output as it is. After any off period each phase stays TRI until its
 first real pulse, and until soft start completes each low-side interval is limited
-as in diode emulation. This keeps a pre-charged output from being pulled down.
+as in diode emulation. This keeps a pre-charged output from being pulled down. A
+soft start that ends with the output far above its reference, at a paused falling
+update, is the exception. The phases then rest LOW at their skipped periods in
+regulate, fired or not, so that the low sides take the output down.
 
 Where requests meet
 -------------------

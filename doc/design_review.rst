@@ -3,9 +3,9 @@ Design review
 
 The plan was reviewed before any design work. Each finding below is a fault shown
 by a concrete case worked through the plan step by step. A second review of the
-revised plan added DR-12 to DR-17. Every finding was fixed in the plan before the
-RTL was written, and each one is covered by a test or a run. Where a covering test
-fails today, the README lists it with its reason.
+revised plan added DR-12 to DR-17. Every finding of these two reviews was fixed in
+the plan before the RTL was written, and each one is covered by a test or a run.
+Where a covering test fails today, the README lists it with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -168,7 +168,7 @@ fails today, the README lists it with its reason.
        interval and discharged the output through them before the loop had control.
      - After any off period each phase stays TRI until its first real pulse. Until
        soft start completes every low-side interval is limited as in diode emulation,
-       in every build.
+       in every build. DR-47 makes an exception for a paused falling ramp.
      - ``dpwm_unit`` (TRI after an off period), ``top_reset`` (soft start
        from a charged output must neither pull it down nor sink current) and
        ``top_restart_charged`` (no phase LOW before its first pulse after the stop,
@@ -775,8 +775,9 @@ Findings of a later review of the ports and constraints
 
 A review of the start from a charged output, of the I2C timing against the
 bus specifications and of the SDC found three faults that no test had shown.
-The tests written for the first of them then showed a fourth (DR-45), and the
-same cause in light load showed a fifth (DR-46).
+The tests written for the first of them then showed a fourth (DR-45), the
+same cause in light load showed a fifth (DR-46), and the same start on the
+range coefficient set a sixth (DR-47).
 
 .. list-table::
    :header-rows: 1
@@ -871,6 +872,8 @@ same cause in light load showed a fifth (DR-46).
        pulse, so no phase switched. In forced CCM a skipped leading edge now
        rests a phase LOW once it has fired since ``run`` rose, so the low
        sides take the output down (Modulator and output stage, Off states).
+       DR-47 extends this to phases that have not fired while ``fall_hold``
+       is set.
        Ending light load at the start of every falling ramp did not help, and
        a fast loaded fall then undershot into UVP. With the KEEP at the exit,
        or with the flag ending at the first sample inside the band,
@@ -887,3 +890,41 @@ same cause in light load showed a fifth (DR-46).
        TRI) and ``dpwm_dead`` (its model rests LOW at a skip once the phase
        has fired), with the flag and rest assertions of the reference,
        phase-manager and phase checkers.
+   * - DR-47
+     - high
+     - Rail 0 on phases 0 and 1 (one phase alike) with the range set (ki, b0,
+       b1, a1, a2) = (40, 100663, -100409, 64712, 0) swapped in, P = 640,
+       boot target 0.8 V, SLEW 20, SS_SLEW 5, light load and the engine off,
+       other settings at reset, no load and the output charged to 0.95 V.
+       The rail is enabled once Vin is known and pre-bias tracking has
+       settled. Soft start ends at its paused falling update about 26 us
+       after the enable (code 1643, error -129 mV). In regulate the PD term
+       of the range set, whose b0 is about three times that of the
+       eight-phase set, outweighs the regulate preload of the duty of 0.8 V
+       (about 0.067), so every leading edge is skipped (1,974 in 2 ms). A
+       phase that had not fired kept its TRI state at a skip, and the gate
+       kept it TRI behind its hold flag, so no phase sank current. The
+       output stayed at 0.950 V, and 2 ms after the enable the rail was in
+       regulate with ``ramp_busy`` set, no ``settled``, power good low and
+       PROT_STAT 0. A rail 1 sequenced after it would wait. Light load on
+       (N_MAX 2, N_MIN 1) gave the same. The eight-phase set on four or
+       eight phases fires and takes the output down.
+     - Fixed. In forced CCM a skipped leading edge also rests a phase that
+       has not fired LOW while ``fall_hold`` of its rail is high, and the
+       modulator marks that skip with the new strobe ``fall_low``. The gate
+       clears its hold flag on ``fall_low`` as on a leading edge, so the low
+       side turns on after ``dead_fall``, with safe, a low enable and the
+       cut flag still first (Modulator and output stage, Off states,
+       Enables and protection). ``fall_hold`` rises at the first paused
+       update in regulate, which follows a soft start that ends at a
+       paused update (a first enable, a restart after a hiccup or a fault
+       clear, rail 1 after its wait), and it ends once the ramp has ended
+       and the error has settled, or when the rail leaves regulate (Sense,
+       reference and phase table, Reference and updates).
+     - ``top_start_range_1ph``, ``top_start_range_2ph``,
+       ``top_start_range_8ph``, ``top_start_range_light``,
+       ``top_restart_range_hiccup`` and ``top_restart_range_clear`` in both
+       builds, ``top_start_range_rail1`` in the default build,
+       ``dpwm_unit``, ``dpwm_smoke``, the bound checkers of the phase
+       scheduler and the gate, and the proofs of ``vgv_dpwm_phase`` and
+       ``vgv_gate_phase``.

@@ -257,7 +257,10 @@ rules for these intervals, the skip of short pulses and the off states are given
 Modulator and output stage.
 
 Every phase shows TRI from reset until its first real pulse, and again after any
-off period of its rail.
+off period of its rail. The exception is a rail whose falling ramp has paused in
+regulate and has not yet ended and settled. There a skipped period in forced CCM
+turns the low side on before the phase's first pulse (Modulator and output stage,
+Off states).
 
 Error-sample port
 =================

@@ -63,7 +63,7 @@ vgv_dpwm:
      - ``wrap`` per rail
    * - ``rail_if`` (vgv_rail_if.sink)
      - in
-     - ``run`` and ``ss_done`` per rail
+     - ``run``, ``ss_done`` and ``fall_hold`` per rail
    * - ``safe_if`` (vgv_safe_if.sink)
      - in
      - ``safe`` and ``cut`` per phase, for the mid-on trigger only
@@ -81,8 +81,8 @@ vgv_gate:
      - clock, synchronous active-low reset
    * - ``pwm_if`` (vgv_pwm_if.sink)
      - in
-     - ``state``, ``fine``, ``lead``, ``forced``, ``skipped`` and ``active`` per
-       phase
+     - ``state``, ``fine``, ``lead``, ``forced``, ``skipped``, ``fall_low``
+       and ``active`` per phase
    * - ``safe_if`` (vgv_safe_if.sink)
      - in
      - ``safe``, ``safe_low`` and ``cut`` per phase
@@ -249,10 +249,11 @@ in the first cycle, the crossing cycle or later, in which all of these hold:
 When it fires and the rail's skip flag is clear, the state is HIGH with fine
 code 0, ``lead[k]`` is high and the local count starts at 0. When it fires
 and the skip flag is set, ``skipped[k]`` is high and no pulse is made, and
-the phase takes the off state of a skipped period (Off states). Either way
-the pending edge is cleared, so one crossing gives at most one pulse. A pulse
-that is still high at the next crossing therefore delays that period's leading
-edge until the pulse has ended and min off has passed.
+the phase takes the off state of a skipped period (Off states), where one
+case also raises ``fall_low[k]``. Either way the pending edge is cleared, so
+one crossing gives at most one pulse. A pulse that is still high at the next
+crossing therefore delays that period's leading edge until the pulse has
+ended and min off has passed.
 
 Trailing edge and in-cycle update
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -393,32 +394,51 @@ Off states
 ~~~~~~~~~~
 
 A phase rests in one of two off states, LOW (low side on) or TRI. The state is
-TRI after reset and while the rail's ``run`` is low or the phase is disabled,
-and stays TRI until the first real pulse. The rail is in diode-emulation (DE)
-mode while ``rail_if.ss_done[r]`` is low (soft start and stop) or the light
-flag of its applied table is set, and in forced CCM otherwise.
+TRI after reset and while the rail's ``run`` is low or the phase is disabled.
+It stays TRI until the first real pulse, except that a skip in forced CCM
+while the rail's ``fall_hold`` is set rests it LOW (see below). The rail is
+in diode-emulation (DE) mode while ``rail_if.ss_done[r]`` is low (soft start
+and stop) or the light flag of its applied table is set, and in forced CCM
+otherwise.
 
 A phase counts as fired from the cycle after a leading edge, forced or not,
 until a cycle in which its rail's ``run`` is low or the phase is disabled. A
 skipped leading edge in cycle X sets the state from cycle X + 1, with fine
-code 0 on a change, by the mode of cycle X and whether the phase has fired in
-cycle X:
+code 0 on a change, by the mode of cycle X, whether the phase has fired in
+cycle X and ``rail_if.fall_hold[r]`` of cycle X:
 
 .. list-table::
    :header-rows: 1
 
    * - Mode in cycle X
      - Phase has fired
+     - ``fall_hold``
      - State from cycle X + 1
+     - ``fall_low[k]`` in cycle X + 1
    * - DE
      - yes or no
+     - high or low
      - TRI
+     - low
    * - forced CCM
      - yes
+     - high or low
      - LOW
+     - low
    * - forced CCM
      - no
+     - high
+     - LOW
+     - high
+   * - forced CCM
+     - no
+     - low
      - unchanged
+     - low
+
+``skipped[k]`` is high in cycle X + 1 in every row. ``fall_low[k]`` marks
+every skip of the third row, also one that finds the phase LOW already, and
+the output stage ends its hold on it (Output stage, Enables and protection).
 
 In DE mode a skip ends a LOW rest. A phase whose last pulse ended in forced
 CCM would otherwise keep its low side on through every skipped period after a
@@ -429,10 +449,22 @@ down.
 In forced CCM a skip rests the phase LOW, because forced CCM must sink current
 to take an output above its reference down. The phases leave diode emulation
 resting TRI, and while the error keeps every on-time below the minimum pulse
-(a falling ramp paused in regulate, Sense, reference and phase table,
-Reference and updates) they would stay TRI through every skipped period and
-the output would not come down. A phase that has not fired keeps its state,
-which leaves a pre-biased output alone until the loop asks for a pulse.
+(a falling ramp paused in regulate) they would stay TRI through every skipped
+period and the output would not come down. A phase that has not fired keeps
+its state, which leaves a pre-biased output alone until the loop asks for a
+pulse.
+
+The exception is a rail whose ``fall_hold`` is set. The flag rises in the
+cycle after a falling update paused in regulate, with the error at -129 mV or
+below, and it ends once the ramp has ended and the error has settled in
+the hold band, or when the rail leaves regulate (Sense, reference and phase
+table, Reference and updates). A soft start that ends at a paused falling
+update can leave phases that have never fired, with the output about 129 mV
+above the reference. On a coefficient set whose PD term at that error
+outweighs the regulate preload, no on-time reaches the minimum pulse, so while
+the flag is set a phase that has not fired also rests LOW at a skip. A phase
+that has rested LOW this way stays LOW after the flag falls, at later skips
+too, until its next leading edge or until one of the rules above makes it TRI.
 
 In DE mode the low interval after a trailing edge of a pulse that ended by its
 edge register at time T * 32 + ef is limited. The state returns to TRI, with
@@ -452,9 +484,9 @@ cycle T + D - 1 holds the phase LOW at T + D, and it goes to TRI at T + D + 1.
 The DE mode of the limit is sampled in cycle T - 1.
 
 Only a low interval that begins in DE mode is limited in time. A phase that
-is LOW from a trailing edge in forced CCM when the rail enters DE mode stays
-LOW until its next leading edge fires or is skipped, which is within about one
-period of the pulse that began the rest.
+is LOW from forced CCM, after a trailing edge or a skip, when the rail enters
+DE mode stays LOW until its next leading edge fires or is skipped, which is
+within about one period of the entry.
 
 The limit bounds the time of a low interval, not the current. A pulse in DE
 mode that starts at inductor current I0, with an on-time t of E -
@@ -675,9 +707,14 @@ The inputs are taken in this order of priority:
 #. ``cfg.phase[k].enable`` low. The command becomes TRI with fine code 0.
 #. Hold. Both cases above set the hold flag, and so does reset. While the flag
    is set the command is TRI (fine code 0 on the change), whatever the
-   request. It clears in a cycle in which ``pwm_if.lead[k]`` is high, and the
-   leading edge is then handled as above, so the first turn-on follows the
-   last turn-off by at least ``dead_rise``.
+   request. It clears in a cycle in which ``pwm_if.lead[k]`` or
+   ``pwm_if.fall_low[k]`` is high. A leading edge is then handled as above,
+   so the first turn-on follows the last turn-off by at least ``dead_rise``.
+   After ``fall_low`` the LOW request is followed as any LOW request to a TRI
+   command (Normal operation), so the low side turns on once ``dead_fall``
+   has passed since the last turn-off. Safe, a low enable and the cut flag
+   keep their priority, and a ``fall_low`` in a cycle with any of them leaves
+   the hold flag set.
 #. Cut. ``safe_if.cut[k]`` sets the cut flag. While it is set the phase is
    held as above, and a leading edge releases it only when ``pwm_if.forced[k]``
    is low. A forced leading edge leaves the phase TRI with its hold flag set.
@@ -688,9 +725,11 @@ The inputs are taken in this order of priority:
 #. The leading edge and the requested state, as above.
 
 After a safe request or a disable is released, the phase therefore stays off
-until its next leading edge. A pulse cut by a stage flag is not restarted in
-its period, because the modulator's leading edge for that period has already
-been used and a forced edge of the transient engine does not release the cut.
+until its next leading edge, or, if it has not fired since its rail's ``run``
+rose, until a skip with ``fall_low`` (Off states). A pulse cut by a stage flag
+is not restarted in its period, because the modulator's leading edge for that
+period has already been used and a forced edge of the transient engine does
+not release the cut.
 A phase held for any other reason is forced as usual.
 ``pwm_if.active[k]`` is the bit of phase k in the mask in effect for its rail,
 so a shed phase has no scheduled edge, and its cut ends once its forced pulse
@@ -742,8 +781,13 @@ assert:
 - every edge register written lies between min_edge and max_on of the write
   cycle,
 - a phase is TRI in the cycle after a skipped leading edge in DE mode,
-- a phase that has fired is LOW in the cycle after a skipped leading edge in
-  forced CCM,
+- a phase is LOW in the cycle after a skipped leading edge in forced CCM if
+  it has fired or its rail's ``fall_hold`` is high in the cycle of the skip,
+- ``fall_low`` is high exactly in the cycle after a skipped leading edge in
+  forced CCM of a phase that has not fired, with ``fall_hold`` high in the
+  cycle of the skip,
+- the hold flag of the gate clears only in a cycle with ``lead`` or
+  ``fall_low``,
 - ``ack`` and ``apply`` only in a wrap cycle with ``req`` and ``ready``.
 
 Verification status
@@ -763,11 +807,13 @@ rules in this note:
   and the first turn-on one dead time after it, and the low-side safe state
   after ``dead_fall``,
 - force to HIGH and blank to TRI in one cycle at the modulator,
-- the DE low interval during soft start, ending exactly at T + D.
+- the DE low interval during soft start, ending exactly at T + D,
+- a skip under ``fall_hold`` of a phase that has not fired, with
+  ``fall_low``, and its low side at the pins after ``dead_fall``.
 
-Not run yet: the unit testbench against the reference model, rail 1, light
-load through the table flag, blank with ``blank_low``, and the minimum build at
-the top level.
+``make test-dpwm_unit`` (both builds) checks both units against the edge
+model of the reference model, with rail 1 and light load in the default
+build.
 
 ``make test-dpwm_dead`` (both builds) sweeps the dead time, min on and min off
 at the pins at their extremes, with forced turn-ons placed at every fine

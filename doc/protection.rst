@@ -178,10 +178,10 @@ reported over-current is not turned on again by an insertion event in the same
 period.
 
 Only the phase whose own flag was seen is held this way. A phase that is off after
-reset, a disable or a rail shutdown waits for its next leading edge of either kind
-(Modulator and output stage, Enables and protection), and an insertion event
-forces it with the 4-cycle latency of the specification. These cases follow from
-the rule:
+reset, a disable or a rail shutdown waits for its next leading edge of either kind,
+or for a skip that rests it LOW under a paused falling ramp (Modulator and output
+stage, Enables and protection), and an insertion event forces it with the 4-cycle
+latency of the specification. These cases follow from the rule:
 
 - A cut phase that an insertion event finds off stays off for the whole event,
   because its crossings are dropped while force is high. It turns on again at its

@@ -470,8 +470,10 @@ instead, with the reference where it is:
   never fall and soft start would never end. In regulate the phases leave
   diode emulation and forced CCM takes the output down. The reference goes
   on to the target at ``slew``, paused as above while the error is -129 or
-  below. ``ramp_busy`` stays set until the reference reaches the target, and
-  ``settled`` pulses there. The rest of the end of soft start is unchanged:
+  below. The first update in regulate therefore pauses as well and raises
+  ``fall_hold`` (below), unless a load has pulled the output down in the
+  meantime. ``ramp_busy`` stays set until the reference reaches the target,
+  and ``settled`` pulses there. The rest of the end of soft start is unchanged:
   ``ss_done``, the regulate preload, the integrator hold (in its longer form
   for a paused end), arming of the transient engine, power good and the start
   of rail 1.
@@ -497,14 +499,19 @@ A ramp in soft start, regulate or stop goes on while the rail is stale,
 because it does not depend on the samples. The pause above then acts on the
 last sample that was accepted.
 
-A paused update in regulate also raises ``rail.fall_hold[r]``, and the phase
-manager requests no light load while it is high (Phase manager, light load
-and current balance, Entry and exit). In light load the phases run in diode
-emulation, which cannot sink current, and light load otherwise ends only on
-current, at a transient event or when the host clears ``light_en``. On an
-unloaded output the ramp would then stay paused for good, with ``ramp_busy``
-set and no ``settled``. The flag is a register, 0 after reset. It is high in
-cycle c + 1 when the rail is in regulate in cycle c + 1 and either
+A paused update in regulate also raises ``rail.fall_hold[r]``. While it is
+high the phase manager requests no light load (Phase manager, light load and
+current balance, Entry and exit), and in forced CCM every phase of the rail
+rests LOW at a skipped leading edge, including a phase that has not fired
+since ``run`` rose (Modulator and output stage, Off states). In light load
+the phases run in diode emulation, which cannot sink current, and light load
+otherwise ends only on current, at a transient event or when the host clears
+``light_en``. A phase that has not fired would otherwise keep the TRI rest of
+soft start, and where the PD term at -129 mV outweighs the regulate preload
+no on-time reaches the minimum pulse. On an unloaded output the ramp would
+then stay paused for good, with ``ramp_busy`` set and no ``settled``. The
+flag is a register, 0 after reset. It is high in cycle c + 1 when the rail
+is in regulate in cycle c + 1 and either
 
 - cycle c is an update cycle, the rail is in regulate in cycle c, and its
   update would move the reference down and is paused as above, or
@@ -524,8 +531,8 @@ regulate clears it. A falling ramp whose error never reaches -129 mV raises
 no flag and leaves light load as it is.
 
 The exit from light load under the flag asks for the duty of the DAC code
-(Start preload), the phases then rest LOW at their skipped periods (Modulator
-and output stage, Off states), the output comes down and the ramp resumes. With ``vid_taper`` at 0 and no load on the
+(Start preload), the phases then rest LOW at their skips as above, the output
+comes down and the ramp resumes. With ``vid_taper`` at 0 and no load on the
 testbench plant, a falling ramp written in light load must pulse ``settled``
 within (start - target) / ``slew`` + 20 us of the target write, which is
 250 mV / 20 mV/us + 20 us = 32.5 us from 0.8 V to 0.55 V. The margin covers
@@ -835,15 +842,16 @@ hold counts only writes after c and would keep the integrator through the whole
 ramp.
 
 A soft start that ends at a paused falling update leaves the output about
-129 mV above the reference. The integrator keeps the duty of the target while the PD terms take the output
+129 mV above the reference. The integrator keeps the duty of the target
+while the PD terms and the LOW rests under ``fall_hold`` take the output
 down, and it is released once the output reaches the DAC code. The regulate
 ramp to the target is no target write and does not end the hold. On the
-testbench plant an unloaded output at 0.95 V gets no pulse for the first
-3 us of regulate and then falls with a time constant of about 3 us, so it
-reaches the DAC code about 16 us into regulate, later than the usual hold of
-4,096 cycles. An integrator released on the way down winds below the duty of
-the target and the output undershoots, while one released at the DAC code
-holds the output within about 5 mV of the code. The length of
+testbench plant with the eight-phase set an unloaded output at 0.95 V gets
+no pulse for about the first 2 us of regulate, but it falls from about
+0.4 us, as the phases rest LOW at their skips, and reaches the DAC code
+about 10.4 us into regulate. An integrator released on the way down winds
+below the duty of the target and the output undershoots, while one released
+at the DAC code holds the output within about 5 mV of the code. The length of
 8,192 cycles bounds a hold whose output stays above, for example when the
 preload exceeds the duty that the load needs. A soft start that lands on its
 target keeps the ordinary hold, even with the output above the band. The

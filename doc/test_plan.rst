@@ -185,7 +185,9 @@ Tests
        re-arm, a maximum time of 0, blanking low and a saturated counter are seen.
    * - ``dpwm_smoke``
      - default
-     - Modulator and gate bring-up.
+     - Modulator and gate bring-up, with a skip under ``fall_hold`` that rests
+       a phase that has not fired LOW (``fall_low``) and its low side at the
+       pins after ``dead_fall``.
    * - ``dpwm_corners``
      - both
      - Skip flag written at a table apply with the on-time at, below and above
@@ -203,9 +205,12 @@ Tests
        on phases in the mask and on shed phases. In the default build rail 1
        leaves light load with its on-time below min_edge, so that its phases
        skip in forced CCM from a TRI rest. Every skip in forced CCM of a phase
-       that has fired must rest it LOW, at least one of them from TRI, and a
-       skip of a phase that has not fired since ``run`` rose must leave its
-       state.
+       that has fired must rest it LOW, at least one of them from TRI. A skip
+       of a phase that has not fired since ``run`` rose must leave its state
+       while ``fall_hold`` is low, and rest it LOW with ``fall_low`` while
+       ``fall_hold`` is high, after which the gate must turn its low side on
+       once ``dead_fall`` has passed, unless safe, a low enable or the cut
+       flag holds it.
    * - ``dpwm_dead``
      - both
      - Dead time, min on and min off at the pins, against the testbench's own model of
@@ -1165,7 +1170,8 @@ Tests
        these rules of Modulator and output stage (Off states, Output stage):
 
        - with ``run`` low every phase is TRI;
-       - a phase is never LOW before its first HIGH since ``run`` rose;
+       - a phase is never LOW before its first HIGH since ``run`` rose,
+         except from a skip in forced CCM while ``fall_hold`` is high;
        - in forced CCM (regulate, ``ss_done`` high and the light flag of the
          applied table clear) a phase that has fired is TRI only for a dead
          time, at most ceil(``dead_fall`` / 32) cycles after a HIGH run and
@@ -1205,16 +1211,17 @@ Tests
        must end on a paused update, after which the PD answer keeps every
        on-time below the minimum for about 2.2 us (derived in
        ``top_start_above_boot``), longer than the period of 2 us. Every phase
-       therefore meets a skipped crossing in forced CCM. A phase that has not
-       fired must stay TRI there, and one that pulsed in soft start and rests
-       TRI must turn LOW. At least one phase must meet such a crossing in
-       TRI, and at least one rest of a fired phase must be checked in forced
-       CCM. Power good must rise within the bound that
-       ``top_start_above_boot`` derives, and 20 us later PROT_STAT must read 0
-       with no shutdown and ``pgood`` high. The log prints the phases that
-       fired in soft start, the rests turned LOW at a skip, the phases that
-       stayed TRI through a skip before their first pulse and the rests
-       checked.
+       therefore meets a skipped crossing in forced CCM. ``fall_hold`` rises
+       at the first update in regulate. A phase that has not fired must stay
+       TRI at a skip before that and turn LOW at a skip after it, and one
+       that pulsed in soft start and rests TRI must turn LOW. At least one
+       phase must meet such a crossing in TRI, and at least one rest of a
+       fired phase must be checked in forced CCM. Power good must rise within
+       the bound that ``top_start_above_boot`` derives, and 20 us later
+       PROT_STAT must read 0 with no shutdown and ``pgood`` high. The log
+       prints the phases that fired in soft start, the rests turned LOW at a
+       skip, the phases that stayed TRI through a skip before their first
+       pulse, those rested LOW under ``fall_hold`` and the rests checked.
    * - ``top_prot_during``
      - both
      - Stage flags during load steps, a transient event, a phase add and a bank
@@ -1959,8 +1966,8 @@ are in the known-failure list with their reasons.
      - from one phase at 3.8 A/us
    * - ``top_phm_drop_unload``
      - pass
-     - fail
-     - OCP at 210.3 us in the reduced build
+     - pass
+     - eight phases without adds or drops in the reduced build
    * - ``top_phm_add_jump``
      - pass
      - pass
