@@ -1,18 +1,20 @@
-// Cover points of in-cycle edge updates and the mid-on trigger of one phase.
+// Cover points of in-cycle edge updates, the mid-on trigger and skip rests of one phase.
 module vgv_dpwm_phase_cover
   import vgv_pkg::*;
 (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               high,
-    input time_t              edge_time,
-    input logic  [COARSE_W:0] local_inc,
-    input logic               mid_on,
-    input logic               trail_q,
-    input logic               armed_q,
-    input logic               killed,
-    input logic               safe,
-    input logic               cut
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  high,
+    input time_t                 edge_time,
+    input logic     [COARSE_W:0] local_inc,
+    input logic                  mid_on,
+    input logic                  trail_q,
+    input logic                  armed_q,
+    input logic                  killed,
+    input logic                  safe,
+    input logic                  cut,
+    input logic                  fall_low_q,
+    input pwm_cmd_e              state_q
 );
 
   time_t edge_q;
@@ -45,18 +47,24 @@ module vgv_dpwm_phase_cover
   c_mid_on_safe :
   cover property (@(posedge clk) disable iff (!rst_n) safe && !cut && mid_on);
 
+  // LOW REST OF AN UNFIRED PHASE
+  c_fall_low :
+  cover property (@(posedge clk) disable iff (!rst_n) fall_low_q && $past(state_q) == PWM_TRI);
+
 endmodule
 
 bind vgv_dpwm_phase vgv_dpwm_phase_cover u_phase_cover (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .high     (high),
-    .edge_time(edge_time),
-    .local_inc(local_inc),
-    .mid_on   (mid_on),
-    .trail_q  (trail_q),
-    .armed_q  (armed_q),
-    .killed   (killed),
-    .safe     (safe),
-    .cut      (cut)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .high      (high),
+    .edge_time (edge_time),
+    .local_inc (local_inc),
+    .mid_on    (mid_on),
+    .trail_q   (trail_q),
+    .armed_q   (armed_q),
+    .killed    (killed),
+    .safe      (safe),
+    .cut       (cut),
+    .fall_low_q(fall_low_q),
+    .state_q   (state_q)
 );

@@ -10,9 +10,11 @@ module vgv_gate_checker
     input phase_mask_t                  safe_low,
     input phase_mask_t                  cut,
     input pwm_cmd_e    [NUM_PHASES-1:0] req,
+    input fine_t       [NUM_PHASES-1:0] req_fine,
     input phase_mask_t                  lead,
     input phase_mask_t                  forced,
     input phase_mask_t                  skipped,
+    input phase_mask_t                  fall_low,
     input phase_mask_t                  active,
     input phase_cfg_t  [NUM_PHASES-1:0] phase_cfg,
     input pwm_cfg_t    [ NUM_RAILS-1:0] pwm_cfg
@@ -44,6 +46,12 @@ module vgv_gate_checker
     longint   last_off;  // fine steps, including a turn-off shown in this cycle
     logic     force_ready;  // forced edge that must turn the phase on next cycle
     logic     force_ready_q;
+    logic     held_q;  // off since reset, safe, disable or cut, until a release
+    logic     overridden;  // safe, disable or cut decides the next command
+    logic     low_ready;  // fall_low that must turn the low side on next cycle
+    logic     low_ready_q;
+    longint   low_time;  // fine steps
+    longint   low_time_q;
 
     assign now_fine = cycle_q * 32 + longint'(pwm_fine[k]);
     assign rise = (prev_q == PWM_TRI) && (pwm_cmd[k] == PWM_HIGH);
@@ -62,6 +70,17 @@ module vgv_gate_checker
     assign force_ready = lead[k] && forced[k] && (pwm_cmd[k] == PWM_TRI) && !cut_q && !safe[k]
         && phase_cfg[k].enable && ((cycle_q + 1) * 32 + 31 - last_off >= longint'(dead_rise));
 
+    // HOLD RELEASE
+    // A held phase leaves TRI only after a leading edge, or after a fall_low that rests it
+    // LOW. That LOW is then placed as any LOW request from TRI.
+    assign overridden = safe[k] || !phase_cfg[k].enable || (cut_q && !(lead[k] && !forced[k]));
+    always_comb begin
+      low_time = (cycle_q + 1) * 32 + longint'(req_fine[k]);
+      if (last_off + longint'(dead_fall) > low_time) low_time = last_off + longint'(dead_fall);
+    end
+    assign low_ready = fall_low[k] && !overridden && !lead[k] && (req[k] == PWM_LOW)
+        && (pwm_cmd[k] == PWM_TRI) && (low_time <= (cycle_q + 1) * 32 + 31);
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         prev_q         <= PWM_TRI;
@@ -72,12 +91,19 @@ module vgv_gate_checker
         cut_q          <= 1'b0;
         restart_time_q <= -1_000_000;
         force_ready_q  <= 1'b0;
+        held_q         <= 1'b1;
+        low_ready_q    <= 1'b0;
+        low_time_q     <= 0;
         dead_rise_q    <= '0;
         dead_fall_q    <= '0;
       end else begin
         force_ready_q <= force_ready;
+        low_ready_q   <= low_ready;
+        low_time_q    <= low_time;
         dead_rise_q   <= dead_rise;
         dead_fall_q   <= dead_fall;
+        if (overridden) held_q <= 1'b1;
+        else if (lead[k] || fall_low[k]) held_q <= 1'b0;
         if (restart) restart_time_q <= (cycle_q + 1) * 32;
         cut_q <= cut[k] || (cut_q && !(lead[k] && !forced[k]) && !skipped[k]
             && (active[k] || (req[k] == PWM_HIGH)));
@@ -141,6 +167,29 @@ module vgv_gate_checker
     a_disabled_tri :
     assert property (@(posedge clk) disable iff (!rst_n)
         !safe[k] && !phase_cfg[k].enable |=> pwm_cmd[k] == PWM_TRI);
+
+    // HOLD
+    a_hold_tri :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        held_q && !safe[k] && !lead[k] && !fall_low[k] |=> pwm_cmd[k] == PWM_TRI)
+    else $error("phase %0d left its hold without a leading edge or fall_low", k);
+    a_hold_low :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        held_q && !safe[k] && !fall_low[k] |=> pwm_cmd[k] != PWM_LOW)
+    else $error("held phase %0d turned its low side on without a fall_low", k);
+    a_fall_low_on :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        low_ready_q |-> (pwm_cmd[k] == PWM_LOW) && (now_fine == low_time_q))
+    else
+      $error(
+          "phase %0d after fall_low shows %s at %0d, LOW expected at %0d",
+          k,
+          pwm_cmd[k].name(),
+          now_fine,
+          low_time_q
+      );
+    c_fall_low_release :
+    cover property (@(posedge clk) disable iff (!rst_n) held_q && fall_low[k] && !overridden);
   end
 
 endmodule
@@ -154,9 +203,11 @@ bind vgv_gate vgv_gate_checker u_checker (
     .safe_low (safe_if.safe_low),
     .cut      (safe_if.cut),
     .req      (pwm_if.state),
+    .req_fine (pwm_if.fine),
     .lead     (pwm_if.lead),
     .forced   (pwm_if.forced),
     .skipped  (pwm_if.skipped),
+    .fall_low (pwm_if.fall_low),
     .active   (pwm_if.active),
     .phase_cfg(cfg_if.phase),
     .pwm_cfg  (cfg_if.pwm)

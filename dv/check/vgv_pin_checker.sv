@@ -10,6 +10,7 @@ module vgv_pin_checker
     input logic                          iadc_req_valid,
     input logic                          iadc_req_ready,
     input logic        [PHASE_IDX_W-1:0] iadc_req_chan,
+    input phase_mask_t                   fall_low,  // probe of the modulator's strobe
     // settings programmed by the test
     input int                            dead_rise          [NUM_PHASES],
     input int                            dead_fall          [NUM_PHASES],
@@ -40,6 +41,7 @@ module vgv_pin_checker
   longint high_end[NUM_PHASES];
   bit seen_pulse[NUM_PHASES];
   bit first_after_reset[NUM_PHASES];
+  bit fall_low_seen[NUM_PHASES];  // the modulator rested the phase LOW at a skip
 
   // REQUEST ATTRIBUTION PER PHASE
   int pulse_requests[NUM_PHASES];
@@ -118,6 +120,7 @@ module vgv_pin_checker
       high_end[p] = -1_000_000;
       seen_pulse[p] = 1'b0;
       first_after_reset[p] = 1'b1;
+      fall_low_seen[p] = 1'b0;
       pulse_requests[p] = 0;
       window_open[p] = 1'b0;
       window_close[p] = 0;
@@ -211,8 +214,9 @@ module vgv_pin_checker
            dead_rise[phase]
            ));
 
-    // First command after reset is a real pulse
-    if (first_after_reset[phase] && next == PWM_LOW)
+    // First command after reset is a real pulse, or the LOW rest of a skip under a paused
+    // falling ramp
+    if (first_after_reset[phase] && next == PWM_LOW && !fall_low_seen[phase])
       flag("OFF-STATE", $sformatf("phase %0d leaves reset TRI to LOW", phase));
     first_after_reset[phase] = 1'b0;
 
@@ -429,6 +433,7 @@ module vgv_pin_checker
           flag("ENCODING", $sformatf("phase %0d drives code 11", p));
         else if (pwm_cmd[p] != last_cmd[p])
           stage_change(p, pwm_cmd[p], (cycle - 1) * 32 + longint'(pwm_fine[p]));
+        if (fall_low[p]) fall_low_seen[p] = 1'b1;
         if (window_open[p] && last_cmd[p] != PWM_HIGH) begin
           if (window_close[p] < 0) window_close[p] = cycle + REQUEST_TAIL;
           else if (cycle >= window_close[p]) close_window(p);

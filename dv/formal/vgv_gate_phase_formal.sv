@@ -14,6 +14,7 @@ module vgv_gate_phase_formal
     input dead_t    dead_rise,
     input dead_t    dead_fall,
     input logic     skipped,
+    input logic     fall_low,
     input logic     active,
     input logic     cut
 );
@@ -22,22 +23,36 @@ module vgv_gate_phase_formal
   localparam int unsigned GapW = 5;
   localparam logic [GapW-1:0] GapMax = 5'd16;
 
-  pwm_cmd_e            cmd_q;
-  fine_t               fine_q;
-  logic                started_q = 1'b0;
-  logic                reset_seen_q = 1'b0;
-  pwm_cmd_e            prev_q;
-  logic                safe_q;
-  logic                safe_low_q;
-  logic                enable_q;
-  dead_t               dead_rise_q;  // settings of the cycle that decided the change
-  dead_t               dead_fall_q;
-  logic     [GapW-1:0] gap_q;  // whole cycles since the last turn-off, saturated
-  fine_t               off_fine_q;  // fine code of that turn-off
-  logic     [GapW+5:0] since_off;  // fine steps from the turn-off to the change now
-  logic                rise;
-  logic                fall;
-  logic                cut_held_q;  // cut by the stage flag, no scheduled edge since
+  pwm_cmd_e               cmd_q;
+  fine_t                  fine_q;
+  logic                   started_q = 1'b0;
+  logic                   reset_seen_q = 1'b0;
+  pwm_cmd_e               prev_q;
+  logic                   safe_q;
+  logic                   safe_low_q;
+  logic                   enable_q;
+  dead_t                  dead_rise_q;  // settings of the cycle that decided the change
+  dead_t                  dead_fall_q;
+  logic        [GapW-1:0] gap_q;  // whole cycles since the last turn-off, saturated
+  fine_t                  off_fine_q;  // fine code of that turn-off
+  logic        [GapW+5:0] since_off;  // fine steps from the turn-off to the change now
+  logic                   rise;
+  logic                   fall;
+  logic                   cut_held_q;  // cut by the stage flag, no scheduled edge since
+
+  logic                   held_q;  // off since reset, safe or disable, until a release
+  logic                   overridden;  // safe, disable or cut decides the next command
+  logic                   restart;  // a leading edge that counts as a turn-off
+  logic                   off_shown;  // a turn-off at the pins in this cycle
+  logic signed [    10:0] elapsed_q;  // fine steps from the last turn-off to this cycle
+  logic signed [    10:0] elapsed;  // the same, with a turn-off shown in this cycle
+  logic signed [    10:0] low_wait;  // dead_fall still to run into the next cycle
+  fine_t                  low_fine;
+  logic                   low_ready;  // fall_low that must turn the low side on next cycle
+  logic                   low_ready_q;
+  fine_t                  low_fine_q;
+  logic                   kept_tri_q;  // held with no release, decided this cycle
+  logic                   kept_off_q;  // held with no fall_low, decided this cycle
 
   vgv_gate_phase u_dut (
       .clk      (clk),
@@ -47,6 +62,7 @@ module vgv_gate_phase_formal
       .lead     (lead),
       .forced   (forced),
       .skipped  (skipped),
+      .fall_low (fall_low),
       .active   (active),
       .safe     (safe),
       .safe_low (safe_low),
@@ -113,6 +129,46 @@ module vgv_gate_phase_formal
     end
   end
 
+  // HOLD AND ITS RELEASE
+  // Reset, safe or a low enable hold the phase, and a leading edge or a fall_low releases
+  // it. The cut flag holds it as well, which p_cut_hold covers. A leading edge that is not a
+  // forced one from TRI counts as a turn-off at the start of the next cycle.
+  assign overridden = safe || !enable || (cut_held_q && !(lead && !forced));
+  assign restart = lead && !overridden && !(forced && (cmd_q == PWM_TRI));
+  assign off_shown = (prev_q != PWM_TRI) && (cmd_q == PWM_TRI);
+  assign elapsed = off_shown ? -$signed({6'b0, fine_q}) : elapsed_q;
+  assign low_wait = $signed({3'b0, dead_fall}) - elapsed - 11'sd32;
+
+  always_comb begin
+    low_fine = req_fine;
+    if (!low_wait[10] && (low_wait < 11'sd32) && (fine_t'(low_wait) > req_fine))
+      low_fine = fine_t'(low_wait);
+  end
+
+  assign low_ready = fall_low && !overridden && !lead && (req == PWM_LOW) && (cmd_q == PWM_TRI)
+      && (low_wait < 11'sd32);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_q      <= 1'b1;
+      elapsed_q   <= 11'sd600;
+      low_ready_q <= 1'b0;
+      low_fine_q  <= '0;
+      kept_tri_q  <= 1'b0;
+      kept_off_q  <= 1'b0;
+    end else begin
+      if (safe || !enable) held_q <= 1'b1;
+      else if (lead || fall_low) held_q <= 1'b0;
+      if (restart) elapsed_q <= '0;
+      else if (elapsed > 11'sd568) elapsed_q <= 11'sd600;
+      else elapsed_q <= elapsed + 11'sd32;
+      low_ready_q <= low_ready;
+      low_fine_q  <= low_fine;
+      kept_tri_q  <= held_q && !safe && !lead && !fall_low;
+      kept_off_q  <= held_q && !safe && !fall_low;
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (reset_seen_q && rst_n) begin
@@ -127,6 +183,13 @@ module vgv_gate_phase_formal
       p_disabled_tri : assert (!(!safe_q && !enable_q) || (cmd_q == PWM_TRI));
       p_cut_hold : assert (!cut_held_q || (cmd_q != PWM_HIGH));
       p_cut_state : assert (cut_held_q == u_dut.cut_q);
+      p_hold_state : assert (!held_q || u_dut.hold_q);
+      p_since_state :
+      assert ((elapsed == 11'(u_dut.since_q))
+          || ((elapsed >= 11'sd480) && (u_dut.since_q >= 10'sd480)));
+      p_hold_tri : assert (!kept_tri_q || (cmd_q == PWM_TRI));
+      p_hold_low : assert (!kept_off_q || (cmd_q != PWM_LOW));
+      p_fall_low_on : assert (!low_ready_q || ((cmd_q == PWM_LOW) && (fine_q == low_fine_q)));
     end
   end
 

@@ -33,6 +33,7 @@ module vgv_prot_gate_formal
     input phase_mask_t                         pwm_trail,
     input phase_mask_t                         pwm_mid_on,
     input phase_mask_t                         pwm_skipped,
+    input phase_mask_t                         pwm_fall_low,
     input pwm_cfg_t      [ NUM_RAILS-1:0]      cfg_pwm,
     input ref_cfg_t      [ NUM_RAILS-1:0]      cfg_refc,
     input afe_rail_cfg_t [ NUM_RAILS-1:0]      cfg_afe_rail,
@@ -104,6 +105,7 @@ module vgv_prot_gate_formal
   assign pwm_if.trail          = pwm_trail;
   assign pwm_if.mid_on         = pwm_mid_on;
   assign pwm_if.skipped        = pwm_skipped;
+  assign pwm_if.fall_low       = pwm_fall_low;
   assign cfg_if.pwm            = cfg_pwm;
   assign cfg_if.refc           = cfg_refc;
   assign cfg_if.afe_rail       = cfg_afe_rail;

@@ -81,13 +81,17 @@ module tb_dpwm_smoke;
   endtask
 
   // PIN MONITOR
-  // Pulses at the pins and leading edges of the requested state, per phase.
+  // Pulses and low-side turn-ons at the pins, and the strobes of the requested state, per phase.
   longint   pin_start  [Phases] [$];
   longint   pin_end    [Phases] [$];
   longint   lead_cycle [Phases] [$];
   longint   trail_cycle[Phases] [$];
+  longint   pin_low    [Phases] [$];
+  longint   skip_cycle [Phases] [$];
+  longint   fall_cycle [Phases] [$];
   int       mid_count  [Phases];
   pwm_cmd_e prev_cmd   [Phases];
+  longint   pin_off    [Phases];
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -95,11 +99,15 @@ module tb_dpwm_smoke;
         if (pwm_cmd[k] != prev_cmd[k]) begin
           if (pwm_cmd[k] == PWM_HIGH) pin_start[k].push_back(cycle * 32 + pwm_fine[k]);
           if (prev_cmd[k] == PWM_HIGH) pin_end[k].push_back(cycle * 32 + pwm_fine[k]);
+          if (pwm_cmd[k] == PWM_LOW) pin_low[k].push_back(cycle * 32 + pwm_fine[k]);
+          if (pwm_cmd[k] == PWM_TRI) pin_off[k] = cycle * 32 + pwm_fine[k];
         end
         prev_cmd[k] = pwm_cmd[k];
         if (pwm_if.lead[k]) lead_cycle[k].push_back(cycle);
         if (pwm_if.trail[k]) trail_cycle[k].push_back(cycle);
         if (pwm_if.mid_on[k]) mid_count[k]++;
+        if (pwm_if.skipped[k]) skip_cycle[k].push_back(cycle);
+        if (pwm_if.fall_low[k]) fall_cycle[k].push_back(cycle);
       end
     end
   end
@@ -111,7 +119,41 @@ module tb_dpwm_smoke;
       lead_cycle[k].delete();
       trail_cycle[k].delete();
       mid_count[k] = 0;
+      pin_low[k].delete();
+      skip_cycle[k].delete();
+      fall_cycle[k].delete();
     end
+  endtask
+
+  // Phase k's next crossing of its offset, as the cycle that shows its lead or skip strobe
+  function automatic longint next_crossing(int k);
+    longint at;
+    at = cycle + 1;
+    while ((at - apply_cycle) % period != offsets[k]) at++;
+    return at;
+  endfunction
+
+  // A fall_low rests phase k LOW as any LOW request from TRI, one dead time after the last
+  // turn-off and no earlier than the cycle after the strobe. Returns the expected turn-on.
+  task automatic check_rest_low(int k, longint off_at, string label);
+    longint expected;
+    if (fall_cycle[k].size() == 0) begin
+      fail($sformatf("%s: phase %0d skipped with no fall_low", label, k));
+      return;
+    end
+    if (skip_cycle[k].find_first with (item == fall_cycle[k][0]).size() == 0)
+      fail($sformatf("%s: phase %0d fall_low without its skip", label, k));
+    expected = (fall_cycle[k][0] + 1) * 32;
+    if (off_at + dead_fall > expected) expected = off_at + dead_fall;
+    if (pin_low[k].size() == 0 || pin_low[k][0] != expected)
+      fail($sformatf(
+           "%s: phase %0d low side on at %0d, expected %0d",
+           label,
+           k,
+           (pin_low[k].size() == 0) ? -1 : pin_low[k][0],
+           expected
+           ));
+    if (pwm_cmd[k] != PWM_LOW) fail($sformatf("%s: phase %0d left its LOW rest", label, k));
   endtask
 
   // DRIVERS
@@ -254,6 +296,7 @@ module tb_dpwm_smoke;
     rail_if.settled = '0;
     rail_if.dac = '0;
     rail_if.vref = '0;
+    rail_if.fall_hold = '0;
     safe_if.safe = '0;
     safe_if.safe_low = '0;
     safe_if.cut = '0;
@@ -271,9 +314,29 @@ module tb_dpwm_smoke;
     apply_table(160, 0);
     rail_if.run[0] = 1'b1;
     rail_if.ss_done[0] = 1'b1;
-    step(3 * period);
+    clear_monitor();
+    for (int n = 0; n < 3 * period; n++) begin
+      step();
+      for (int k = 0; k < Phases; k++)
+      if (pwm_cmd[k] != PWM_TRI) fail($sformatf("phase %0d left TRI before its first on-time", k));
+    end
     for (int k = 0; k < Phases; k++)
-    if (pwm_cmd[k] != PWM_TRI) fail("phase left TRI before its first on-time");
+    if (skip_cycle[k].size() < 2 || fall_cycle[k].size() != 0)
+      fail($sformatf(
+           "phase %0d made %0d skips and %0d fall_low strobes before its first on-time",
+           k,
+           skip_cycle[k].size(),
+           fall_cycle[k].size()
+           ));
+
+    // LOW REST BEFORE THE FIRST PULSE
+    // A paused falling ramp rests the unfired phases LOW at their next skip. Nothing has
+    // turned off since reset, so the low side turns on in the cycle after the strobe.
+    rail_if.fall_hold[0] = 1'b1;
+    clear_monitor();
+    step(period + 2);
+    for (int k = 0; k < Phases; k++) check_rest_low(k, -1_000_000, "first rest");
+    rail_if.fall_hold[0] = 1'b0;
 
     // EDGE REGISTER AT N+1 FROM THE ON-TIME STROBE
     for (int i = 0; i < 40; i++) begin
@@ -310,6 +373,56 @@ module tb_dpwm_smoke;
     if (pin_start[k].size() != 0) fail("pulse made while skipping");
     for (int k = 0; k < Phases; k++)
     if (pwm_cmd[k] != PWM_LOW) fail("skipped phase left its low state");
+
+    // LOW REST AFTER A DISABLE
+    // A one-cycle disable turns phase 3 off, sets its hold and clears its first pulse. Without
+    // fall_hold it stays TRI through its skips, and with fall_hold its next skip rests it LOW.
+    // Phase 2 is disabled two cycles before its crossing under fall_hold, so its low side
+    // waits out the dead time from that turn-off.
+    begin
+      longint off_at;
+      longint crossing_at;
+      dead_fall = 200;
+      cfg_if.pwm[0].dead_fall = 8'(dead_fall);
+      cfg_if.phase[3].enable = 1'b0;
+      step();
+      cfg_if.phase[3].enable = 1'b1;
+      step();
+      off_at = pin_off[3];
+      clear_monitor();
+      for (int n = 0; n < 2 * period; n++) begin
+        step();
+        if (pwm_cmd[3] != PWM_TRI) fail("disabled phase left TRI without fall_hold");
+      end
+      if (skip_cycle[3].size() < 2 || fall_cycle[3].size() != 0)
+        fail($sformatf(
+             "disabled phase made %0d skips and %0d fall_low strobes without fall_hold",
+             skip_cycle[3].size(),
+             fall_cycle[3].size()
+             ));
+
+      rail_if.fall_hold[0] = 1'b1;
+      clear_monitor();
+      step(period + 2);
+      check_rest_low(3, off_at, "rest after a disable");
+
+      crossing_at = next_crossing(2);
+      if (crossing_at - cycle < 4) crossing_at += period;
+      step(int'(crossing_at - cycle) - 3);
+      cfg_if.phase[2].enable = 1'b0;
+      step();
+      cfg_if.phase[2].enable = 1'b1;
+      clear_monitor();
+      step(period / 2);
+      if (pin_off[2] != (crossing_at - 2) * 32)
+        fail($sformatf("phase 2 off at %0d, expected %0d", pin_off[2], 32 * crossing_at - 64));
+      if (fall_cycle[2].size() == 0 || fall_cycle[2][0] != crossing_at)
+        fail($sformatf("phase 2 fall_low not at its crossing %0d", crossing_at));
+      check_rest_low(2, pin_off[2], "rest in the dead time");
+      rail_if.fall_hold[0] = 1'b0;
+      dead_fall = 36;
+      cfg_if.pwm[0].dead_fall = 8'(dead_fall);
+    end
 
     // PERIOD CHANGE WITH EDGE RELOAD
     ontime = 50 * 32 + 7;

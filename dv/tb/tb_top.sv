@@ -251,6 +251,7 @@ module tb_top
       .iadc_req_valid,
       .iadc_req_ready,
       .iadc_req_chan,
+      .fall_low(dut.pwm_if.fall_low),
       .dead_rise,
       .dead_fall,
       .min_on,

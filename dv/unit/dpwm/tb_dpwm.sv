@@ -70,6 +70,7 @@ module tb_dpwm #(
     logic                      rst_n;
     logic [NUM_RAILS-1:0]      run;
     logic [NUM_RAILS-1:0]      de;
+    logic [NUM_RAILS-1:0]      fall_hold;
     logic [NUM_RAILS-1:0]      light;
     logic [NUM_RAILS-1:0]      force_on;
     logic [NUM_RAILS-1:0]      blank;
@@ -87,6 +88,7 @@ module tb_dpwm #(
     phase_mask_t               safe_low;
     phase_mask_t               cut;
     phase_mask_t               skipped;
+    phase_mask_t               fall_low;
     phase_mask_t               active;
     phase_mask_t               in_mask;
     logic [NUM_RAILS-1:0]      skip;
@@ -170,6 +172,7 @@ module tb_dpwm #(
   phase_mask_t pin_rose = '0;  // turn-on at the pins in this cycle
   longint run_fell_at[NUM_RAILS];
   logic first_pulse_done[NUM_PHASES];
+  logic rested_low[NUM_PHASES];  // a fall_low since run fell, before the first pulse
 
   // Coverage
   int unsigned pulses = 0;
@@ -177,8 +180,11 @@ module tb_dpwm #(
   int unsigned light_skips = 0;  // skips in light load that ended a LOW rest
   int unsigned stop_skips = 0;  // skips in a stop that ended a LOW rest
   int unsigned ccm_tri_skips = 0;  // skips in forced CCM that started a LOW rest from TRI
-  int unsigned unfired_skips = 0;
-  int unsigned de_late_skips = 0;  // skips in forced CCM in the last cycle of a DE limit  // skips in forced CCM before the first pulse, left TRI
+  int unsigned unfired_skips = 0;  // skips in forced CCM before the first pulse, state kept
+  int unsigned fall_low_skips = 0;  // the same under fall_hold, rested LOW
+  int unsigned de_hold_skips = 0;  // skips in DE mode under fall_hold, ended in TRI
+  int unsigned hold_releases = 0;  // gate holds ended by a fall_low
+  int unsigned de_late_skips = 0;  // skips in forced CCM in the last cycle of a DE limit
   bit fired[NUM_PHASES];  // a pulse since run rose and the phase was enabled
   int unsigned moved_edges = 0;
   int unsigned passed_edges = 0;
@@ -293,6 +299,7 @@ module tb_dpwm #(
     rail_if.settled = '0;
     rail_if.dac = '0;
     rail_if.vref = '0;
+    rail_if.fall_hold = '0;
     safe_if.safe = '0;
     safe_if.safe_low = '0;
     safe_if.cut = '0;
@@ -343,6 +350,7 @@ module tb_dpwm #(
       pin_last_off[k] = NEVER;
       pin_cut[k] = 1'b1;
       first_pulse_done[k] = 1'b0;
+      rested_low[k] = 1'b0;
     end
   endtask
 
@@ -386,6 +394,7 @@ module tb_dpwm #(
       prev.pwm[r] = cfg_if.pwm[r];
       prev.run[r] = rail_if.run[r];
       prev.de[r]  = !rail_if.ss_done[r] || light_now[r];
+      prev.fall_hold[r] = rail_if.fall_hold[r];
       prev.light[r] = light_now[r];
     end
     force_before = prev.force_on;
@@ -405,6 +414,7 @@ module tb_dpwm #(
     prev.safe_low = safe_if.safe_low;
     prev.cut = safe_if.cut;
     prev.skipped = pwm_if.skipped;
+    prev.fall_low = pwm_if.fall_low;
     prev.skip = ontime_if.skip;
     for (int k = 0; k < NUM_PHASES; k++) begin
       prev.in_mask[k] = mask_now[rail_of(k)][k];
@@ -641,7 +651,7 @@ module tb_dpwm #(
     if (prev.force_on[r] || prev.blank[r]) pending[k] = 1'b0;
     if (pwm_if.skipped[k]) skips++;
 
-    // A skip in DE mode ends a LOW rest
+    // A skip in DE mode ends a LOW rest, whatever fall_hold is
     if (exact && pwm_if.skipped[k] && prev.de[r]) begin
       if (pwm_if.state[k] !== PWM_TRI)
         fail($sformatf("phase %0d state %0d after a skip in DE mode", k, pwm_if.state[k]));
@@ -649,21 +659,32 @@ module tb_dpwm #(
         if (prev.light[r]) light_skips++;
         else if (rail_if.state[r] == RAIL_STOP) stop_skips++;
       end
+      if (prev.fall_hold[r]) de_hold_skips++;
       de_pending[k] = 1'b0;
     end
 
-    // A skip in forced CCM rests LOW once the phase has fired, also after a rest in TRI
-    if (exact && pwm_if.skipped[k] && !prev.de[r] && fired[k]) begin
+    // A skip in forced CCM rests LOW once the phase has fired, also after a rest in TRI, and
+    // before the first pulse while the falling ramp is paused
+    if (exact && pwm_if.skipped[k] && !prev.de[r] && (fired[k] || prev.fall_hold[r])) begin
       if (pwm_if.state[k] !== PWM_LOW)
-        fail($sformatf("phase %0d state %0d after a skip in forced CCM", k, pwm_if.state[k]));
-      if (prev.state[k] == PWM_TRI) ccm_tri_skips++;
+        fail($sformatf("phase %0d state %0d after a skip in forced CCM (fired %0b, fall_hold %0b)",
+                       k, pwm_if.state[k], fired[k], prev.fall_hold[r]));
+      if (fired[k] && prev.state[k] == PWM_TRI) ccm_tri_skips++;
+      if (!fired[k]) fall_low_skips++;
     end
-    if (exact && pwm_if.skipped[k] && !prev.de[r] && !fired[k]) begin
+    if (exact && pwm_if.skipped[k] && !prev.de[r] && !fired[k] && !prev.fall_hold[r]) begin
       if (pwm_if.state[k] !== prev.state[k])
         fail($sformatf("phase %0d state %0d after a skip before its first pulse, was %0d", k,
                        pwm_if.state[k], prev.state[k]));
       unfired_skips++;
     end
+
+    // fall_low marks exactly a skip in forced CCM of an unfired phase under fall_hold
+    if (pwm_if.fall_low[k] !== (pwm_if.skipped[k] && !prev.de[r] && prev.fall_hold[r] && !fired[k]))
+      fail($sformatf("phase %0d fall_low %0b at skip %0b, DE %0b, fall_hold %0b, fired %0b", k,
+                     pwm_if.fall_low[k], pwm_if.skipped[k], prev.de[r], prev.fall_hold[r],
+                     fired[k]));
+    if (pwm_if.fall_low[k]) rested_low[k] = 1'b1;
 
     // Trailing edge from the edge register of the previous cycle
     if (high_before) begin
@@ -698,7 +719,17 @@ module tb_dpwm #(
       de_pending[k] = 1'b0;
       first_pulse_done[k] = 1'b1;
       fired[k] = 1'b1;
-      trigger_cut[k] = pwm_if.forced[k] && gate_cut[k];
+      // The gate judges the edge by its cut flag of this cycle, one step ahead of gate_cut,
+      // because the cut of a shed phase can end in the cycle before the forced edge.
+      trigger_cut[k] = pwm_if.forced[k] && vgv_model_pkg::cut_hold_next(
+          gate_cut[k],
+          prev.cut[k],
+          prev.lead[k],
+          prev.lead[k] && force_before[r],
+          prev.skipped[k],
+          prev.in_mask[k],
+          prev.state[k] == PWM_HIGH
+      );
       rise_known[k] = 1'b0;
     end
     mid_trigger_due(k, high_before, high_now);
@@ -739,7 +770,8 @@ module tb_dpwm #(
     if (de_pending[k] && exact && !pwm_if.lead[k] && pwm_if.state[k] != PWM_HIGH) begin
       pwm_cmd_e want;
       // A skip in forced CCM in the last cycle of the limit holds the phase LOW a cycle more
-      if (cycle == de_tri_at[k] && pwm_if.skipped[k] && !prev.de[r] && fired[k]) begin
+      if (cycle == de_tri_at[k] && pwm_if.skipped[k] && !prev.de[r] &&
+          (fired[k] || prev.fall_hold[r])) begin
         de_tri_at[k] = cycle + 1;
         de_late_skips++;
       end
@@ -881,7 +913,7 @@ module tb_dpwm #(
         cmd  = PWM_HIGH;
         fine = fine_t'(need < 0 ? 0 : need);
       end
-    end else if (gate_hold[k] || gate_cut[k]) begin
+    end else if ((gate_hold[k] && !prev.fall_low[k]) || gate_cut[k]) begin
       if (cmd != PWM_TRI) begin
         cmd = PWM_TRI;
         gate_off_time[k] = start;
@@ -915,6 +947,13 @@ module tb_dpwm #(
           fine = fine_t'(need);
         end
       end
+    end
+
+    // A fall_low ends the hold unless safe, a low enable or the cut flag holds the phase, and
+    // its LOW request then goes through as any other
+    if (prev.fall_low[k] && !prev.safe[k] && cfg_if.phase[k].enable && !gate_cut[k]) begin
+      if (gate_hold[k]) hold_releases++;
+      gate_hold[k] = 1'b0;
     end
 
     if (gate_cut[k] && !prev.cut[k] && !prev.in_mask[k] && prev.state[k] != PWM_HIGH)
@@ -1015,9 +1054,10 @@ module tb_dpwm #(
     if (prev.safe[k] && (now == PWM_HIGH || (!prev.safe_low[k] && now != PWM_TRI)))
       fail($sformatf("phase %0d command %0d after a safe request", k, now));
 
-    // After an off period the phase stays TRI until its first real pulse
+    // After an off period the phase stays TRI until its first real pulse, or rests LOW after
+    // a fall_low
     if (run_fell_at[r] != NEVER && cycle > run_fell_at[r] + 2 && !first_pulse_done[k] &&
-        now != PWM_TRI && !prev.safe[k])
+        now != PWM_TRI && !prev.safe[k] && !(now == PWM_LOW && rested_low[k]))
       fail($sformatf("phase %0d command %0d before its first pulse after an off period", k, now));
     pin_prev[k] = now;
   endtask
@@ -1062,7 +1102,11 @@ module tb_dpwm #(
     rail_if.state[r] = value ? RAIL_REGULATE : RAIL_OFF;
     if (!value) begin
       run_fell_at[r] = cycle;
-      for (int k = 0; k < NUM_PHASES; k++) if (phase_of(k, r)) first_pulse_done[k] = 1'b0;
+      for (int k = 0; k < NUM_PHASES; k++)
+      if (phase_of(k, r)) begin
+        first_pulse_done[k] = 1'b0;
+        rested_low[k] = 1'b0;
+      end
     end
     quiet_until[r] = cycle + 4;
   endtask
@@ -1146,6 +1190,13 @@ module tb_dpwm #(
     safe_if.cut[k]  = 1'b0;
   endtask
 
+  // A stage flag a few cycles into a pulse of phase k, ahead of its trigger
+  task automatic flag_in_pulse(int k);
+    while (!pwm_if.lead[k]) step();
+    steps(4);
+    stage_flag(k, 2);
+  endtask
+
   // Stage flags on rail r before and inside insertion events, on phases in the
   // mask and on shed ones
   task automatic cut_transients(int r, int events);
@@ -1219,6 +1270,7 @@ module tb_dpwm #(
     OP_TRANSIENT,
     OP_CUT,
     OP_DEAD,
+    OP_FLAG,
     OP_RESET
   } op_e;
 
@@ -1239,6 +1291,7 @@ module tb_dpwm #(
         OP_TRANSIENT: transient(op_args[0], op_args[1][0], op_args[2]);
         OP_CUT: cut_transients(op_args[0], op_args[1]);
         OP_DEAD: dead_time_commits(op_args[0], op_args[1]);
+        OP_FLAG: flag_in_pulse(op_args[0]);
         default: reset_dut(op_args[0]);
       endcase
       op_busy = 1'b0;
@@ -1358,8 +1411,33 @@ module tb_dpwm #(
     set_run(0, 1'b1);
     run(OP_PERIODS, 4);
 
+    // Skips of phases that have not fired since run rose keep them TRI, until the falling
+    // ramp pauses and they rest LOW. A safe request first sets the gate's hold, which the
+    // fall_low then ends.
+    begin_phase("skip under a paused fall");
+    set_run(0, 1'b0);
+    base_ontime[0] = 100;
+    run(OP_STEPS, 40);
+    set_run(0, 1'b1);
+    run(OP_PERIODS, 2);
+    safe_if.safe = rail_phases(0);
+    run(OP_STEPS, 3);
+    safe_if.safe = '0;
+    rail_if.fall_hold[0] = 1'b1;
+    run(OP_PERIODS, 2);
+    rail_if.fall_hold[0] = 1'b0;
+    run(OP_PERIODS, 1);
+    base_ontime[0] = 2000;
+    run(OP_PERIODS, 3);
+    for (int k = 0; k < NUM_PHASES; k++)
+    if (phase_of(k, 0) && !first_pulse_done[k])
+      fail($sformatf("phase %0d made no pulse after its LOW rest", k));
+    if (unfired_skips == 0 || fall_low_skips == 0 || hold_releases == 0)
+      fail("no skip before a first pulse kept the phase, none rested it LOW, or none ended a hold");
+
     begin_phase("safe override");
     run(OP_SAFE, 8000);
+    run(OP_FLAG, 0);
     run(OP_PERIODS, 3);
 
     begin_phase("transient");
@@ -1412,9 +1490,12 @@ module tb_dpwm #(
     run(OP_PERIODS, 2);
     rail_if.ss_done[0] = 1'b0;
     rail_if.state[0] = RAIL_STOP;
+    rail_if.fall_hold[0] = 1'b1;
     base_ontime[0] = 100;
     run(OP_PERIODS, 3);
-    if (stop_skips == 0) fail("no skip in a stop ended a LOW rest");
+    rail_if.fall_hold[0] = 1'b0;
+    if (stop_skips == 0 || de_hold_skips == 0)
+      fail("no skip in a stop ended a LOW rest, or none met fall_hold");
     set_run(0, 1'b0);
     run(OP_STEPS, 40);
     rail_if.ss_done[0] = 1'b1;
@@ -1433,6 +1514,8 @@ module tb_dpwm #(
 
     $display("skips in forced CCM: %0d rested LOW from TRI, %0d before a first pulse, %0d at a DE limit",
              ccm_tri_skips, unfired_skips, de_late_skips);
+    $display("skips under fall_hold: %0d before a first pulse rested LOW, %0d in DE mode, %0d ended a gate hold",
+             fall_low_skips, de_hold_skips, hold_releases);
     $display("pulses %0d, skipped %0d, edges passed %0d, mid-on by half %0d, by trail %0d", pulses,
              skips, passed_edges, mid_by_half, mid_by_trail);
     $display("skips that ended a LOW rest in light load %0d, in a stop %0d", light_skips,

@@ -74,33 +74,36 @@ module tb_dpwm_corners
   logic     phase_trail;
   logic     phase_mid_on;
   logic     phase_skipped;
+  logic     phase_fall_low;
 
   vgv_dpwm_phase u_phase (
-      .clk      (clk),
-      .rst_n    (phase_rst_n),
-      .run      (phase_run),
-      .enabled  (1'b1),
-      .active   (phase_active),
-      .crossing (phase_crossing),
-      .skip     (1'b0),
-      .force_on (1'b0),
-      .blank    (1'b0),
-      .blank_low(1'b0),
-      .de_mode  (1'b0),
-      .edge_time(phase_edge),
-      .dead_rise(dead_t'(40)),
-      .de_ratio (8'd0),
-      .off_need (14'd231),
-      .de_base  (9'd99),
-      .in_mask  (phase_active),
-      .safe     (1'b0),
-      .cut      (1'b0),
-      .state_q  (phase_state),
-      .fine_q   (phase_fine),
-      .lead_q   (phase_lead),
-      .trail_q  (phase_trail),
-      .mid_on   (phase_mid_on),
-      .skipped_q(phase_skipped)
+      .clk       (clk),
+      .rst_n     (phase_rst_n),
+      .run       (phase_run),
+      .enabled   (1'b1),
+      .active    (phase_active),
+      .crossing  (phase_crossing),
+      .skip      (1'b0),
+      .force_on  (1'b0),
+      .blank     (1'b0),
+      .blank_low (1'b0),
+      .de_mode   (1'b0),
+      .fall_hold (1'b0),
+      .edge_time (phase_edge),
+      .dead_rise (dead_t'(40)),
+      .de_ratio  (8'd0),
+      .off_need  (14'd231),
+      .de_base   (9'd99),
+      .in_mask   (phase_active),
+      .safe      (1'b0),
+      .cut       (1'b0),
+      .state_q   (phase_state),
+      .fine_q    (phase_fine),
+      .lead_q    (phase_lead),
+      .trail_q   (phase_trail),
+      .mid_on    (phase_mid_on),
+      .skipped_q (phase_skipped),
+      .fall_low_q(phase_fall_low)
   );
 
   // SETTINGS
@@ -244,6 +247,7 @@ module tb_dpwm_corners
     rail_if.settled = '0;
     rail_if.dac = '0;
     rail_if.vref = '0;
+    rail_if.fall_hold = '0;
     safe_if.safe = '0;
     safe_if.safe_low = '0;
     safe_if.cut = '0;

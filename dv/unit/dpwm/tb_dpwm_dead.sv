@@ -116,7 +116,7 @@ module tb_dpwm_dead
 
   // MODULATOR MODEL
   // Written from the phase scheduler rules for rail 0 without trims, diode
-  // emulation or blanking, which this bench never drives.
+  // emulation or blanking, which this bench never drives. The rail stays in forced CCM.
   int unsigned m_count;
   coarse_t m_period;
   phase_mask_t m_mask;
@@ -131,6 +131,7 @@ module tb_dpwm_dead
   logic m_forced[NUM_PHASES];
   logic m_trail[NUM_PHASES];
   logic m_skipped[NUM_PHASES];
+  logic m_fall_low[NUM_PHASES];
   logic m_fired[NUM_PHASES];  // a pulse since run rose
   int unsigned m_local[NUM_PHASES];
   logic m_pending[NUM_PHASES];
@@ -160,6 +161,7 @@ module tb_dpwm_dead
       m_forced[k]     = 1'b0;
       m_trail[k]      = 1'b0;
       m_skipped[k]    = 1'b0;
+      m_fall_low[k]   = 1'b0;
       m_fired[k]      = 1'b0;
       m_local[k]      = 0;
       m_pending[k]    = 1'b0;
@@ -178,9 +180,11 @@ module tb_dpwm_dead
     logic        skip_next;
     logic        run;
     logic        forcing;
+    logic        fall_hold;
 
     next_start = (cycle + 1) * 32;
     run = rail_if.run[0];
+    fall_hold = rail_if.fall_hold[0];
     forcing = atr_if.force_on[0];
 
     // Period counter and table apply
@@ -226,6 +230,7 @@ module tb_dpwm_dead
       m_forced[k] = 1'b0;
       m_trail[k] = 1'b0;
       m_skipped[k] = 1'b0;
+      m_fall_low[k] = 1'b0;
       m_fine[k] = '0;
       m_local[k] = (m_local[k] < 2047) ? m_local[k] + 1 : 2047;
 
@@ -266,9 +271,11 @@ module tb_dpwm_dead
             m_lead[k]  = 1'b1;
             m_local[k] = 0;
           end else begin
-            // forced CCM rests LOW at a skip once the phase has fired
+            // forced CCM rests LOW at a skip once the phase has fired, or while the falling
+            // ramp is paused
             m_skipped[k] = 1'b1;
-            if (m_fired[k]) m_state[k] = PWM_LOW;
+            if (m_fired[k] || fall_hold) m_state[k] = PWM_LOW;
+            m_fall_low[k] = !m_fired[k] && fall_hold;
           end
           m_pending[k] = 1'b0;
         end else begin
@@ -304,6 +311,7 @@ module tb_dpwm_dead
   fine_t req_fine[NUM_PHASES];
   logic req_lead[NUM_PHASES];
   logic req_forced[NUM_PHASES];
+  logic req_fall_low[NUM_PHASES];
 
   pwm_cmd_e g_cmd[NUM_PHASES];
   fine_t g_fine[NUM_PHASES];
@@ -318,6 +326,9 @@ module tb_dpwm_dead
   int unsigned fall_fine = 0;
   int unsigned fall_edge32 = 0;
   int unsigned fast_forced = 0;
+  int unsigned rest_waits = 0;  // LOW after a fall_low held back by the dead time
+  int unsigned rest_fine = 0;  // LOW after a fall_low placed by the dead time inside a cycle
+  int unsigned rest_at_once = 0;
   int unsigned vanished = 0;  // pulses that never turned the high side on
 
   task automatic gate_reset();
@@ -338,6 +349,11 @@ module tb_dpwm_dead
     dead = (target == PWM_HIGH) ? longint'(pwm.dead_rise) : longint'(pwm.dead_fall);
     need = dead - (start - g_off[k]);
     at   = (need > low_bound) ? need : low_bound;
+    if (req_fall_low[k] && k < Phases) begin
+      if (at > 31) rest_waits++;
+      else if (need > 0) rest_fine++;
+      else rest_at_once++;
+    end
     if (target == PWM_HIGH) begin
       if (need == 32) rise_edge32++;
       if (at > 31) rise_waits++;
@@ -369,7 +385,7 @@ module tb_dpwm_dead
       if (!cfg_if.phase[k].enable || safe_if.safe[k]) begin
         gate_turn_off(k, start, '0);
         g_hold[k] = 1'b1;
-      end else if (g_hold[k] && !req_lead[k]) begin
+      end else if (g_hold[k] && !req_lead[k] && !req_fall_low[k]) begin
         gate_turn_off(k, start, '0);
       end else if (req_lead[k]) begin
         g_hold[k] = 1'b0;
@@ -388,6 +404,9 @@ module tb_dpwm_dead
       end else begin
         gate_turn_on(k, req_state[k], start, longint'(req_fine[k]));
       end
+
+      // A fall_low ends the hold, and its LOW request goes through as any other
+      if (req_fall_low[k] && cfg_if.phase[k].enable && !safe_if.safe[k]) g_hold[k] = 1'b0;
 
       // Pulses lost between the modulator and the pins
       if (req_lead[k]) g_await[k] = 1'b1;
@@ -545,9 +564,13 @@ module tb_dpwm_dead
       if (rst_n && k < Phases) begin
         if (pwm_if.state[k] != m_state[k] || pwm_if.fine[k] != m_fine[k] ||
             pwm_if.lead[k] != m_lead[k] || pwm_if.forced[k] != m_forced[k] ||
-            pwm_if.trail[k] != m_trail[k] || pwm_if.skipped[k] != m_skipped[k])
+            pwm_if.trail[k] != m_trail[k] || pwm_if.skipped[k] != m_skipped[k] ||
+            pwm_if.fall_low[k] != m_fall_low[k])
           fail($sformatf(
-               "phase %0d request %0d/%0d lead %0b forced %0b trail %0b skipped %0b, model %0d/%0d %0b %0b %0b %0b",
+               {
+                 "phase %0d request %0d/%0d lead %0b forced %0b trail %0b skipped %0b fall_low %0b, ",
+                 "model %0d/%0d %0b %0b %0b %0b %0b"
+               },
                k,
                int'(pwm_if.state[k]),
                pwm_if.fine[k],
@@ -555,12 +578,14 @@ module tb_dpwm_dead
                pwm_if.forced[k],
                pwm_if.trail[k],
                pwm_if.skipped[k],
+               pwm_if.fall_low[k],
                int'(m_state[k]),
                m_fine[k],
                m_lead[k],
                m_forced[k],
                m_trail[k],
-               m_skipped[k]
+               m_skipped[k],
+               m_fall_low[k]
                ));
       end
       if (pwm_cmd[k] !== g_cmd[k] || pwm_fine[k] !== g_fine[k])
@@ -573,10 +598,11 @@ module tb_dpwm_dead
              g_fine[k]
              ));
       compares++;
-      req_state[k]  = pwm_if.state[k];
-      req_fine[k]   = pwm_if.fine[k];
-      req_lead[k]   = pwm_if.lead[k];
-      req_forced[k] = pwm_if.forced[k];
+      req_state[k]    = pwm_if.state[k];
+      req_fine[k]     = pwm_if.fine[k];
+      req_lead[k]     = pwm_if.lead[k];
+      req_forced[k]   = pwm_if.forced[k];
+      req_fall_low[k] = pwm_if.fall_low[k];
     end
   end
 
@@ -627,6 +653,7 @@ module tb_dpwm_dead
     rail_if.settled = '0;
     rail_if.dac = '0;
     rail_if.vref = '0;
+    rail_if.fall_hold = '0;
     safe_if.safe = '0;
     safe_if.safe_low = '0;
     safe_if.cut = '0;
@@ -746,6 +773,33 @@ module tb_dpwm_dead
     end
   endtask
 
+  // LOW REST OF AN UNFIRED PHASE
+  // With the rail skipping and its falling ramp paused, phase 0 is disabled for one cycle a
+  // few cycles before its crossing. That turns its LOW rest off and clears its first pulse,
+  // so the skip at the crossing rests it LOW again through a fall_low, one dead time after
+  // the turn-off. The distance walks across the dead time.
+  task automatic sweep_fall_low(int dead_fall);
+    part = $sformatf("fall_low, dead fall %0d", dead_fall);
+    configure(1, 1, 32, dead_fall, 192);
+    strobe(int'(min_edge) + 64);
+    step(2 * Period);
+    strobe(int'(min_edge) - 1);
+    step(Period);
+    rail_if.fall_hold[0] = 1'b1;
+    for (int gap = 1; gap <= (dead_fall + 63) / 32 + 1; gap++) begin
+      int target;
+      target = (int'(m_offset[0]) - 1 - gap + 2 * Period) % Period;
+      while (m_count != target) step();
+      cfg_if.phase[0].enable = 1'b0;
+      step();
+      cfg_if.phase[0].enable = 1'b1;
+      step(Period / 2);
+    end
+    rail_if.fall_hold[0] = 1'b0;
+    strobe(int'(min_edge) + 64);
+    step(2 * Period);
+  endtask
+
   task automatic apply_table();
     int waited = 0;
     table_if.period[0] = coarse_t'(Period);
@@ -805,6 +859,7 @@ module tb_dpwm_dead
     sweep_pulses(255, 255, 255, 255);
     sweep_pulses(0, 255, 255, 32);
     sweep_pulses(0, 0, 32, 32);
+    foreach (DeadList[i]) if (i % 3 == 0 || i == $size(DeadList) - 1) sweep_fall_low(DeadList[i]);
     rail_if.run = '0;
     step(40);
 
@@ -815,12 +870,16 @@ module tb_dpwm_dead
     $display("pulses not seen at the pins, all at min on 0: %0d", vanished);
     $display("rise: %0d waits, %0d inside a cycle, %0d at 32 short; fall: %0d, %0d, %0d",
              rise_waits, rise_fine, rise_edge32, fall_waits, fall_fine, fall_edge32);
+    $display("LOW rests after fall_low: %0d waits, %0d inside a cycle, %0d at once", rest_waits,
+             rest_fine, rest_at_once);
 
     // The sweep must reach the decisive distances
     if (rise_edge32 < 100 || fall_edge32 < 10 || rise_fine < 500 || fall_fine < 500)
       fail("sweep missed the dead-time boundary");
     if (placed < 3000 || skips == 0 || forced_waits == 0 || min_off_waits == forced_waits)
       fail("sweep too short");
+    if (rest_waits == 0 || rest_fine == 0 || rest_at_once == 0)
+      fail("fall_low sweep missed the dead-time boundary");
 
     if (errors == 0) begin
       $display("TEST PASSED");
