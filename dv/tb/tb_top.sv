@@ -967,6 +967,7 @@ module tb_top
   `include "tb_top_sample_check_tests.svh"
   `include "tb_top_light_fall_tests.svh"
   `include "tb_top_ccm_skip_tests.svh"
+  `include "tb_top_start_range_tests.svh"
 
   initial begin
     for (int r = 0; r < NUM_RAILS; r++) begin

@@ -77,6 +77,7 @@ ref_t above_probe_before;
 longint above_mismatches = 0;
 longint above_updates = 0;
 longint above_pauses = 0;  // paused falling updates in regulate
+longint above_first_pause = -1;  // cycle of the first of them
 longint above_samples = 0;  // samples checked against the over-voltage rule while running
 
 // What the run showed
@@ -213,8 +214,10 @@ always @(posedge clk) begin
       if (state inside {RAIL_SOFTSTART, RAIL_REGULATE}) above_updates++;
       if (state == RAIL_REGULATE &&
           vgv_model_pkg::ramp_paused(above_vref, vgv_model_pkg::ramp_move(above_vref, in, above_cfg),
-                                     in))
+                                     in)) begin
         above_pauses++;
+        if (above_first_pause < 0) above_first_pause = now;
+      end
       if (state == RAIL_SOFTSTART && state_next == RAIL_REGULATE)
         above_end_paused = next != {above_target, REF_FRAC_W'(0)};
     end
@@ -295,7 +298,7 @@ endfunction
 // Reset with the output of rail 0 charged, the rails programmed with the
 // protection registers at their reset values, and the enable of rail 0 once
 // Vin is known and tracking has settled.
-task automatic above_start(bit loaded, string what);
+task automatic above_start(bit loaded, string what, bit light = 1'b0);
   bit ordered = loaded && RAIL1_EN;
   rail_used = {ordered, 1'b1};
   configure_plant();
@@ -317,6 +320,10 @@ task automatic above_start(bit loaded, string what);
     if (!rail_used[r]) continue;
     wait_not_pending(r);
     load_bank(r, 0, coefficients);
+  end
+  if (light) begin
+    write_phm(0);
+    commit(0);
   end
 
   // tracking of the charged output
