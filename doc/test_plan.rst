@@ -751,6 +751,60 @@ Tests
      - As ``top_start_above_boot`` with 2 A of load from the enable and, in
        the default build, rail 1 with ``seq_after`` set, which must enter soft
        start 257 cycles after the first cycle of ``pgood[0]``.
+   * - ``top_start_range_1ph``
+     - both
+     - The start of ``top_start_above_boot`` (rail 0 alone, no load, output
+       charged to 0.95 V, boot target 0.8 V, the reference model compared in
+       every cycle) on phase 0 alone, with the range set of the compensator
+       note swapped in, SLEW 20 mV/us and SS_SLEW, SS_TAPER, MIN_ON,
+       DEAD_RISE and OVP_LEVEL at reset. At -129 mV the PD term of this set
+       outweighs the regulate preload, so no on-time reaches the minimum
+       pulse and only the LOW rests under ``fall_hold`` can take the output
+       down (Modulator and output stage, Off states). Soft start must end at
+       a paused falling update within the bound that ``top_start_above_boot``
+       derives. The first update in regulate must pause, ``fall_hold`` must
+       rise in the cycle after it, and it may fall only after ``settled``.
+       The first command of every phase at the pins after ``run`` rose must
+       be LOW, at most one period and 4 cycles after ``fall_hold`` rose.
+       ``settled`` must pulse, and STATUS.RAMP_BUSY must read 0 from it
+       (within 4 cycles), within the plain regulate ramp from the reference
+       at the entry plus 20 us, the margin of a paused falling ramp in the
+       reference note (Reference and updates). It covers one phase, whose
+       first skip under the flag comes within one period (2 us), after which
+       the ramp needs the output some 22 mV lower, and one phase resting LOW
+       at 0.9 V across 105 nH takes that from 5 mF in about 5 us. Power good
+       must rise within that bound plus 10 us (the settle time of
+       ``top_move_settle``) and the assertion delay, with the DAC code at the
+       boot target and the output within the 50 mV band of it, and it must
+       stay high to the end. From 19 us after power good (one and a half
+       time constants of the integral corner, as in
+       ``top_light_keep_event``) the output must stay within 6 mV of the DAC
+       code for 10 us. No phase may sink 1 A in soft start, PROT_STAT must
+       read 0 with no shutdown, and the edge checker and the pin, loop and
+       protection monitors stay on. The log prints the soft-start end, the
+       flag, ``settled`` and power good against their bounds, and the first
+       command of each phase.
+   * - ``top_start_range_2ph``
+     - both
+     - As ``top_start_range_1ph`` on phases 0 and 1.
+   * - ``top_start_range_8ph``
+     - both
+     - As ``top_start_range_1ph`` on phases 0 to 7.
+   * - ``top_start_range_light``
+     - both
+     - As ``top_start_range_2ph`` with a count of 2 and the light load of
+       ``top_light_fall_idle`` (N_MIN 1, DWELL 1, DE_RATIO 112, entry 10 A,
+       exit 25 A) committed before the enable. ``fall_hold`` keeps light load
+       away until the ramp has ended and the error has settled (Phase
+       manager, light load and current balance, Entry and exit), so every
+       bound of ``top_start_range_1ph`` applies. In the default build the
+       light table must then apply, after ``fall_hold`` has fallen and within
+       150 us of ``settled`` (the time that ``top_light_entry_0a`` allows
+       from regulate entry), and the edge checker follows its preload.
+       Cycles of the 10 us window in light load are held to the 50 mV
+       power-good band, because the notes give no band for diode emulation,
+       and in the default build the window can fall wholly in light load. The
+       reduced build has no light load and runs the case in forced CCM.
    * - ``top_restart_above``
      - both
      - Rail 0 alone at no load, with PROT_RESP set for hiccup with ``ovp_low``

@@ -141,13 +141,14 @@ logic [11:0] atr_absent_regs[4] = '{R_ATR_CTRL, R_ATR_LEVEL, R_ATR_TIME, R_ATR_S
 // Cycles in which every enabled phase of a running rail is HIGH. Without the
 // engine only a forced turn-on could do this, because max duty is below 7/8
 // on eight interleaved phases. With it, the crossings held during a long
-// blank also fire together, so the count is only reported there.
+// blank also fire together, so the count is only reported there. A rail of
+// one phase is all HIGH at every pulse and is left out.
 longint forced_rounds = 0;
 bit [NUM_RAILS-1:0] all_high_last = '0;
 
 always @(posedge clk)
   for (int r = 0; r < NUM_RAILS; r++) begin
-    automatic bit all_high = rail_used[r] && setup[r].phases != '0;
+    automatic bit all_high = rail_used[r] && $countones(setup[r].phases) > 1;
     for (int p = 0; p < NUM_PHASES; p++)
     if (setup[r].phases[p] && pwm_cmd[p] != PWM_HIGH) all_high = 1'b0;
     if (all_high && !all_high_last[r]) begin

@@ -212,9 +212,9 @@ task automatic range_case(string what, phase_mask_t phases, bit light);
   $display("%s: at %s after regulate: state %0d, RAMP_BUSY %0b, pgood %0b, vout %.4f V, DAC %0d, reference %0d",
            what, range_time(ended_cycle()), state, status[STATUS_RAMP_BUSY], pgood[0], vout[0],
            dac_code[0], vref_probe[0] >> REF_FRAC_W);
-  $display("%s: first paused update in regulate %s, fall_hold rose %s, fell %s, settled %s (bound %s), RAMP_BUSY read 0 from %s, power good %s (bound %s)",
+  $display("%s: first paused update in regulate %s, fall_hold rose %s, settled %s (bound %s), RAMP_BUSY read 0 from %s, power good %s (bound %s)",
            what, range_time(above_first_pause), range_time(range_hold_rise),
-           range_time(range_hold_fall), range_time(range_settled),
+           range_time(range_settled),
            range_time(above_regulate + ramp_bound), range_time(busy_zero_start),
            range_time(range_pgood_rise), range_time(above_regulate + pgood_bound));
 
@@ -299,9 +299,14 @@ task automatic range_case(string what, phase_mask_t phases, bit light);
       if (off_mv > band_high_mv) band_high_mv = off_mv;
     end
   end
-  $display("%s: from %.0f to %.0f us after power good, %0d cycles in forced CCM within %.2f to %.2f mV of the DAC code, %0d in light load within %.2f mV",
-           what, RANGE_BAND_AFTER_US, RANGE_BAND_AFTER_US + RANGE_BAND_US, band_cycles, band_low_mv,
-           band_high_mv, light_cycles, light_worst_mv);
+  if (band_cycles > 0)
+    $display("%s: from %.0f to %.0f us after power good, %0d cycles in forced CCM within %.2f to %.2f mV of the DAC code",
+             what, RANGE_BAND_AFTER_US, RANGE_BAND_AFTER_US + RANGE_BAND_US, band_cycles, band_low_mv,
+             band_high_mv);
+  if (light_cycles > 0)
+    $display("%s: from %.0f to %.0f us after power good, %0d cycles in light load within %.2f mV of the DAC code",
+             what, RANGE_BAND_AFTER_US, RANGE_BAND_AFTER_US + RANGE_BAND_US, light_cycles,
+             light_worst_mv);
   if (band_cycles > 0 && (band_low_mv < -RANGE_BAND_MV || band_high_mv > RANGE_BAND_MV))
     tb_error($sformatf("%s: output %.2f to %.2f mV from the DAC code in forced CCM, band %.0f mV",
                        what, band_low_mv, band_high_mv, RANGE_BAND_MV));
@@ -335,8 +340,9 @@ task automatic range_case(string what, phase_mask_t phases, bit light);
     tb_error($sformatf("%s: a phase sank %.2f A in soft start", what, -above_lowest_soft));
   if (above_mismatches > ABOVE_REPORTS)
     tb_error($sformatf("%s: %0d model mismatches in all", what, above_mismatches));
-  $display("%s: %0d updates compared with the model, %0d paused in regulate, %0d of %0d phases LOW before their first pulse, lowest phase current %.2f A before power good",
-           what, above_updates, above_pauses, lows, phase_count, above_lowest_regulate);
+  $display("%s: %0d updates compared with the model, %0d paused in regulate, %0d of %0d phases LOW before their first pulse, lowest phase current %.2f A before power good, fall_hold fell %s",
+           what, above_updates, above_pauses, lows, phase_count, above_lowest_regulate,
+           range_time(range_hold_fall));
   $display("MEASURE %s: soft start %.2f us (bound %.2f), settled %s (bound %.2f us), power good %s (bound %.2f us) after regulate, output %.4f V at power good",
            what, real'(above_regulate - above_entry) / CYCLES_PER_US,
            real'(end_bound) / CYCLES_PER_US, range_time(range_settled),
