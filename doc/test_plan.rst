@@ -771,6 +771,56 @@ Tests
      - both
      - As ``top_restart_above`` at 60 A, held through the off time and the
        restart, so S is 40 mV.
+   * - ``top_restart_range_hiccup``
+     - both
+     - As ``top_restart_above`` at no load, on two phases with the range set
+       of the compensator note, ``slew`` 10 and the reset ``ss_slew`` of
+       5 mV/us. At 20 mV/us the soft start from 0 V would charge 5 mF with
+       50 A in each phase, near the OCP level. The restart finds the output
+       near 0.95 V. Soft start must end within the bounds of
+       ``top_restart_above``, at an update whose sample register holds -129
+       or below, with the reference above the boot target. ``fall_hold`` must
+       rise 8 cycles after the regulate entry, at the first update in
+       regulate. The range set asks for no pulse while the error is below
+       -66 mV (a PD gain of 0.0012 duty per mV at DC against a preload below
+       0.08), so the first command of every phase in regulate must be LOW
+       (Modulator and output stage, Off states). ``settled`` must pulse once,
+       with the reference at the boot target and ``ramp_busy`` set until then,
+       within a bound R of the regulate entry. R is the sum of 8 cycles for
+       the first update, one period and 2 cycles for every phase to meet a
+       leading edge, the fall of the output with every phase LOW from its
+       value at the entry to the boot target plus 128 mV, and the regulate
+       ramp from the reference at the entry plus two updates. The fall is
+       found by stepping the bench plant with the highest L and DCR of the
+       rail on every phase. Power good must follow within R, 10 us of
+       settling (as in ``top_start_above_boot``), the assertion delay and 10
+       cycles, and the output must be within ``pgood_band`` of the boot target
+       at its rise and for 20 us after it, with the DAC code at the boot
+       target. PROT_STAT must show cause OVP with the OVP flag alone and a
+       retry count of 1 in soft start and 0 after power good, the log one OVP
+       entry stamped with cycle d, and after the fault clear PROT_STAT must
+       read 0 and ``run`` must have risen once.
+   * - ``top_restart_range_clear``
+     - both
+     - As ``top_restart_range_hiccup`` with ``latch_off`` set. The
+       over-voltage sample latches the rail, so PROT_STAT must show cause OVP,
+       LATCHED and the OVP flag with a retry count of 0, and every phase must
+       stay TRI for 10 us. A fault clear then restarts the rail. Its strobe is
+       high in the access cycle or the completion cycle c of the CMD write,
+       so ``run`` must rise with soft start at c + 2 or c + 3. From then on
+       PROT_STAT must read 0 and ``alert_oe`` must be low. The end of soft
+       start, the ramp, power good and the log are checked as in
+       ``top_restart_range_hiccup``.
+   * - ``top_start_range_rail1``
+     - default
+     - Rail 0 starts from 0 V on eight phases with the eight-phase set. Rail 1
+       on two phases with the range set, ``seq_after`` and ``seq_delay`` 1, is
+       enabled first onto an output charged to 0.95 V, once Vin is known and
+       tracking has settled. It must stay in wait until 257 cycles after the
+       first cycle of ``pgood[0]`` and then enter soft start. Its soft start,
+       ramp and power good are checked as in ``top_restart_range_hiccup``, and
+       both rails must end with power good, PROT_STAT 0 and an empty log. The
+       reduced build has no rail 1.
    * - ``top_start_into_short``
      - both
      - Rail 0 alone, with ``cbc_count`` 0 and latch-off, is enabled into a short

@@ -964,6 +964,7 @@ module tb_top
   `include "tb_top_reset_check_tests.svh"
   `include "tb_top_start_above_tests.svh"
   `include "tb_top_restart_above_tests.svh"
+  `include "tb_top_restart_range_tests.svh"
   `include "tb_top_sample_check_tests.svh"
   `include "tb_top_light_fall_tests.svh"
   `include "tb_top_ccm_skip_tests.svh"
