@@ -2678,7 +2678,11 @@ followed by the label. The corner cases of the requirements have a point each.
        ``c_mid_on_trail``, ``c_mid_on_cut`` (a trigger withheld for a pulse held
        off), ``c_mid_on_flag`` (a trigger at a stage flag) and ``c_mid_on_safe``
        (a trigger in the first cycle of a safe request, which the front end
-       refuses)
+       refuses), and ``c_fall_low`` (an unfired phase rested LOW at a skip
+       under ``fall_hold``)
+   * - ``vgv_gate_checker``
+     - ``c_fall_low_release`` (a hold of the output stage ended by
+       ``fall_low``)
    * - ``vgv_sample_checker``
      - ``c_sample_centred``, a pulse whose current sample is checked against
        the centre of its high interval at the pins
