@@ -6,8 +6,8 @@
 // no pulse while the output is far above the reference, so only the LOW rest
 // at a skipped leading edge under fall_hold (Modulator and output stage, Off
 // states) can take the output down.
-localparam int RANGE_SLEW = 10;
-localparam int RANGE_SS_SLEW = 5;  // reset value
+localparam int RESTART_RANGE_SLEW = 10;
+localparam int RESTART_RANGE_SS_SLEW = 5;  // reset value
 localparam phase_mask_t RANGE_RAIL0_PHASES = 16'h0003;
 localparam phase_mask_t RANGE_RAIL1_PHASES = 16'h0300;
 localparam int RANGE_COUNT = 2;
@@ -34,12 +34,12 @@ endfunction
 // WATCH OF ONE RAIL
 // Cycles are those of the bench (ended_cycle). The sample register is formed
 // from the error port as in the start-above watch.
-bit range_watch = 1'b0;
+bit restart_range_watch = 1'b0;
 int range_rail = 0;
 longint range_rises = 0;
 longint range_falls = 0;
 longint range_fall = -1;  // first fall of run
-longint range_pgood_fall = -1;
+longint restart_range_pgood_fall = -1;
 longint range_run = -1;  // first rise of run
 real range_run_volts;
 longint range_entry = -1;  // first cycle of soft start
@@ -50,7 +50,7 @@ ref_t range_regulate_vref;
 real range_regulate_volts;
 err_t range_end_sample;  // sample register of the update that ended soft start
 longint range_fall_hold = -1;  // first cycle of fall_hold in regulate
-longint range_settled = -1;
+longint restart_range_settled = -1;
 longint range_settled_count = 0;
 longint range_busy_early = 0;  // regulate cycles before settled with ramp_busy low
 longint range_busy_late = 0;  // cycles after settled with ramp_busy high
@@ -82,11 +82,11 @@ task automatic range_arm(int rail);
   range_pgood_before = pgood[rail];
   range_pgood0_before = pgood[0];
   range_state_before = dut.rail_if.state[rail];
-  range_watch = 1'b1;
+  restart_range_watch = 1'b1;
 endtask
 
 always @(posedge clk) begin
-  if (rst_n && range_watch) begin
+  if (rst_n && restart_range_watch) begin
     automatic int r = range_rail;
     automatic longint now = ended_cycle();
     automatic longint since = now - reset_end_cycle;
@@ -107,7 +107,7 @@ always @(posedge clk) begin
       if (range_fall < 0) range_fall = now;
     end
     if (!pgood[r] && range_pgood_before) begin
-      if (range_pgood_fall < 0) range_pgood_fall = now;
+      if (restart_range_pgood_fall < 0) restart_range_pgood_fall = now;
       if (range_pgood >= 0) range_pgood_losses++;
     end
     if (pgood[r] && !range_pgood_before && range_run >= 0 && range_pgood < 0) begin
@@ -150,12 +150,12 @@ always @(posedge clk) begin
       if (dut.rail_if.fall_hold[r] && range_fall_hold < 0) range_fall_hold = now;
       if (dut.rail_if.settled[r]) begin
         range_settled_count++;
-        if (range_settled < 0) begin
-          range_settled = now;
+        if (restart_range_settled < 0) begin
+          restart_range_settled = now;
           range_settled_vref = vref_probe[r];
         end
       end
-      if (range_settled < 0) begin
+      if (restart_range_settled < 0) begin
         if (!dut.rail_if.ramp_busy[r]) range_busy_early++;
         if (vout[r] < range_lowest) range_lowest = vout[r];
         for (int p = 0; p < NUM_PHASES; p++) begin
@@ -227,7 +227,7 @@ endfunction
 //   because the reference is never below the target;
 // - the regulate ramp from the reference at the entry to the target, plus
 //   the two updates of the sample delay.
-function automatic longint range_ramp_bound(int rail, ref_t start, real volts, ref_cfg_t cfg);
+function automatic longint restart_range_ramp_bound(int rail, ref_t start, real volts, ref_cfg_t cfg);
   vgv_model_pkg::ramp_in_t in;
   ref_t vref = start;
   ref_t goal = {dac_t'(setup[rail].boot_target), REF_FRAC_W'(0)};
@@ -251,7 +251,7 @@ endfunction
 // Power good after the regulate entry: the ramp bound, the settle time that
 // the test plan takes for a slew-limited move (top_move_settle), the
 // assertion delay and the sample that qualifies with its n+2
-function automatic longint range_pgood_bound(longint ramp_bound, int rail);
+function automatic longint restart_range_pgood_bound(longint ramp_bound, int rail);
   return ramp_bound + longint'(ABOVE_SETTLE_US * CYCLES_PER_US) +
       256 * longint'(pgood_delay[rail]) + SAMPLE_DIV + 2;
 endfunction
@@ -327,31 +327,31 @@ task automatic range_to_pgood(int rail, real amps, string what, output bit reach
   // ramp in regulate
   read_state(rail, state, status);
   if (!status[STATUS_RAMP_BUSY]) tb_error({what, ": RAMP_BUSY clear after the regulate entry"});
-  ramp_bound = range_ramp_bound(rail, range_regulate_vref, range_regulate_volts,
+  ramp_bound = restart_range_ramp_bound(rail, range_regulate_vref, range_regulate_volts,
                                 dut.cfg_if.refc[rail]);
-  pgood_bound = range_pgood_bound(ramp_bound, rail);
+  pgood_bound = restart_range_pgood_bound(ramp_bound, rail);
   $display("%s: ramp end due within %0d cycles (%.2f us) of regulate, power good within %0d (%.2f us)",
            what, ramp_bound, real'(ramp_bound) / CYCLES_PER_US, pgood_bound,
            real'(pgood_bound) / CYCLES_PER_US);
-  while (range_settled < 0 && ended_cycle() < range_regulate + ramp_bound) @(posedge clk);
+  while (restart_range_settled < 0 && ended_cycle() < range_regulate + ramp_bound) @(posedge clk);
   if (range_fall_hold != range_regulate + SAMPLE_DIV)
     tb_error($sformatf("%s: fall_hold rose %0d cycles after the regulate entry, expected %0d", what,
                        (range_fall_hold < 0) ? -1 : range_fall_hold - range_regulate, SAMPLE_DIV));
-  if (range_settled < 0) begin
+  if (restart_range_settled < 0) begin
     range_show(rail, $sformatf("%s, %.2f us after regulate", what,
                                real'(ended_cycle() - range_regulate) / CYCLES_PER_US));
     tb_error($sformatf("%s: the ramp did not end within %0d cycles of regulate (state %s, ramp_busy %0b, pgood %0b, vout %.4f V, phases LOW 0x%04x)",
                        what, ramp_bound, dut.rail_if.state[rail].name(),
                        dut.rail_if.ramp_busy[rail], pgood[rail], vout[rail], range_first_low));
     limit = range_regulate + pgood_bound;
-    while (range_settled < 0 && ended_cycle() < limit) @(posedge clk);
+    while (restart_range_settled < 0 && ended_cycle() < limit) @(posedge clk);
     range_show(rail, $sformatf("%s, %.2f us after regulate", what,
                                real'(ended_cycle() - range_regulate) / CYCLES_PER_US));
-    if (range_settled < 0) return;
+    if (restart_range_settled < 0) return;
   end
   $display("%s: settled %0d cycles (%.2f us) after regulate, reference %0d, lowest output %.4f V and phase current %.1f A before it, first LOW %0d cycles after regulate",
-           what, range_settled - range_regulate,
-           real'(range_settled - range_regulate) / CYCLES_PER_US, range_settled_vref >> REF_FRAC_W,
+           what, restart_range_settled - range_regulate,
+           real'(restart_range_settled - range_regulate) / CYCLES_PER_US, range_settled_vref >> REF_FRAC_W,
            range_lowest, range_lowest_phase,
            (range_low_at < 0) ? -1 : range_low_at - range_regulate);
   if (range_settled_vref != {dac_t'(setup[rail].boot_target), REF_FRAC_W'(0)})
@@ -419,7 +419,7 @@ task automatic range_measure(string what, longint ss_bound, longint ramp_bound,
   $display("MEASURE %s: soft start %.2f us (bound %.2f), ramp end %.2f us after regulate (bound %.2f), power good %.2f us after regulate (bound %.2f), output %.4f V at power good",
            what, real'(range_regulate - range_entry) / CYCLES_PER_US,
            real'(ss_bound) / CYCLES_PER_US,
-           real'(range_settled - range_regulate) / CYCLES_PER_US,
+           real'(restart_range_settled - range_regulate) / CYCLES_PER_US,
            real'(ramp_bound) / CYCLES_PER_US,
            real'(range_pgood - range_regulate) / CYCLES_PER_US,
            real'(pgood_bound) / CYCLES_PER_US, range_pgood_volts);
@@ -448,8 +448,8 @@ task automatic range_restart_case(bit latched);
   rail_used = 2'b01;
   setup[0].phases = RANGE_RAIL0_PHASES;
   setup[0].n_max = RANGE_COUNT;
-  setup[0].slew = RANGE_SLEW;
-  setup[0].ss_slew = RANGE_SS_SLEW;
+  setup[0].slew = RESTART_RANGE_SLEW;
+  setup[0].ss_slew = RESTART_RANGE_SS_SLEW;
   coefficients = range_note_set();
   prot_setup[0].latch_off = latched;
   prot_setup[0].ovp_low = 1'b0;
@@ -491,8 +491,8 @@ task automatic range_restart_case(bit latched);
   if (range_fall != decision + 1)
     tb_error($sformatf("%s: run fell in cycle %0d, the sample at %0d gives %0d", what, range_fall,
                        port_cycle, decision + 1));
-  if (range_pgood_fall != port_cycle + 3)
-    tb_error($sformatf("%s: pgood fell in cycle %0d, expected %0d", what, range_pgood_fall,
+  if (restart_range_pgood_fall != port_cycle + 3)
+    tb_error($sformatf("%s: pgood fell in cycle %0d, expected %0d", what, restart_range_pgood_fall,
                        port_cycle + 3));
   cycles(8);
   if (!alert_oe) tb_error({what, ": alert_oe low after the shutdown"});
@@ -616,8 +616,8 @@ task automatic test_start_range_rail1();
   rail_used = 2'b11;
   setup[1].phases = RANGE_RAIL1_PHASES;
   setup[1].n_max = RANGE_COUNT;
-  setup[1].slew = RANGE_SLEW;
-  setup[1].ss_slew = RANGE_SS_SLEW;
+  setup[1].slew = RESTART_RANGE_SLEW;
+  setup[1].ss_slew = RESTART_RANGE_SS_SLEW;
   configure_plant();
   update_checker_settings();
   for (int r = 0; r < NUM_RAILS; r++) slew_code[r] = SLEW_MAX;
