@@ -127,9 +127,17 @@ unless the known issues say otherwise:
   output too (`top_light_fall_idle`, `top_light_fall_armed`,
   `top_light_fall_loaded`, `top_light_fall_rail1`, `top_light_fall_small`,
   `top_vid_down_light`). In forced CCM a skipped pulse rests a phase LOW once
-  it has fired since its rail started, so the low sides take an output above
-  its reference down, and a phase that has not fired stays TRI
-  (`dpwm_unit`, `top_ccm_skip_low`, `top_ccm_skip_prebias`). A
+  it has fired since its rail started, and before its first pulse too while a
+  falling ramp of its rail is paused in regulate, so the low sides take an
+  output above its reference down whatever the coefficient set. Otherwise a
+  phase that has not fired stays TRI (`dpwm_unit`, `dpwm_smoke`,
+  `top_ccm_skip_low`, `top_ccm_skip_prebias`). A start or restart above the
+  boot target on the range set of coefficients, whose loop asks for no pulse
+  at the paused error, ends its ramp and gives power good on one, two and
+  eight phases, in light load, after a hiccup, after a fault clear and on
+  rail 1 after its wait (`top_start_range_1ph`, `top_start_range_2ph`,
+  `top_start_range_8ph`, `top_start_range_light`, `top_restart_range_hiccup`,
+  `top_restart_range_clear`, `top_start_range_rail1`). A
   light-load entry preloads the duty of the minimum pulse while its light
   request stands, and a skipped period in diode-emulation mode (light load,
   soft start and stop) ends a rest on the low side, so diode emulation starts
@@ -222,9 +230,10 @@ NumPy and SciPy, which the CI script installs from PyPI with pip.
 
 ## Release status
 
-Release 1.0 has landed. This landing mends the hang of a falling target write
-in light load on an unloaded output (design review DR-46), whose ramp waited
-with power good low. Every feature of the requirements is built and wired into
+Release 1.0 has landed. This landing mends the hang of a start above the
+boot target on a coefficient set whose loop asks for no pulse at the paused
+error (design review DR-47). No phase that had not yet fired could sink
+current, so the ramp waited in regulate with power good low. Every feature of the requirements is built and wired into
 `vgv_top`, and every finding of the design review is fixed. The known issues
 list no data corruption and no hang. They keep three failing tests (seven
 runs) in the suite, each with its reason: a settle time that no requirement
@@ -238,10 +247,10 @@ release is named here only.
 | Item | State on this landing |
 | --- | --- |
 | Lint, test, coverage, elaboration, formal and mutants, both builds | run by `.ci/run` from a clean clone of this landing (figures below), with the failing tests of the known issues |
-| Layout unit by unit (`make pnr`) | every unit passes at both corners (layout table under Measured results). `vgv_ref`, whose RTL changed, and `vgv_phm` ran on this landing, `vgv_host` and `vgv_prot` on the landing before with the present SDC, and the others on earlier landings on RTL that has not changed since and with no asynchronous input |
-| Full-size synthesis (`make synth`) | run on the RTL of this landing: 212,388 cells and +593.6 ps worst setup slack at the WC corner, +734.3 ps on the asynchronous inputs |
+| Layout unit by unit (`make pnr`) | every unit passes at both corners (layout table under Measured results). `vgv_dpwm` and `vgv_gate`, whose RTL changed, and `vgv_afe` ran on this landing, `vgv_ref` and `vgv_phm` on the landing before, `vgv_host` and `vgv_prot` two landings before with the present SDC, and the others on earlier landings on RTL that has not changed since and with no asynchronous input |
+| Full-size synthesis (`make synth`) | run on the RTL of this landing: 212,157 cells and +564.8 ps worst setup slack at the WC corner, +734.3 ps on the asynchronous inputs |
 | Gate-level run from X (`make gls`) | passed on the netlist of that synthesis: every control output known in each of 30,958 cycles after reset, and the same pin signature as the RTL run |
-| Design review | DR-1 to DR-46 are fixed. DR-19 is fixed as written, but the settle target of its test is missed (known issues) |
+| Design review | DR-1 to DR-47 are fixed. DR-19 is fixed as written, but the settle target of its test is missed (known issues) |
 
 ## Sign-off
 
@@ -306,39 +315,39 @@ in both builds.
 | Line coverage of the RTL, both builds merged | at least 90% | 99.8% | `make coverage` |
 | Branch coverage of the RTL, both builds merged | at least 90% | 98.1% | `make coverage` |
 | Formal proofs | every proof closes | 7 of 7 full proofs, 36 of 36 deliberate faults caught | `make formal`, `make formal-faults` |
-| Timing after synthesis, slow corner, default build | 320 MHz, no negative setup slack | +593.6 ps worst slack | `make synth` |
+| Timing after synthesis, slow corner, default build | 320 MHz, no negative setup slack | +564.8 ps worst slack | `make synth` |
 | Asynchronous input to its first synchronizer flop, after synthesis and layout | at most a quarter of the cycle (781 ps), at both corners | +734.3 ps slack after synthesis, at least +492.4 ps (setup) and +104.5 ps (hold) after layout | `make synth`, `make pnr-prot`, `make pnr-host` |
-| Cells after synthesis, default build | 50,000 to 70,000 expected by the architecture | 212,388 | `make synth` |
+| Cells after synthesis, default build | 50,000 to 70,000 expected by the architecture | 212,157 | `make synth` |
 | Layout per unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | all eleven units pass, see the table below | `make pnr-UNIT` |
 | Synthesized netlist started from X in Icarus, control outputs from the first cycle after reset | every one known | every one known in each of 30,958 cycles | `make gls` |
 | Synthesized netlist in closed loop, one rail soft-started to 0.8 V | in band, safe state at n+3 | 0.7983 to 0.8009 V at no load, at most 34.7 mV above the DAC code after the enable (bound 50 mV), stage flag to tri-state at n+3, pin signature equal to the RTL run | `make gls` |
 
-Cells per unit from `make synth` on the RTL of this landing: dpwm 43,767, comp
-34,994, bal 28,250, host 22,417, phm 16,805, afe 16,772, ref 14,226, tlm 12,257,
-prot 12,196, gate 7,111 and 3,593 in the top. The pulse deviations of the
+Cells per unit from `make synth` on the RTL of this landing: dpwm 43,711, comp
+34,994, bal 28,787, host 22,161, phm 16,805, afe 16,788, ref 13,752, tlm 12,225,
+prot 12,199, gate 7,142 and 3,593 in the top. The pulse deviations of the
 modulator (a running mean per rail and an overrun per phase) and the offset
-filter of the balance (DR-39) add about 7,600 and 7,200 cells. The counts of units whose RTL did not change move by up to 2%
+filter of the balance (DR-39) add about 7,600 and 7,200 cells. The counts of units whose RTL did not change move by up to 4%
 between runs, because the flow flattens and maps each run anew. The worst path runs from the
 reset input to PREADY, which is gated by the reset.
 
 The synthesis figures are from the flow's synthesis and OpenSTA at the WC corner
-with an ideal clock and no wire load. `make synth JOBS=2` took 16 minutes on a
-machine shared with a layout and the CI run. The reduced build was not synthesized.
+with an ideal clock and no wire load. `make synth` took about 35 minutes on a
+machine shared with a layout and test builds. The reduced build was not synthesized.
 
 The gate-level run simulates 30,958 cycles after reset on the netlist of the
-RTL of this landing, and `make gls JOBS=3` took about 80 minutes on a machine
-shared with a layout and the CI run, most of it in Icarus. The RTL reference
+RTL of this landing, and `make gls JOBS=2` took about 30 minutes on a machine
+shared with a layout and test builds, most of it in Icarus. The RTL reference
 and the netlist passed with the same pin signature (6a0df40e) as on the
 landing before, because the bench runs one rail that soft-starts from an
-uncharged output with light load off, so neither the LOW rest at a skip
-after a first pulse nor the flag of a paused falling ramp changes its pins.
+uncharged output with light load off, so no falling ramp pauses and the LOW
+rest of a phase that has not fired does not reach its pins.
 
 Layout figures per unit, from `syn/pnr_report.py` after `make pnr-UNIT`
 (slack in ps, area in um2):
 
 | Unit | WC setup | WC hold | BC setup | BC hold | Unrouted | DRC | Cells | Area | Result | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| vgv_dpwm | +280.4 | +61.9 | +467.6 | +17.9 | 0 | 0 | 44,972 | 5480.0 | pass | `make pnr-dpwm` |
+| vgv_dpwm | +176.9 | +59.4 | +411.7 | +17.5 | 0 | 0 | 44,632 | 5454.9 | pass | `make pnr-dpwm` |
 | vgv_comp | +124.8 | +64.5 | +583.7 | +17.9 | 0 | 0 | 36,621 | 4552.6 | pass | `make pnr-comp` |
 | vgv_host | +165.0 | +63.4 | +576.4 | +14.7 | 0 | 0 | 25,267 | 3300.9 | pass | `make pnr-host` |
 | vgv_bal | +525.1 | +63.4 | +609.2 | +18.1 | 0 | 0 | 30,081 | 3913.5 | pass | `make pnr-bal` |
@@ -347,17 +356,20 @@ Layout figures per unit, from `syn/pnr_report.py` after `make pnr-UNIT`
 | vgv_ref, core utilization 30% | +448.0 | +60.0 | +574.3 | +15.9 | 0 | 0 | 14,215 | 1629.1 | pass | `make pnr-ref` |
 | vgv_prot, core utilization 33% | +51.2 | +57.0 | +396.9 | +16.8 | 0 | 0 | 13,286 | 1694.0 | pass | `make pnr-prot` |
 | vgv_tlm, core utilization 30% | +506.0 | +69.9 | +599.7 | +23.3 | 0 | 0 | 12,599 | 1605.8 | pass | `make pnr-tlm` |
-| vgv_gate, core utilization 20% | +684.4 | +49.6 | +1102.5 | +12.0 | 0 | 0 | 7,673 | 827.3 | pass | `make pnr-gate` |
+| vgv_gate, core utilization 20% | +704.3 | +53.3 | +1119.7 | +13.1 | 0 | 0 | 7,966 | 861.3 | pass | `make pnr-gate` |
 | vgv_atr, core utilization 6% | +473.0 | +56.2 | +589.3 | +14.4 | 0 | 0 | 2,242 | 223.1 | pass | `make pnr-atr` |
 
-Every row is of the RTL of this landing. The `vgv_ref`, `vgv_phm` and
-`vgv_dpwm` rows were run on this landing, whose RTL changed in all three
-(DR-46). A `vgv_dpwm` run on the RTL of the landing before, started at the
-beginning of this one, gave the figures of the row before this landing
-(+268.1 ps WC setup). The `vgv_host` and `vgv_prot` rows
-were run on the landing before, after their RTL changed (DR-42, DR-43) and the
-SDC came to bound the asynchronous inputs that the host and protection units
-take (DR-44). `syn/pnr_report.py` prints the slack of
+Every row is of the RTL of this landing. The `vgv_dpwm` and `vgv_gate` rows
+were run on this landing, whose RTL changed in both (DR-47). The WC setup
+slack of `vgv_dpwm` fell from +280.4 ps to +176.9 ps with the paused-fall
+flag that it now takes from the reference unit. The `vgv_afe` row was run
+again at the beginning of this landing, on RTL unchanged since its earlier run
+and with the present SDC, and gave the same figures. The `vgv_ref` and
+`vgv_phm` rows were run on the landing before, whose RTL changed in both
+(DR-46). The `vgv_host` and `vgv_prot` rows were run two landings before,
+after their RTL changed (DR-42, DR-43) and the SDC came to bound the
+asynchronous inputs that the host and protection units take (DR-44).
+`syn/pnr_report.py` prints the slack of
 those inputs per corner under each such row: `vgv_prot` (16 stage flags) +536.4
 and +186.9 ps at WC, +648.8 and +104.5 ps at BC, and `vgv_host` (4 serial
 wires) +492.4 and +222.4 ps at WC, +625.6 and +123.2 ps at BC, setup and hold.
@@ -367,12 +379,9 @@ The other rows were run on earlier landings, and the RTL of those units has
 not changed since, apart from a constant that the shared package added for
 the balance, which they do not use. Their units take no asynchronous input,
 so the new exception does not reach them. `vgv_comp` ran with the present SDC.
-`vgv_bal`, `vgv_dpwm`, `vgv_tlm`, `vgv_gate` and `vgv_atr` ran with the
-present SDC apart from the exception and with the hold margin of 20 ps
-(`HOLD_SLACK_MARGIN` in `syn/config.mk`). `vgv_afe` took the SDC from before
-the change of DR-37, which gave the rail signals that it receives half of the
-cycle instead of the quarter of a flop-driven port, so its figures are on the
-safe side for the present SDC.
+`vgv_bal`, `vgv_tlm` and `vgv_atr` ran with the present SDC apart from the
+exception and with the hold margin of 20 ps (`HOLD_SLACK_MARGIN` in
+`syn/config.mk`).
 The compensator failed its first layout by 30.4 ps at WC before DR-37 and has
 passed every run since.
 
