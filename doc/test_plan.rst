@@ -1171,7 +1171,14 @@ Tests
 
        - with ``run`` low every phase is TRI;
        - a phase is never LOW before its first HIGH since ``run`` rose,
-         except from a skip in forced CCM while ``fall_hold`` is high;
+         except after a skip in forced CCM with ``fall_hold`` high in the
+         cycle X of the skip, and such a phase that is TRI must turn LOW in
+         cycle X + 2, or in the first later cycle in which ``dead_fall`` has
+         passed since its last turn-off, with the rest of the dead time as
+         its fine code;
+       - in forced CCM a phase rested LOW this way leaves LOW only for a
+         leading edge, TRI for at most
+         max(1, ceil((``dead_rise`` - 31) / 32)) cycles before HIGH;
        - in forced CCM (regulate, ``ss_done`` high and the light flag of the
          applied table clear) a phase that has fired is TRI only for a dead
          time, at most ceil(``dead_fall`` / 32) cycles after a HIGH run and
@@ -1184,8 +1191,13 @@ Tests
          at the next skipped leading edge.
 
        The 4 cycles cover the alignment of probes and pins, since at these
-       duties min off never holds a leading edge. A skipped period is a slot
-       of a fired phase, a whole number of periods after its last leading
+       duties min off never holds a leading edge. For a phase that has not
+       fired the monitor follows the period counter from ``wrap`` and the
+       mask and offsets of each applied table. The pulse example puts the
+       state HIGH in the cycle whose count is the offset, so X is the cycle
+       before it, and a crossing in X that fires shows HIGH at the pins by
+       X + 2 + max(1, ceil((``dead_rise`` - 31) / 32)). A skipped period is a
+       slot of a fired phase, a whole number of periods after its last leading
        edge, with no HIGH at the pins 6 cycles after it. The regulate preload
        at 0.6 V is the duty 0.6 / 12 (32 cycles), below the shortest edge
        register of 37 cycles (MIN_ON and the dead time), so the first
@@ -1211,12 +1223,17 @@ Tests
        must end on a paused update, after which the PD answer keeps every
        on-time below the minimum for about 2.2 us (derived in
        ``top_start_above_boot``), longer than the period of 2 us. Every phase
-       therefore meets a skipped crossing in forced CCM. ``fall_hold`` rises
-       at the first update in regulate. A phase that has not fired must stay
-       TRI at a skip before that and turn LOW at a skip after it, and one
-       that pulsed in soft start and rests TRI must turn LOW. At least one
-       phase must meet such a crossing in TRI, and at least one rest of a
-       fired phase must be checked in forced CCM. Power good must rise within
+       therefore meets a skipped crossing in forced CCM. ``fall_hold`` must
+       rise at the first update in regulate, exactly 8 cycles after forced
+       CCM begins at the modulator. A phase that has not fired must stay TRI
+       at a skip before that and turn LOW at a skip after it, within the
+       bound of ``top_ccm_skip_low``, and one that pulsed in soft start and
+       rests TRI must turn LOW. Only a crossing in those 8 cycles meets a skip
+       before ``fall_hold``, and with the offsets 80 cycles apart at most one
+       of the eight phases can, so that case is checked where it happens and
+       not required. At least one phase that has not fired must be rested
+       LOW under ``fall_hold``, and at least one rest of a fired phase must
+       be checked in forced CCM. Power good must rise within
        the bound that ``top_start_above_boot`` derives, and 20 us later
        PROT_STAT must read 0 with no shutdown and ``pgood`` high. The log
        prints the phases that fired in soft start, the rests turned LOW at a

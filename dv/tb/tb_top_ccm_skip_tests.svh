@@ -14,6 +14,7 @@ localparam real SKIP_WINDOW_US = 10.0;
 localparam real SKIP_AFTER_PGOOD_US = 20.0;
 localparam real SKIP_REGULATE_US = 100.0;
 localparam int SKIP_SLOT_SLACK = 4;  // cycles a leading edge may wait past its slot
+localparam int SKIP_UPDATE_CYCLES = 8;  // reference updates, one per error sample
 
 // PIN MONITOR
 // The rail state comes from the probes and is delayed by two cycles, the
@@ -29,20 +30,42 @@ longint skip_low_cycles;  // LOW cycles inside them
 longint skip_tri_to_low;  // TRI rests from before forced CCM that a skip turned LOW
 longint skip_violations;
 longint skip_ccm_start;  // first pin cycle of the last stretch of forced CCM, -1 outside it
-longint skip_first_ccm;  // first pin cycle of forced CCM after reset
 int skip_fired_early;  // phases whose first pulse came before forced CCM
+int skip_tri_skips;  // phases TRI through a skip in forced CCM before their first pulse
+int skip_hold_lows;  // phases that had not fired, rested LOW at a skip under fall_hold
+longint skip_hold_delay_min;  // cycles from such a skip to LOW at the pins
+longint skip_hold_delay_max;
+longint skip_ccm_rise;  // first cycle of forced CCM at the modulator
+longint skip_hold_rise;  // first cycle of fall_hold at the modulator
 
 // Per phase
 bit skip_fired[NUM_PHASES];  // HIGH seen since run rose
-longint skip_first_high[NUM_PHASES];
 pwm_cmd_e skip_command[NUM_PHASES];
 longint skip_since[NUM_PHASES];  // first cycle of the present command
 bit skip_after_high[NUM_PHASES];  // the present run follows a HIGH run
+bit skip_after_low[NUM_PHASES];  // the present run follows a LOW run
 bit skip_flagged[NUM_PHASES];  // the present run has been reported
 longint skip_rest_start[NUM_PHASES];  // first cycle after the last HIGH run
 longint skip_rest_low[NUM_PHASES];
 longint skip_lead[NUM_PHASES];  // leading edge at the modulator of the last pulse
 int skip_slots[NUM_PHASES];  // periods after it with no pulse
+longint skip_turn_off[NUM_PHASES];  // last turn-off at the pins in fine steps, -1 since reset
+bit skip_tri_seen[NUM_PHASES];  // counted in skip_tri_skips
+
+// Crossing of a phase that has not fired, TRI at the pins, in forced CCM
+longint skip_cross[NUM_PHASES];  // modulator cycle X, -1 for none
+bit skip_cross_hold[NUM_PHASES];  // fall_hold in cycle X
+longint skip_cross_low[NUM_PHASES];  // pin cycle of the LOW under fall_hold
+fine_t skip_cross_fine[NUM_PHASES];
+longint skip_cross_end[NUM_PHASES];  // pin cycle by which a crossing that fires shows HIGH
+bit skip_cross_held[NUM_PHASES];  // safe or cut seen since X
+
+// Period counter and phase table of rail 0, followed from the wrap and apply
+int skip_count;  // -1 until the first wrap
+bit skip_wrapped;  // wrap in the last cycle
+int skip_period;
+int skip_offset[NUM_PHASES];
+phase_mask_t skip_mask;
 
 function automatic void skip_report(string message);
   skip_violations++;
@@ -51,15 +74,17 @@ endfunction
 
 function automatic void skip_clear_phase(int phase);
   skip_fired[phase] = 1'b0;
-  skip_first_high[phase] = -1;
   skip_command[phase] = PWM_TRI;
   skip_since[phase] = 0;
   skip_after_high[phase] = 1'b0;
+  skip_after_low[phase] = 1'b0;
   skip_flagged[phase] = 1'b0;
   skip_rest_start[phase] = -1;
   skip_rest_low[phase] = 0;
   skip_lead[phase] = -1;
   skip_slots[phase] = 0;
+  skip_tri_seen[phase] = 1'b0;
+  skip_cross[phase] = -1;
 endfunction
 
 function automatic void skip_clear();
@@ -69,9 +94,22 @@ function automatic void skip_clear();
   skip_tri_to_low = 0;
   skip_violations = 0;
   skip_ccm_start = -1;
-  skip_first_ccm = -1;
   skip_fired_early = 0;
-  for (int p = 0; p < NUM_PHASES; p++) skip_clear_phase(p);
+  skip_tri_skips = 0;
+  skip_hold_lows = 0;
+  skip_hold_delay_min = -1;
+  skip_hold_delay_max = -1;
+  skip_ccm_rise = -1;
+  skip_hold_rise = -1;
+  skip_count = -1;
+  skip_wrapped = 1'b0;
+  skip_period = 640;
+  skip_mask = '0;
+  for (int p = 0; p < NUM_PHASES; p++) begin
+    skip_clear_phase(p);
+    skip_turn_off[p] = -1;
+    skip_offset[p]   = -1;
+  end
 endfunction
 
 // TRI cycles at the pins around a HIGH run (Output stage, Normal operation).
@@ -95,6 +133,28 @@ function automatic longint skip_tri_deadline(int phase);
     return skip_ccm_start + longint'(setup[0].period) + skip_rise_cycles() + SKIP_SLOT_SLACK;
   return skip_since[phase] - 1 + (skip_after_high[phase] ? skip_fall_cycles() + skip_rise_cycles() :
                                   skip_rise_cycles());
+endfunction
+
+// A skip in cycle X rests the phase LOW from X + 1 and clears the gate hold
+// with fall_low there, so the gate takes the LOW request into the command of
+// X + 2, or of the first later cycle whose need, dead_fall less the fine
+// steps since the last turn-off, is at most 31. The fine code is the need.
+// A leading edge in X instead shows TRI at X + 2 and HIGH after dead_rise.
+function automatic void skip_open_crossing(int phase, longint cycle, bit hold);
+  longint need;
+  skip_cross[phase] = cycle;
+  skip_cross_hold[phase] = hold;
+  skip_cross_held[phase] = 1'b0;
+  skip_cross_low[phase] = cycle + 2;
+  if (skip_turn_off[phase] >= 0) begin
+    automatic longint earliest = (skip_turn_off[phase] + longint'(setup[0].dead_fall)) / 32;
+    if (earliest > skip_cross_low[phase]) skip_cross_low[phase] = earliest;
+  end
+  need = (skip_turn_off[phase] < 0) ? 0 : longint'(setup[0].dead_fall) -
+      (skip_cross_low[phase] * 32 - skip_turn_off[phase]);
+  skip_cross_fine[phase] = fine_t'((need > 0) ? need : 0);
+  skip_cross_end[phase] = cycle + 2 + skip_rise_cycles();
+  if (skip_cross_end[phase] < skip_cross_low[phase]) skip_cross_end[phase] = skip_cross_low[phase];
 endfunction
 
 // End of a run of the old command in cycle now - 1, with the next command in now
@@ -122,12 +182,62 @@ function automatic void skip_close_run(int phase, pwm_cmd_e next, longint now);
       !skip_after_high[phase] && next == PWM_LOW)
     skip_tri_to_low++;
 
+  // a LOW rest of a phase that has not fired ends only at its first leading edge
+  if (skip_command[phase] == PWM_TRI && !skip_fired[phase] && skip_after_low[phase] &&
+      began_in_ccm && !skip_flagged[phase] && next != PWM_HIGH)
+    skip_report($sformatf(
+                "phase %0d TRI from cycle %0d to %0d in forced CCM between a LOW rest and %s before its first pulse",
+                phase,
+                skip_since[phase],
+                now - 1,
+                next.name()
+                ));
+
   // a rest of a fired phase ends at the next HIGH
   if (next == PWM_HIGH && skip_rest_start[phase] >= 0 && in_ccm &&
       skip_rest_start[phase] >= skip_ccm_start) begin
     skip_rests++;
     skip_low_cycles += skip_rest_low[phase];
   end
+endfunction
+
+// A turn to LOW before the first pulse, at the pins in cycle now. Returns
+// whether it was reported.
+function automatic bit skip_unfired_low(int phase, longint now, bit ccm);
+  bit reported = 1'b1;
+  if (skip_cross[phase] >= 0 && skip_cross_hold[phase] && now == skip_cross_low[phase]) begin
+    if (pwm_fine[phase] != skip_cross_fine[phase])
+      skip_report($sformatf(
+                  "phase %0d LOW in cycle %0d after its skip under fall_hold in cycle %0d with fine code %0d, expected %0d",
+                  phase,
+                  now,
+                  skip_cross[phase],
+                  pwm_fine[phase],
+                  skip_cross_fine[phase]
+                  ));
+    skip_hold_lows++;
+    if (skip_hold_delay_min < 0 || now - skip_cross[phase] < skip_hold_delay_min)
+      skip_hold_delay_min = now - skip_cross[phase];
+    if (now - skip_cross[phase] > skip_hold_delay_max)
+      skip_hold_delay_max = now - skip_cross[phase];
+    reported = 1'b0;
+  end else if (skip_cross[phase] >= 0 && skip_cross_hold[phase])
+    skip_report($sformatf(
+                "phase %0d LOW in cycle %0d before its first pulse, its skip under fall_hold in cycle %0d gives LOW in cycle %0d",
+                phase,
+                now,
+                skip_cross[phase],
+                skip_cross_low[phase]
+                ));
+  else
+    skip_report($sformatf(
+                "phase %0d LOW in cycle %0d before its first pulse (%s)",
+                phase,
+                now,
+                ccm ? "forced CCM, no skip under fall_hold" : "diode emulation"
+                ));
+  skip_cross[phase] = -1;
+  return reported;
 endfunction
 
 initial begin
@@ -143,6 +253,9 @@ initial begin
     automatic logic   run;
     automatic logic   de;
     automatic logic   regulating;
+    automatic logic   ccm_now;
+    automatic logic   hold_now;
+    automatic logic   event_now;
     @(posedge clk);
     now = ended_cycle();
     if (!rst_n || !skip_watch) begin
@@ -160,27 +273,63 @@ initial begin
     run = run_delay[1];
     de = de_delay[1];
     regulating = dut.rail_if.run[0] && dut.rail_if.state[0] == RAIL_REGULATE;
-    ccm_delay = {ccm_delay[0], regulating && dut.rail_if.ss_done[0] && !light_applied};
+    ccm_now = regulating && dut.rail_if.ss_done[0] && !light_applied;
+    hold_now = dut.rail_if.fall_hold[0];
+    event_now = dut.atr_if.force_on[0] || dut.atr_if.blank[0];
+    if (ccm_now && skip_ccm_rise < 0) skip_ccm_rise = now;
+    if (hold_now && skip_hold_rise < 0) skip_hold_rise = now;
+    ccm_delay = {ccm_delay[0], ccm_now};
     run_delay = {run_delay[0], dut.rail_if.run[0]};
-    de_delay = {de_delay[0], dut.rail_if.run[0] && (!dut.rail_if.ss_done[0] || light_applied)};
-    if (dut.table_if.ack[0] && dut.table_if.req[0]) light_applied = dut.table_if.light[0];
+    de_delay  = {de_delay[0], dut.rail_if.run[0] && (!dut.rail_if.ss_done[0] || light_applied)};
     if (!ccm) skip_ccm_start = -1;
-    else if (skip_ccm_start < 0) begin
-      skip_ccm_start = now;
-      if (skip_first_ccm < 0) skip_first_ccm = now;
-    end
+    else if (skip_ccm_start < 0) skip_ccm_start = now;
     if (!de) de_start = -1;
     else if (de_start < 0) de_start = now;
+
+    // Crossings at the modulator (Period counter, Leading edge). The pulse
+    // example puts the state HIGH in the cycle whose count is the offset, so
+    // the leading edge fires or is skipped in the cycle before it, with the
+    // mask and offsets of the next cycle.
+    if (skip_wrapped) skip_count = 0;
+    else if (skip_count >= 0) skip_count++;
+    skip_wrapped = dut.ontime_if.wrap[0];
+    if (skip_wrapped) begin
+      if (skip_count >= 0 && skip_count != skip_period - 1)
+        skip_report($sformatf(
+                    "rail 0 wraps in cycle %0d at count %0d of a period of %0d",
+                    now,
+                    skip_count,
+                    skip_period
+                    ));
+      if (dut.table_if.ack[0] && dut.table_if.req[0]) begin
+        skip_period = int'(dut.table_if.period[0]);
+        skip_mask   = dut.table_if.mask[0];
+        for (int p = 0; p < NUM_PHASES; p++)
+        if (dut.table_if.mask[0][p]) skip_offset[p] = int'(dut.table_if.offset[p]);
+      end
+    end
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      automatic int next = skip_wrapped ? 0 : (skip_count < 0) ? -1 : skip_count + 1;
+      if (!setup[0].phases[p] || !skip_mask[p] || next < 0 || next != skip_offset[p]) continue;
+      if (!dut.rail_if.run[0] || !ccm_now || event_now || skip_fired[p]) continue;
+      if (pwm_cmd[p] != PWM_TRI) continue;
+      skip_open_crossing(p, now, hold_now);
+    end
+    if (dut.table_if.ack[0] && dut.table_if.req[0]) light_applied = dut.table_if.light[0];
 
     for (int p = 0; p < NUM_PHASES; p++) begin
       automatic pwm_cmd_e command = pwm_cmd[p];
       if (!setup[0].phases[p]) continue;
+      if (skip_cross[p] >= 0 && (dut.safe_if.safe[p] || dut.safe_if.cut[p]))
+        skip_cross_held[p] = 1'b1;
 
       // rail off, every phase TRI (Run and enable)
       if (!run) begin
         if (command != PWM_TRI)
           skip_report($sformatf(
                       "phase %0d %s in cycle %0d with the rail off", p, command.name(), now));
+        if (skip_command[p] != PWM_TRI && command == PWM_TRI)
+          skip_turn_off[p] = now * 32 + longint'(pwm_fine[p]);
         skip_clear_phase(p);
         skip_command[p] = command;
         skip_since[p]   = now;
@@ -189,7 +338,9 @@ initial begin
 
       if (command != skip_command[p]) begin
         skip_close_run(p, command, now);
+        if (command == PWM_TRI) skip_turn_off[p] = now * 32 + longint'(pwm_fine[p]);
         skip_after_high[p] = skip_command[p] == PWM_HIGH;
+        skip_after_low[p]  = skip_command[p] == PWM_LOW;
         if (skip_command[p] == PWM_HIGH) begin
           skip_rest_start[p] = now;
           skip_rest_low[p]   = 0;
@@ -198,39 +349,63 @@ initial begin
         skip_since[p]   = now;
         skip_flagged[p] = 1'b0;
         if (command == PWM_HIGH) begin
-          if (!skip_fired[p]) begin
-            skip_first_high[p] = now;
-            if (!ccm) skip_fired_early++;
-          end
+          if (!skip_fired[p] && !ccm) skip_fired_early++;
           skip_fired[p] = 1'b1;
           skip_lead[p] = now - 1 - skip_rise_cycles();
           skip_slots[p] = 0;
           skip_rest_start[p] = -1;
+          skip_cross[p] = -1;
         end
+
+        // Before its first pulse a phase rests TRI, in soft start because
+        // diode emulation holds it there and in forced CCM because only a
+        // skip under fall_hold rests a phase that has not fired LOW (Off
+        // states).
+        if (command == PWM_LOW && !skip_fired[p]) skip_flagged[p] = skip_unfired_low(p, now, ccm);
       end
       if (command == PWM_LOW) skip_rest_low[p]++;
 
-      // Before its first pulse a phase rests TRI, in soft start because
-      // diode emulation holds it there and in forced CCM because only a
-      // phase that has fired rests LOW at a skip (Off states).
-      if (!skip_fired[p] && command == PWM_LOW && !skip_flagged[p]) begin
+      // The skip of a crossing seen at the modulator shows at the pins as
+      // LOW under fall_hold and TRI otherwise. A crossing that fires shows
+      // HIGH by the end cycle.
+      if (skip_cross[p] >= 0 && skip_cross_hold[p] && now == skip_cross_end[p] &&
+          command == PWM_TRI && !skip_cross_held[p]) begin
         skip_report($sformatf(
-                    "phase %0d LOW in cycle %0d before its first pulse (%s)",
+                    "phase %0d TRI in cycle %0d after its skip under fall_hold in cycle %0d, LOW due in cycle %0d",
                     p,
                     now,
-                    ccm ? "forced CCM" : "diode emulation"
+                    skip_cross[p],
+                    skip_cross_low[p]
                     ));
-        skip_flagged[p] = 1'b1;
+        skip_cross[p] = -1;
+      end
+      if (skip_cross[p] >= 0 && now >= skip_cross_end[p]) begin
+        if (!skip_cross_hold[p] && !skip_cross_held[p] && command == PWM_TRI && !skip_tri_seen[p]) begin
+          skip_tri_seen[p] = 1'b1;
+          skip_tri_skips++;
+        end
+        skip_cross[p] = -1;
       end
 
       // A fired phase rests LOW in forced CCM, through skipped periods too
       // (Off states), so TRI is only a dead time or a rest carried over from
-      // diode emulation up to its first crossing in forced CCM.
+      // diode emulation up to its first crossing in forced CCM. A phase
+      // rested LOW before its first pulse leaves LOW only for a leading edge.
       if (ccm && skip_fired[p] && command == PWM_TRI && !skip_flagged[p] && now > skip_tri_deadline(
               p
           )) begin
         skip_report($sformatf(
                     "phase %0d rests TRI in forced CCM from cycle %0d to %0d", p, skip_since[p], now
+                    ));
+        skip_flagged[p] = 1'b1;
+      end
+      if (ccm && !skip_fired[p] && skip_after_low[p] && command == PWM_TRI && !skip_flagged[p] &&
+          skip_since[p] >= skip_ccm_start && now > skip_since[p] - 1 + skip_rise_cycles()) begin
+        skip_report($sformatf(
+                    "phase %0d TRI in forced CCM from cycle %0d to %0d after a LOW rest before its first pulse",
+                    p,
+                    skip_since[p],
+                    now
                     ));
         skip_flagged[p] = 1'b1;
       end
@@ -261,25 +436,11 @@ initial begin
   end
 end
 
-// Phases with no pulse in the first period of forced CCM, which stayed TRI
-// through a skipped crossing there before their first pulse
-function automatic int skip_late_phases();
-  int count = 0;
-  if (skip_first_ccm < 0) return 0;
-  for (int p = 0; p < NUM_PHASES; p++) begin
-    if (!setup[0].phases[p]) continue;
-    if (skip_first_high[p] < 0 || skip_first_high[p] > skip_first_ccm + longint'(setup[0].period) +
-        skip_rise_cycles() + SKIP_SLOT_SLACK)
-      count++;
-  end
-  return count;
-endfunction
-
 function automatic void skip_print(string what);
   $display(
-      "%s: %0d skipped periods in forced CCM, %0d rests checked with %0d LOW cycles, %0d diode-emulation rests turned LOW at a skip, %0d phases fired before forced CCM, %0d phases TRI through a skip before their first pulse, %0d pin violations",
+      "%s: %0d skipped periods in forced CCM, %0d rests checked with %0d LOW cycles, %0d diode-emulation rests turned LOW at a skip, %0d phases fired before forced CCM, %0d phases TRI through a skip before their first pulse, %0d rested LOW under fall_hold, %0d pin violations",
       what, skip_ccm_periods, skip_rests, skip_low_cycles, skip_tri_to_low, skip_fired_early,
-      skip_late_phases(), skip_violations);
+      skip_tri_skips, skip_hold_lows, skip_violations);
 endfunction
 
 // FALLING TARGET IN FORCED CCM
@@ -469,8 +630,11 @@ endtask
 // The start of top_start_above_boot. Soft start ends on a paused update,
 // after which the PD answer keeps every on-time below the minimum for about
 // 2.2 us, more than a period, so every phase meets a skipped crossing in
-// forced CCM. A phase that has not fired must stay TRI there, and one that
-// pulsed in soft start and rests TRI must turn LOW.
+// forced CCM. fall_hold rises at the first update in regulate, 8 cycles into
+// forced CCM, and from then a phase that has not fired turns LOW at its skip.
+// Only a crossing in those 8 cycles leaves such a phase TRI. With offsets 80
+// cycles apart at most one phase can meet one, so that case is checked where
+// it happens and not required.
 task automatic test_ccm_skip_prebias();
   string what = "forced CCM after a start above boot";
   longint limit;
@@ -507,12 +671,25 @@ task automatic test_ccm_skip_prebias();
   // figures
   skip_print(what);
   $display(
-      "MEASURE ccm skip prebias: %0d phases fired in soft start, %0d rests turned LOW at a skip, %0d phases TRI through a skip before their first pulse, %0d skipped periods in forced CCM, %0d rests checked LOW",
-      skip_fired_early, skip_tri_to_low, skip_late_phases(), skip_ccm_periods, skip_rests);
+      "MEASURE ccm skip prebias: %0d phases fired in soft start, %0d rests turned LOW at a skip, %0d phases TRI through a skip before their first pulse, %0d rested LOW under fall_hold %0d to %0d cycles after the skip, fall_hold %0d cycles after forced CCM, %0d skipped periods in forced CCM, %0d rests checked LOW",
+      skip_fired_early, skip_tri_to_low, skip_tri_skips, skip_hold_lows, skip_hold_delay_min,
+      skip_hold_delay_max,
+      (skip_hold_rise < 0 || skip_ccm_rise < 0) ? -1 : skip_hold_rise - skip_ccm_rise,
+      skip_ccm_periods, skip_rests);
+
+  // fall_hold from the first update in regulate
+  if (skip_ccm_rise < 0 || skip_hold_rise != skip_ccm_rise + SKIP_UPDATE_CYCLES)
+    tb_error($sformatf(
+             "%s: fall_hold first high in cycle %0d, forced CCM from cycle %0d, expected %0d cycles later",
+             what,
+             skip_hold_rise,
+             skip_ccm_rise,
+             SKIP_UPDATE_CYCLES
+             ));
 
   // the case was made
-  if (skip_late_phases() + skip_tri_to_low == 0)
-    tb_error({what, ": no phase met a skipped crossing in forced CCM in TRI"});
+  if (skip_hold_lows == 0)
+    tb_error({what, ": no phase that had not fired was rested LOW at a skip under fall_hold"});
   if (skip_rests == 0) tb_error({what, ": no rest checked in forced CCM"});
 
   // protection and power good

@@ -128,8 +128,9 @@ unless the known issues say otherwise:
   `top_light_fall_loaded`, `top_light_fall_rail1`, `top_light_fall_small`,
   `top_vid_down_light`). In forced CCM a skipped pulse rests a phase LOW once
   it has fired since its rail started, so the low sides take an output above
-  its reference down, and a phase that has not fired stays TRI
-  (`dpwm_unit`, `top_ccm_skip_low`, `top_ccm_skip_prebias`). A
+  its reference down, and a phase that has not fired stays TRI unless a
+  falling ramp paused in regulate holds `fall_hold`, when it rests LOW at its
+  skip as well (`dpwm_unit`, `top_ccm_skip_low`, `top_ccm_skip_prebias`). A
   light-load entry preloads the duty of the minimum pulse while its light
   request stands, and a skipped period in diode-emulation mode (light load,
   soft start and stop) ends a rest on the low side, so diode emulation starts
