@@ -1779,8 +1779,8 @@ the draws gave:
      - 0, 1, 2
      - pass
      - pass
-     - from 20 to 30 us after regulate within 5.68, 4.81 and 5.05 mV of the
-       DAC code (band 6 mV), lowest 0.7943 to 0.7951 V (bound 0.790 V)
+     - from 20 to 30 us after regulate within 4.09, 3.84 and 3.19 mV of the
+       DAC code (band 6 mV), lowest 0.7926 to 0.7932 V (bound 0.790 V)
    * - ``top_restart_above_loaded``
      - 0, 1, 2
      - pass
@@ -1792,8 +1792,8 @@ the draws gave:
      - 0, 1, 2
      - pass
      - pass
-     - soft start 3,996 cycles (bound 4,008), power good 12.3 us after
-       regulate (bound 18.4 us)
+     - soft start 3,996 cycles (bound 4,008), power good 8.34 to 8.39 us
+       after regulate (bound 18.4 us)
    * - ``top_light_step_after``
      - 0, 1, 2
      - pass

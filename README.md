@@ -518,7 +518,7 @@ Weaknesses:
   CCM, because the rail now rests LOW at its skips between soft start and the
   light-load entry.
 - After a soft start that ends at a paused falling update the restart band
-  holds with little to spare: 4.81 to 5.68 mV against 6 mV from 20 to 30 us
+  holds with some margin: 3.19 to 4.09 mV against 6 mV from 20 to 30 us
   after regulate on plant draws 0 to 2 (`top_restart_above`), and the 60 A
   restart ends soft start at its derived bound to within one cycle
   (`top_restart_above_loaded`). The longer hold keeps the integrator for up to
@@ -527,8 +527,10 @@ Weaknesses:
 - Results on draw 0 of the bench plant depend on the build options. Built
   without coverage counters (`COVERAGE=0`), `top_light_restart` and
   `top_sample_blank_cut` fail, the known failures `top_light_restart_seed2`
-  and `top_light_restart_plant1` pass, and `top_restart_above` reads 5.30 mV
-  instead of 5.68 mV. With the first form of the longer hold,
+  and `top_light_restart_plant1` pass, and on the landing before
+  `top_restart_above` read 5.30 mV instead of 5.68 mV. These were not run
+  again without the counters on this landing, apart from `top_ccm_skip_low`,
+  which passes there. With the first form of the longer hold,
   `top_atr_directed` failed on the coverage build and passed on the plain
   one. Every run uses the same simulator seed, so the difference comes from
   the random initial state or the order of random draws, which the counters
