@@ -509,6 +509,18 @@ Weaknesses:
   by 24 us, and the output dips 7 to 18 mV below the target and sits up to
   10 mV low 20 to 30 us after settled. The tests hold it to the 50 mV band of
   power good, because the notes give no tighter band for a ramp in regulate.
+  Phases that have not fired now rest LOW under a paused ramp as well, so a
+  start from 0.95 V on the range set reaches power good 0.018 to 0.036 V
+  above the boot target (`top_start_range_1ph`, `top_start_range_8ph`).
+- In the default build the 6 mV window of `top_start_range_light` falls in
+  light load, so there the test holds the output to the 50 mV band only.
+  In `top_ccm_skip_prebias` no phase fires in soft start and no crossing
+  of an unfired phase comes before `fall_hold` rises (8 cycles into forced
+  CCM), so the monitor's rules for those two cases are not reached there.
+- The Leading edge section of the modulator note places the decision to fire
+  or skip in the cycle whose count equals the offset, while its pulse example
+  and the pins show the phase HIGH in that cycle, one cycle later than that
+  text implies. The note was not corrected on this landing.
 - With MIN_ON at 36 cycles, forced CCM at 0.6 V skips pulses and sits 8 to
   34 mV above the DAC code (`top_ccm_skip_low`). A skip in forced CCM in the
   last cycle of a diode-emulation limit is in the modulator note and in the
