@@ -314,7 +314,7 @@ in both builds.
 | Compensator against the floating-point model | at most 2 LSB | 0.5 LSB over 71,116 on-times | `make test-comp_float` |
 | Line coverage of the RTL, both builds merged | at least 90% | 99.8% | `make coverage` |
 | Branch coverage of the RTL, both builds merged | at least 90% | 98.1% | `make coverage` |
-| Formal proofs | every proof closes | 7 of 7 full proofs, 36 of 36 deliberate faults caught | `make formal`, `make formal-faults` |
+| Formal proofs | every proof closes | 7 of 7 full proofs, 39 of 39 deliberate faults caught | `make formal`, `make formal-faults` |
 | Timing after synthesis, slow corner, default build | 320 MHz, no negative setup slack | +564.8 ps worst slack | `make synth` |
 | Asynchronous input to its first synchronizer flop, after synthesis and layout | at most a quarter of the cycle (781 ps), at both corners | +734.3 ps slack after synthesis, at least +492.4 ps (setup) and +104.5 ps (hold) after layout | `make synth`, `make pnr-prot`, `make pnr-host` |
 | Cells after synthesis, default build | 50,000 to 70,000 expected by the architecture | 212,157 | `make synth` |
@@ -419,9 +419,9 @@ coverage 2 s (99.8% of lines and 98.2% of branches), elaboration 5 s, formal
 7 s (7 of 7 proofs) and mutants 78 s (25 killed, 4 proved equivalent, 1
 waived). The commits after that run change the README and the reason text of
 one known failure only. The test builds keep only the bench binaries.
-`make formal-faults`, which is outside CI, caught 36 of 36 deliberate faults
-on an earlier landing and was not run again on this one. Its proofs cover
-none of the lines that changed in `vgv_ref`, `vgv_phm` and `vgv_dpwm_phase`.
+`make formal-faults`, which is outside CI, caught 39 of 39 deliberate faults
+on the proofs of this landing, three of them new for the LOW rest under
+`fall_hold` and the hold of the output stage.
 
 ## Known issues
 
