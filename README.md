@@ -313,7 +313,7 @@ in both builds.
 | Current balance, 12 phases at 600 A, DCR spread 10% | within 4% of the mean after 400 us | 1.00% | `make test-top_bal_target` |
 | Compensator against the floating-point model | at most 2 LSB | 0.5 LSB over 71,116 on-times | `make test-comp_float` |
 | Line coverage of the RTL, both builds merged | at least 90% | 99.8% | `make coverage` |
-| Branch coverage of the RTL, both builds merged | at least 90% | 98.1% | `make coverage` |
+| Branch coverage of the RTL, both builds merged | at least 90% | 98.2% | `make coverage` |
 | Formal proofs | every proof closes | 7 of 7 full proofs, 39 of 39 deliberate faults caught | `make formal`, `make formal-faults` |
 | Timing after synthesis, slow corner, default build | 320 MHz, no negative setup slack | +564.8 ps worst slack | `make synth` |
 | Asynchronous input to its first synchronizer flop, after synthesis and layout | at most a quarter of the cycle (781 ps), at both corners | +734.3 ps slack after synthesis, at least +492.4 ps (setup) and +104.5 ps (hold) after layout | `make synth`, `make pnr-prot`, `make pnr-host` |
@@ -413,12 +413,12 @@ assignments are not in the line figure, and a failing test adds no counts. The
 cover points of the test plan are listed with their counts by `make coverage`.
 
 `.ci/run` from a clean clone of this landing with an empty HOME passed in
-about 15 minutes on an 8-core machine shared with the gate-level run: lint
-5 s, test 728 s (336 passed, and the seven known failing runs reported),
-coverage 2 s (99.8% of lines and 98.2% of branches), elaboration 5 s, formal
-7 s (7 of 7 proofs) and mutants 78 s (25 killed, 4 proved equivalent, 1
-waived). The commits after that run change the README and the reason text of
-one known failure only. The test builds keep only the bench binaries.
+about 23 minutes on an 8-core machine shared with test builds: lint 11 s,
+test 1216 s (349 passed, and the seven known failing runs reported), coverage
+5 s (99.8% of lines and 98.2% of branches), elaboration 8 s, formal 13 s (7 of
+7 proofs) and mutants 120 s (26 killed, 4 proved equivalent, 1 waived). The
+commits after that run change the README and figures of the test plan only.
+The test builds keep only the bench binaries.
 `make formal-faults`, which is outside CI, caught 39 of 39 deliberate faults
 on the proofs of this landing, three of them new for the LOW rest under
 `fall_hold` and the hold of the output stage.
